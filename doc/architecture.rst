@@ -1,0 +1,606 @@
+Architecture
+============
+
+Comoe-L2 is an inclusive, non-uniform shared L2 cache for a cluster of up to eight cores. The
+default build holds 9 MiB in 36 banks of 256 KiB with 16 ways and 64-byte lines, joined by a 4x4
+mesh. It keeps MESI directory state in every tag, moves lines between banks according to how they
+are shared, and reaches memory through two 256-bit AXI4 masters. The whole block runs on one clock
+with a target of 333 MHz in the ASAP7 reference flow.
+
+Organization
+------------
+
+A line address selects one of NUM_BANKSETS banksets. A bankset has NUM_CORES + 1 banks: a yard
+bank beside each core and one hub bank in the middle of the mesh. A line may live in any bank of
+its bankset, always at the same set index, and exactly one bank holds it at any time. Within a
+bankset, banks are numbered 0 to NUM_CORES - 1 for the yard banks (bank c is the yard bank of core
+c) and NUM_CORES for the hub bank.
+
+The yard banks of a core form its yard and sit in the same mesh node as the core. The hub banks
+sit on the four center routers and are one mesh hop from every core. Private lines are kept in the
+yard of their user and shared lines in the hub, following the layout of "Nahalal: Memory
+Organization for Chip Multiprocessors" (Section 4.1).
+
+Every bankset has a locator that keeps a copy of the tags of all its banks, so it knows where each
+resident line of the bankset lives. The locator is the serialization point for misses, fills,
+evictions, migrations and maintenance operations, and every command to a bank of the bankset
+leaves through its one command port. The bank that holds a line is the serialization point for
+accesses that hit it and keeps the line's directory state in its tag.
+
+A request first probes the requester's yard bank and the hub bank of the line's bankset in the same
+cycle (the near probe). A bank that holds the line serves it. When both miss, the request goes to
+the locator, which forwards it to the bank that holds the line or starts a fill from memory.
+
+Parameters and builds
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 20 30
+
+   * - Parameter
+     - Default
+     - ``make pnr``
+     - Range under test
+     - Meaning
+   * - NUM_CORES
+     - 8
+     - 4
+     - 4, 8
+     - cores and yard banks per bankset
+   * - NUM_BANKSETS
+     - 4
+     - 2
+     - 2, 3, 4
+     - banksets, hub banks and locators
+   * - BANK_KB
+     - 256
+     - 32
+     - 32 and up, a power of two
+     - bank capacity in KiB, equal to the number of sets
+   * - NUM_MSHRS
+     - 16
+     - 16
+     - 4 to 16
+     - miss-status registers per locator
+
+The capacity is (NUM_CORES + 1) x NUM_BANKSETS x BANK_KB KiB, which is 9 MiB in the default build
+and 320 KiB in the ``make pnr`` build. The physical address is 40 bits wide. A bank has 16 ways of
+64-byte lines, so a 256 KiB bank has 256 sets. A hub bank is split into four sub-banks of
+BANK_KB / 4 sets each. The default build has 64 miss-status registers in all.
+
+Fixed sizes that do not depend on the parameters are set in ``cm_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Constant
+     - Value
+     - Use
+   * - ROB_DEPTH
+     - 32
+     - reorder-buffer entries per core port adapter (5-bit ``txn``)
+   * - TXN_TABLE_DEPTH
+     - 8
+     - transaction-table entries per bank sub-bank
+   * - FILL_BUFFERS
+     - 4
+     - fill buffers per yard bank and per hub sub-bank (2-bit fill id)
+   * - MIGRATION_SLOTS
+     - 4
+     - migrations in flight per bankset
+   * - WB_BUFFER_DEPTH
+     - 16
+     - write-back buffer lines per memory interface
+   * - AXI_READS
+     - 32
+     - outstanding reads per memory interface (5-bit AXI ID)
+   * - VC_DEPTH
+     - 4
+     - flits per virtual channel in each router input
+
+Address map
+-----------
+
+Bits [5:0] of the byte address are the line offset, and bits [39:6] form the 34-bit line address
+that every unit carries. Above the offset sit the bankset field, the set index and the tag. With S
+standing for log2(BANK_KB), the fields are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 24 32
+
+   * - Banksets
+     - Bankset
+     - Set index
+     - Tag
+   * - 2
+     - bit [6]
+     - bits [S+6:7]
+     - bits [39:S+7]
+   * - 3
+     - line address modulo 3
+     - bits [S+7:8]
+     - bits [39:S+8] followed by bits [7:6]
+   * - 4
+     - bits [7:6]
+     - bits [S+7:8]
+     - bits [39:S+8]
+
+The tag is 24 bits wide in the default build, 28 bits in the ``make pnr`` build and at most 29
+bits (``MAX_TAG_W``). The decode functions ``addr_bankset``, ``addr_set``, ``addr_tag`` and
+``addr_join`` in ``cm_pkg`` are the reference for every unit.
+
+With three banksets the bankset is the line address modulo 3. It is computed without a divider by
+summing the base-4 digits of the line address and folding the sum twice (``mod3``). The set index
+still starts at bit 8, so bits [7:6] are part of neither the bankset nor the set. Two line
+addresses that differ only in bits [7:6] (for example values 0 and 3) can have the same residue,
+set and upper tag, so the tag keeps bits [7:6] to keep such lines apart.
+
+A fill places its line in the line's static bank. The static bank is read from a constant table
+indexed by the six low tag bits XORed with the six low set-index bits (``static_bank``). The table
+entry for index i is i modulo (NUM_CORES + 1), where the value NUM_CORES names the hub bank. Mixing
+set bits into the index makes consecutive lines of one stream rotate over all banks of the
+bankset, and keeps aligned streams from several cores from landing on one edge router.
+
+Within a hub bank the sub-bank is given by the two low set-index bits (``addr_subbank``).
+
+Banksets with an even number use memory port 0 and those with an odd number use memory port 1
+(``bankset_mem_port``). With three banksets, port 0 serves banksets 0 and 2 and port 1 serves
+bankset 1. The AXI address of a line is its line address followed by six zero bits.
+
+Mesh node map
+-------------
+
+The mesh has 16 routers at coordinates (x, y), numbered 4y + x. Every build keeps all 16 routers,
+and a router whose endpoint is absent in a smaller build still forwards traffic.
+
+.. list-table::
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - y \\ x
+     - 0
+     - 1
+     - 2
+     - 3
+   * - 0
+     - memory port 0
+     - core 0
+     - core 1
+     - maintenance
+   * - 1
+     - core 7
+     - hub and locator 0
+     - hub and locator 2
+     - core 2
+   * - 2
+     - core 6
+     - hub and locator 3
+     - hub and locator 1
+     - core 3
+   * - 3
+     - spare
+     - core 5
+     - core 4
+     - memory port 1
+
+An edge node contains one core port adapter and the core's NUM_BANKSETS yard banks. In a four-core
+build core c occupies the node of core 2c of the table (``core_slot``), so each of the four center
+routers has one core beside it. With two banksets, the hub banks and locators of banksets 0 and 1
+sit at (1,1) and (2,2), beside their memory ports. The spare corner is reserved and has no
+endpoint. The migration engine of a bankset sits beside its locator.
+
+Traffic between a node outside the hub region and the hub region always passes through one fixed
+center router, given by ``SLOT_CENTER``, ``MEM_CENTER`` and ``MAINT_CENTER``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - Router
+     - Center router
+   * - core 0 and core 7
+     - (1,0) and (0,1)
+     - (1,1)
+   * - core 1 and core 2
+     - (2,0) and (3,1)
+     - (2,1)
+   * - core 3 and core 4
+     - (3,2) and (2,3)
+     - (2,2)
+   * - core 5 and core 6
+     - (1,3) and (0,2)
+     - (1,2)
+   * - memory port 0
+     - (0,0)
+     - (1,1)
+   * - memory port 1
+     - (3,3)
+     - (2,2)
+   * - maintenance
+     - (3,0)
+     - (2,1)
+
+Endpoint numbering
+~~~~~~~~~~~~~~~~~~
+
+Every unit that sends or receives mesh messages is an endpoint with a 6-bit number, carried in the
+``src`` and ``dst`` header fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Endpoint
+     - Numbers
+     - Function
+   * - core port adapter of core c
+     - 0 to 7
+     - ``ep_core(c)`` = c
+   * - yard bank of core c in bankset b
+     - 8 to 39
+     - ``ep_yard(c, b)`` = 8 + 4c + b
+   * - hub bank of bankset b
+     - 40 to 43
+     - ``ep_hub(b)`` = 40 + b
+   * - locator of bankset b
+     - 44 to 47
+     - ``ep_locator(b)`` = 44 + b
+   * - migration engine of bankset b
+     - 48 to 51
+     - ``ep_migration(b)`` = 48 + b
+   * - memory interface p
+     - 52, 53
+     - ``ep_mem(p)`` = 52 + p
+   * - maintenance unit
+     - 54
+     - ``EP_MAINT``
+   * - no endpoint
+     - 63
+     - ``EP_NONE``
+
+The four sub-banks of a hub bank share its endpoint number. The switch picks the sub-bank from the
+address of each flit. Endpoints 40 to 51 sit behind the hub switch (``ep_in_hub``).
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Unit
+     - Instances
+     - Function
+   * - core port adapter (``cm_core_port``)
+     - one per core
+     - accepts core requests, sends near probes, goes to the locator after two misses or a Retry,
+       returns responses in request order from a 32-entry reorder buffer, orders snoops against
+       responses, answers probe fences
+   * - mesh fabric (``cm_mesh``, ``cm_router``, ``cm_edge_node``, ``cm_hub_switch``)
+     - 16 routers, 8 edge nodes, one hub switch
+     - 4x4 mesh with three virtual channels, the local path of each edge node, and the switch
+       between the center routers and the hub endpoints
+   * - bank controller (``cm_bank``)
+     - NUM_CORES x NUM_BANKSETS yard banks and NUM_BANKSETS hub banks
+     - tags with parity, data with SECDED, directory state, pipelined tag path, transaction table,
+       fill buffers, tree pseudo-LRU
+   * - coherence engine (``cm_coherence_engine``)
+     - one in every bank sub-bank
+     - expands a sharer vector into snoops or fences, counts the answers, merges dirty data
+   * - bankset locator (``cm_locator``)
+     - one per bankset
+     - location directory with parity, miss-status registers, per-line conflict queue, fill and
+       eviction sequencing, command port to the banks
+   * - migration engine (``cm_migration_engine``)
+     - one per bankset
+     - takes candidates from banks, limits their rate, holds the line buffers of up to four swaps
+   * - memory interface (``cm_mem_if``)
+     - one per AXI port
+     - AXI4 master, read tracker, 16-line write-back buffer, write tracker and read-after-write
+       checks
+   * - maintenance unit (``cm_maint``)
+     - one
+     - APB4 registers, maintenance operations, error log, counters, interrupt
+   * - top level (``cm_l2_top``)
+     - one
+     - reset synchronizer, instances and sidebands
+
+Each bank controller is one parameterized design. A yard bank has one sub-bank. A hub bank has four
+sub-banks, each with its own tag path, data array, fill buffers and transaction table, so each
+sub-bank accepts one request per cycle.
+
+Mesh fabric
+-----------
+
+The mesh carries three message classes on separate virtual channels: request, snoop and response.
+A flit holds a full header (``cm_hdr_t``) and a 256-bit payload, and a message that carries a
+line travels as two consecutive flits of its class. Links use credit flow control per virtual
+channel. Routing is XY. A router takes one cycle and a link takes one cycle. Allocation is
+round-robin, so no input starves.
+
+Delivery is in order for each source port, destination and class, because the path is fixed and
+every buffer is a FIFO. The four sub-banks of a hub bank count as separate sources and
+destinations for this rule, although they share an endpoint number. A memory interface sends to a
+given destination always through the same one of its two ports.
+
+The fabric fills the ``route`` header field when a flit enters it. A flit between two endpoints
+outside the hub region is routed to the destination's router. A flit into the hub region is routed
+to the source's center router and a flit out of it enters the mesh at the destination's center
+router. A flit between two hub endpoints passes through the switch only.
+
+Edge node
+~~~~~~~~~
+
+An edge node joins the core's adapter and its yard banks to the edge router. Traffic between the
+adapter and its own yard banks stays inside the node on a local path, which runs from the
+adapter's output register to the bank input without a register. Other traffic uses the router's
+local port.
+
+A near probe leaves the adapter as one flit addressed to the yard bank. The edge node delivers it
+over the local path and, in the same cycle, sends a copy addressed to the hub bank into the mesh.
+The adapter's request channel is ready only when both copies can go.
+
+Hub switch
+~~~~~~~~~~
+
+The hub switch joins the four center routers, with two local ports each, to the hub sub-banks,
+the locators and the migration engines. A core enters and leaves the hub region through the center
+router beside its edge router, so every hub bank is one mesh hop from every core. The switch has
+no register stage on the hub-hit path. It decodes in the cycle between the center router's output
+register and the sub-bank's tag macro, which registers the address. Without the switch, a core
+would be up to three hops from the hub bank of its line and the hub-hit target could not be met.
+
+Memory corners
+~~~~~~~~~~~~~~
+
+Each memory interface has two local ports on its corner router, because one port cannot carry the
+fill data of an AXI port that is 85% busy together with its other traffic.
+
+Sidebands
+---------
+
+Some signals travel on registered point-to-point wires instead of the mesh.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Sideband
+     - From and to
+     - Content
+   * - FillSent (``cm_fill_sent_t``)
+     - memory interface to the locators of its banksets
+     - bankset and MSHR number, in the cycle after the last fill flit is accepted by the mesh
+   * - write-back credit return
+     - memory interface to each locator
+     - a 2-bit count of write-back credits returned per bankset and cycle
+   * - request event (``cm_event_t``)
+     - every adapter to the maintenance unit
+     - one per completed request with opcode, served location and latency
+   * - error events
+     - banks, locators and memory interfaces to the maintenance unit
+     - correctable and uncorrectable data errors, tag parity errors, locator parity errors, AXI
+       read and write errors, each with its line address
+   * - configuration and error injection
+     - maintenance unit to banks and migration engines
+     - migration enables, thresholds, rate limiter, armed error injections
+   * - migration control
+     - migration engine and its locator
+     - start, commit and cancellation of a migration (see the Protocol chapter, section Migration)
+   * - initialization done
+     - every bank and locator to the top level
+     - tag sweep ended, combined into ``init_done_o``
+
+Flow control and credits
+------------------------
+
+A request-class flit never waits in the mesh for its destination. Every flow of request-class
+messages holds end-to-end credits for the queue at its destination, and a credit is taken when the
+message is sent. Every response-class message is consumed at once into storage that is reserved for
+it, and no unit blocks its response intake on its own output. The snoop class is not credited end
+to end. An adapter holds back a snoop only while a response for the same line that was sent before
+the snoop is still on its way, which the response class always delivers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 18 22 22
+
+   * - Pool
+     - Holder and queue
+     - Size
+     - Taken with
+     - Returned by
+   * - near probe, yard
+     - adapter, near-probe queue of its yard bank
+     - YARD_REQ_CREDITS (4) per yard bank
+     - OP_REQ_NEAR
+     - the bank's first answer to the probe (OP_RSP_MISS, OP_RSP_PULL, OP_RSP_ACK or beat 0 of
+       OP_RSP_DATA)
+   * - near probe, hub
+     - adapter, near-probe queue of each hub sub-bank
+     - HUB_REQ_CREDITS (2) per sub-bank
+     - OP_REQ_NEAR (the sub-bank of the address)
+     - as for the yard
+   * - far request
+     - adapter, locator input queue
+     - LOC_REQ_CREDITS (2) per locator
+     - OP_REQ_FAR
+     - OP_CREDIT (CREDIT_LOC_REQ) when the request leaves the input queue
+   * - maintenance request
+     - maintenance unit, locator input queue
+     - 1 per locator
+     - OP_MAINT_REQ
+     - OP_CREDIT (CREDIT_MAINT) when the request leaves the input queue
+   * - bank command
+     - locator, command queue of each yard bank and hub sub-bank
+     - BANK_CMD_CREDITS (4) each
+     - every command (forward, Allocate, migration, parity eviction, maintenance)
+     - OP_CREDIT (CREDIT_BANK_CMD) with the command's address when the command leaves the queue
+   * - fill buffer
+     - locator, fill buffers of each yard bank and hub sub-bank
+     - FILL_BUFFERS (4) each, with ids 0 to 3
+     - OP_ALLOCATE (the id travels in Allocate, Read and every fill flit)
+     - OP_CREDIT (CREDIT_FILL) with the id, after the line is installed
+   * - write-back
+     - locator, write-back buffer of its memory interface
+     - WB_BUFFER_DEPTH divided by the number of banksets on that port (8 in the default build)
+     - OP_ALLOCATE, OP_PARITY_EVICT and OP_MAINT_WAY
+     - see below
+
+The near-probe queue of a yard bank holds 4 entries and that of a hub sub-bank 2 x NUM_CORES
+entries, the sum of the credits that can point at it. The locator input queue holds
+LOC_REQ_CREDITS entries per core plus one for maintenance.
+
+A write-back credit comes back in one of three ways. The locator returns it to its own pool when
+the answer to its command shows that no write-back was sent, which is a victim report with
+``valid_line`` = 0, a VictimDone with ``dirty`` = 0, or a command completion with ``dirty`` = 0.
+Otherwise the memory interface returns it on the sideband when the entry's data leaves the buffer
+after its last W beat. When a second write-back replaces data still held in the buffer, the memory
+interface returns one credit at once, because the replacement takes no new entry.
+
+Each memory interface can hold every read that its locators' miss-status registers can issue, so a
+Read message is always accepted.
+
+Any wait that remains after these rules is a wait on one line behind a transaction that needs only
+snoop answers, fence answers, fill data or write-back acknowledgments to finish, all of which
+travel in the response class.
+
+Storage
+-------
+
+Arrays of more than 4,096 bits sit behind RAM wrappers (``cm_ram_1p`` and ``cm_ram_1r1w``) that
+map them onto ASAP7 macros. The fakeram macros have one port and no write mask, and the
+fakeregfile macros have one read and one write port. Smaller arrays are flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Array
+     - Contents per entry
+     - Organization
+   * - data
+     - one 256-bit beat and 32 check bits
+     - one-port macros, the two beats of a line in separate columns read in the same cycle, every
+       write a whole beat
+   * - address tag
+     - tag and one parity bit
+     - one one-port macro per way, written only when a line is installed, evicted or moved
+   * - directory
+     - MESI state (2 bits), sharer vector (8), dirty (1), sticky shared (1), migration counter (2)
+     - 1R1W register files or flops, so that an update never takes a read cycle from the tag path
+   * - replacement
+     - tree pseudo-LRU, 15 bits per set
+     - flops
+   * - locator table
+     - tag, valid and parity for every way of every bank of the bankset
+     - one access reads a set for all banks
+
+Data is protected by a (72,64) SECDED code, four code words per beat. Poison is stored as a
+reserved check-bit pattern (the correct check bits XOR 8'hfe) in all four words of a beat. No
+single-bit error produces that syndrome, and one further bit error turns it into an uncorrectable
+syndrome, so a poisoned beat never decodes as clean or correctable. The address tags and the
+locator table carry one parity bit per entry.
+
+Latency and bandwidth budgets
+-----------------------------
+
+The tables below are design budgets. The measured values are printed by ``make test``, and the
+requirements are those of the section Targets of the Verification chapter.
+
+Uncontended read hits, in cycles from the cycle in which the request is accepted (cycle 0) to the
+cycle that drives the first data beat to the core:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Cycle
+     - Yard hit
+     - Hub hit
+   * - 1
+     - adapter drives the local path, tag macro registers the address
+     - adapter writes the edge router's local input
+   * - 2
+     - tag read and compare
+     - edge router to the link
+   * - 3
+     - data read, both beats
+     - link to the center router
+   * - 4
+     - ECC correction, response register
+     - center router to its output register
+   * - 5
+     - local path to the adapter
+     - switch decodes, tag macro registers the address
+   * - 6
+     - adapter drives the first beat
+     - tag read and compare
+   * - 7
+     -
+     - data read, both beats
+   * - 8
+     -
+     - ECC correction, response register
+   * - 9 to 12
+     -
+     - switch and center router, link, edge router, adapter
+   * - 13
+     -
+     - adapter drives the first beat
+   * - budget
+     - 6 of 10
+     - 13 of 14
+
+A far hit takes a near probe, a trip to the locator and a forward, about 40 cycles.
+
+For the bounded wait, eight ReadUniques to one line are served one after the other by the bank
+that holds it. Each handoff costs a snoop to the previous owner, its data back, a pass through the
+bank and the response, at most about 40 cycles across the mesh. Eight handoffs and one first miss
+come to about 400 cycles of the 600 allowed.
+
+For memory bandwidth, 85% of two 256-bit ports is 0.85 lines per cycle. With 16 miss-status
+registers per locator, 64 in all, this needs a register lifetime of at most 75 cycles. A 50-cycle
+memory (AR handshake to first R beat) leaves 25 cycles for the locator pipeline (3), the trip to
+the memory interface (up to 7), AR issue (2), the second beat (1) and FillSent on the sideband (2).
+This is why a miss-status register is freed at FillSent and not at installation. A core that
+streams at 0.106 lines per cycle with a miss latency of about 110 cycles keeps 12 misses
+outstanding, which the 32-entry reorder buffer allows. Each memory corner sends 0.85 fill flits per
+cycle through its two local ports, and the hub region takes about 3.6 flits per cycle through its
+eight switch ports.
+
+Migration policy
+----------------
+
+Lines move between the banks of their bankset by the policy of "Nahalal: Memory Organization for
+Chip Multiprocessors" (Section 4.2). Each line is mapped to one bankset by its address and may live
+in any bank of that bankset. A line that more than one core uses is moved to the hub, and a line
+used by one core is moved toward that core's yard. Lines move gradually, one swap at a time, and
+never leave their bankset, so both lines of a swap are locked by the same locator.
+
+A line is classified shared when a core accesses it while the sharer bit of another core is set.
+The sticky shared bit records this and keeps the classification until the line leaves the hub. A
+shared line belongs in the hub, and a private line belongs in the yard of the core that accesses
+it. Every access that a bank serves, near or forwarded, increments the line's 2-bit migration
+counter when the line is not where it belongs and clears it when it is. When the counter reaches
+the configured threshold (one for the yard and one for the hub), the bank sends a candidate to its
+bankset's migration engine and clears the counter.
+
+Candidates are hints. The engine drops a candidate when migration toward its destination is
+disabled, when its candidate queue is full, or when the rate limiter has no token. The rate
+limiter holds up to a configured number of tokens and adds one every configured period. The
+thresholds, enables and rate-limiter settings are registers (see the Registers chapter).
+
+A migration swaps the line with a victim chosen in the destination bank at the same set index. An
+empty way makes it a plain move. When the destination is the hub and its set is full, the victim
+is the least recently used line of that hub set, which spills to the yard slot that the incoming
+line leaves. The sequence is specified in the Protocol chapter, section Migration.
+
+The average access time that migration should reach is estimated with Equation 1 of the reference
+document (Section 5.2.2), T_L = T_b + 2δ(P_p N_p + P_s N_s + P_ws N_s), where T_b is the bank
+access time, δ the latency of one hop, P_p, P_s and P_ws the fractions of accesses to private
+lines, to shared lines and of writes to shared lines, and N_p and N_s the average distances in hops
+to private and shared lines.

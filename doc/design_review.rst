@@ -1,0 +1,187 @@
+Design Review
+=============
+
+The architecture and then the unit protocol were reviewed by working concrete cases through them
+step by step, with operations meeting on the same state, full queues, errors and resets in
+mid-operation, and by recomputing the budgets. Every finding below has a failing case, and its fix
+is part of the specification. The last column names the test or run that covers the case.
+
+Architecture
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 37 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An Allocate, or the LockVictim of another migration, reaches a bank before a migration's
+       Lock and chooses the line that migration is moving. Two slots then commit the same line,
+       so one line is duplicated and another is lost.
+     - critical
+     - Every bank command leaves through the locator's command port. At most one victim choice is
+       pending per bank and set, and a Lock waits while one is pending. Every reported victim is
+       checked against the migration slots and miss-status registers and cancels a matching
+       migration. A bank never chooses a locked way, and a Lock that does not find its line valid
+       and unlocked is answered with Nack.
+     - none yet
+   * - R2
+     - A core's near probe to its yard waits in the yard's queue while the line, just served from
+       the hub, moves from the hub into that yard. The delayed probe hits again and grants M a
+       second time with stale data.
+     - critical
+     - The line is fenced before it leaves its bank, so the adapter flushes its near probes for
+       the line first (extended to every departure by P3).
+     - none yet
+   * - R3
+     - A victim whose L2 dirty bit is clear, but whose L1 owner holds it in E and has written it,
+       is reported clean. Its write-back credit is reused, and the back-invalidation then returns
+       dirty data with no buffer entry for it.
+     - critical
+     - A write-back credit returns early only for an invalid victim, or with a VictimDone that
+       reports no write-back. Otherwise it returns when the data leaves the buffer.
+     - none yet
+   * - R4
+     - A read served from the write-back buffer returns its fill while the Allocate waits behind a
+       blocked command. The fill has nowhere to go and the line hangs.
+     - critical
+     - Every bank has fill buffers credited by the locator. Allocate and fill data carry the fill
+       id, and either may arrive first.
+     - none yet
+   * - R5
+     - A move into an empty way leaves the source slot locked. Sixteen such moves lock a whole set,
+       and the next Allocate to it waits forever.
+     - major
+     - A move with no victim sends Release, which invalidates and unlocks the source slot.
+     - none yet
+   * - R6
+     - With three banksets, bits [7:6] take four values, so two addresses share one bankset, set
+       and tag.
+     - critical
+     - The bankset is the line address modulo 3, computed by a constant reduction, and the tag
+       keeps bits [7:6].
+     - none yet
+   * - R7
+     - A poisoned line granted M comes back through a Downgrade or a WriteBack without a poison
+       bit and is later returned clean.
+     - critical
+     - Every data beat carries a poison bit in both directions of the core port. Poison is stored
+       as a reserved check-bit pattern, carried through every buffer and the AXI USER bits, and
+       returned by the L1s with any data it came with.
+     - none yet
+   * - R8
+     - A flipped tag bit makes a forwarded request retry forever, or sends a dirty victim to the
+       wrong address.
+     - critical
+     - Forwards and commands name the way. The bank reports the error, and the locator evicts the
+       way as poisoned with the address from its own parity-protected table and an Invalidate to
+       every core.
+     - none yet
+   * - R9
+     - After a reset of the block alone, L1s keep lines in M, so a second writer appears. Memory
+       data for a read issued before the reset can match a reused AXI ID.
+     - critical
+     - The reset covers the coherence domain. The L1s and the AXI slave are reset with the block,
+       and requests outstanding at reset are never answered.
+     - none yet
+   * - R10
+     - Two fill flits and a FillSent flit per line through one local port cap a memory port at
+       67%, and each center router's single local port must carry about 1.3 flits per cycle.
+     - critical
+     - Two local ports per memory interface and per center router, and FillSent on a registered
+       sideband.
+     - none yet
+   * - R11
+     - With write-back credits held until the B response, a store stream with dirty victims keeps
+       memory only about 40% busy.
+     - major
+     - Buffer data is freed after its last W beat, and a write tracker keeps the address until the
+       B response for the read-after-write check. Credits return as in R3.
+     - none yet
+   * - R12
+     - A static-bank table indexed by tag bits alone maps the aligned streams of all cores to one
+       bank number, so every fill lands on one edge router.
+     - major
+     - The table is indexed by tag bits XOR the low set-index bits.
+     - none yet
+   * - R13
+     - Two near-probe flits through one port, a register stage in the switch and an input stage in
+       the bank add three cycles, and one of the two hit-latency targets is missed.
+     - major
+     - The adapter reaches its yard banks over a local path, tag read and compare share one cycle,
+       an idle bank passes a request straight to its macros, and the switch decodes in the cycle
+       before the tag macro registers the address. The budget is 6 of 10 and 13 of 14 cycles.
+     - none yet
+   * - R14
+     - Two data rows per line and a tag write on every hit each halve the rate of a one-port
+       macro, so a hub sub-bank cannot accept one request per cycle.
+     - major
+     - The beats of a line sit in separate macro columns read together, address tags are written
+       only on install, eviction and move, and the directory fields that change on hits live in
+       1R1W register files or flops.
+     - none yet
+
+Unit protocol
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 37 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A snoop delivered while the core's granted response still waits in the reorder buffer
+       leaves the core's sharer bit set although the core does not keep the line. A later request
+       of that core then waits at the bank behind an Invalidate to the same core, which the adapter
+       holds until that request is answered.
+     - critical
+     - The snoop answer carries ``keep``, and the bank clears the sharer bit when it is 0. The
+       adapter sets ``keep`` from the lowered grant.
+     - none yet
+   * - P2
+     - A miss-status register number is reused while the fill data of its previous use is still in
+       the mesh, and the new allocation installs the wrong line.
+     - critical
+     - Allocate, Read and fill data carry a fill-buffer id, which is freed only after the line is
+       installed.
+     - none yet
+   * - P3
+     - A near probe held up in a queue hits a second time after its line was evicted and refilled
+       into the core's other near bank.
+     - critical
+     - Every departure of a valid line fences the adapters that near-probe its bank (the yard
+       bank's core, or every core for the hub), and the adapter retires a request only after both
+       near answers.
+     - none yet
+   * - P4
+     - The Invalidate of a parity eviction waits at the adapter behind the read that found the
+       error, while that read waits at the locator behind the eviction.
+     - critical
+     - The Invalidate travels in the response class behind the bank's earlier answers
+       (OP_INV_ORDERED), and the adapter delivers it at once when its request has no answer yet.
+     - none yet
+   * - P5
+     - Write-back credits leak when a victim owned in E proves clean, and when a write-back
+       replaces data still in the buffer.
+     - critical
+     - The credit returns with VictimDone when no write-back was sent, and the memory interface
+       returns one at once when it replaces buffered data.
+     - none yet
+   * - P6
+     - Evicts and WriteBacks fill a 16-entry reorder buffer, so streaming misses cannot keep
+       memory 85% busy.
+     - major
+     - The reorder buffer has 32 entries with a 5-bit ``txn``.
+     - none yet
+
+Two further suspects were raised without a failing case and remain open: a full flush racing a
+line that migrates across the flush, and fill storage when many Allocates target one bank, which
+the fill-buffer credits now bound.

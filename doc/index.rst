@@ -1,0 +1,10 @@
+Comoe-L2
+========
+
+* `Architecture <architecture.rst>`_
+* `Interface <interface.rst>`_
+* `Protocol <protocol.rst>`_
+* `Registers <registers.rst>`_
+* `Verification <verification.rst>`_
+* `Design Review <design_review.rst>`_
+* `Known Issues <known_issues.rst>`_

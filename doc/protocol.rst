@@ -1,0 +1,748 @@
+Protocol
+========
+
+The units of Comoe-L2 talk through messages on the mesh. A message is one flit, or two flits when
+it carries a line, and every flit carries the full header. The opcode fixes the message class
+(``op_class``), and ``op_has_data`` tells whether the message has two flits. Beat 0 is sent before
+beat 1 on the same class, ``beat`` gives the beat index, ``last`` marks the last flit and ``poison``
+belongs to the beat of its flit.
+
+Header
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``cls``
+     - 2
+     - message class (CLASS_REQ, CLASS_SNP, CLASS_RSP)
+   * - ``route``
+     - 4
+     - router the flit is steered to, filled by the fabric (units leave it zero)
+   * - ``dst``, ``src``
+     - 6 each
+     - destination and source endpoint
+   * - ``op``
+     - 6
+     - opcode (``cm_op_e``)
+   * - ``addr``
+     - 34
+     - line address
+   * - ``req``
+     - 3
+     - core request type (``cm_req_e``)
+   * - ``core``
+     - 3
+     - requesting core
+   * - ``txn``
+     - 5
+     - reorder-buffer slot of the request at its adapter
+   * - ``mshr``
+     - 4
+     - miss-status register at the locator
+   * - ``fill``
+     - 2
+     - fill-buffer id at the destination bank
+   * - ``way``
+     - 4
+     - way within the set
+   * - ``bank``
+     - 4
+     - bank number within the bankset (NUM_CORES for the hub bank)
+   * - ``state``
+     - 2
+     - granted or recorded MESI state
+   * - ``sharers``
+     - 8
+     - sharer vector
+   * - ``credit``
+     - 2
+     - credit pool of an OP_CREDIT
+   * - ``maint``
+     - 2
+     - maintenance operation (clean, invalidate, clean and invalidate)
+   * - ``owner``
+     - 1
+     - snoop addresses the core as E or M owner
+   * - ``keep``
+     - 1
+     - the core holds the line in S after the snoop
+   * - ``dirty``
+     - 1
+     - dirty data, or a write-back was sent
+   * - ``valid_line``
+     - 1
+     - a line is present (victim reports, lock data), or the operation is by way
+   * - ``miss``
+     - 1
+     - the response was served by a fill
+   * - ``beat``, ``last``, ``poison``
+     - 1 each
+     - beat index, last flit, poison of this beat
+
+Messages
+--------
+
+Fields not listed for a message are zero. In the table, flits is 2 for every message that carries
+a line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 26 30 8
+
+   * - Opcode
+     - Value
+     - Class
+     - Source to destination
+     - Fields
+     - Flits
+   * - OP_REQ_NEAR
+     - 0
+     - req
+     - adapter to its yard bank, copied to the hub bank by the edge node
+     - req, addr, core, txn
+     - 1
+   * - OP_REQ_FAR
+     - 1
+     - req
+     - adapter to locator
+     - req, addr, core, txn
+     - 1
+   * - OP_REQ_FWD
+     - 2
+     - req
+     - locator to bank
+     - req, addr, core, txn, way, bank
+     - 1
+   * - OP_ALLOCATE
+     - 3
+     - req
+     - locator to static bank
+     - req, addr, core, txn, mshr, fill
+     - 1
+   * - OP_LOCK
+     - 4
+     - req
+     - locator to source bank
+     - addr, way
+     - 1
+   * - OP_LOCK_VICTIM
+     - 5
+     - req
+     - locator to destination bank
+     - addr (of the moving line)
+     - 1
+   * - OP_INSTALL
+     - 6
+     - req
+     - locator to bank
+     - addr, way, state, sharers, dirty, poison, data
+     - 2
+   * - OP_RELEASE
+     - 7
+     - req
+     - locator to source bank
+     - addr, way
+     - 1
+   * - OP_UNLOCK
+     - 8
+     - req
+     - locator to bank
+     - addr, way
+     - 1
+   * - OP_PARITY_EVICT
+     - 9
+     - req
+     - locator to bank
+     - addr (from the locator table), way
+     - 1
+   * - OP_MAINT_WAY
+     - 10
+     - req
+     - locator to bank
+     - addr, way, maint
+     - 1
+   * - OP_MEM_READ
+     - 11
+     - req
+     - locator to memory interface
+     - addr, mshr, fill, bank
+     - 1
+   * - OP_MEM_WRITE
+     - 12
+     - req
+     - bank to memory interface
+     - addr, poison, data
+     - 2
+   * - OP_MAINT_REQ
+     - 13
+     - req
+     - maintenance unit to locator
+     - addr, maint, way, bank, valid_line
+     - 1
+   * - OP_SNP_INVALIDATE
+     - 16
+     - snp
+     - bank to adapter
+     - addr, owner
+     - 1
+   * - OP_SNP_DOWNGRADE
+     - 17
+     - snp
+     - bank to adapter
+     - addr, owner
+     - 1
+   * - OP_FENCE
+     - 18
+     - snp
+     - bank to adapter
+     - addr
+     - 1
+   * - OP_RSP_DATA
+     - 24
+     - rsp
+     - bank to adapter
+     - core, txn, state, miss, poison, data
+     - 2
+   * - OP_RSP_ACK
+     - 25
+     - rsp
+     - bank or locator to adapter
+     - core, txn, state
+     - 1
+   * - OP_RSP_MISS
+     - 26
+     - rsp
+     - bank to adapter
+     - core, txn
+     - 1
+   * - OP_RSP_RETRY
+     - 27
+     - rsp
+     - bank to adapter
+     - core, txn
+     - 1
+   * - OP_RSP_PULL
+     - 28
+     - rsp
+     - bank to adapter
+     - addr, core, txn
+     - 1
+   * - OP_WB_DATA
+     - 29
+     - rsp
+     - adapter to the bank that pulled
+     - addr, txn, poison, data
+     - 2
+   * - OP_SNP_RSP
+     - 30
+     - rsp
+     - adapter to the snooping bank
+     - addr, keep, dirty, and poison and data when dirty
+     - 1 or 2
+   * - OP_FENCE_ACK
+     - 31
+     - rsp
+     - adapter to the fencing bank
+     - addr
+     - 1
+   * - OP_INV_ORDERED
+     - 32
+     - rsp
+     - bank to adapter
+     - addr
+     - 1
+   * - OP_CREDIT
+     - 33
+     - rsp
+     - credit receiver to credit holder
+     - credit, addr, fill
+     - 1
+   * - OP_VICTIM
+     - 34
+     - rsp
+     - bank to locator
+     - addr (victim), way, bank, mshr, valid_line, state, dirty, sharers
+     - 1
+   * - OP_VICTIM_DONE
+     - 35
+     - rsp
+     - bank to locator
+     - addr, way, mshr, dirty
+     - 1
+   * - OP_PARITY_ERR
+     - 36
+     - rsp
+     - bank to locator
+     - addr (set bits only), way, bank
+     - 1
+   * - OP_FILL
+     - 37
+     - rsp
+     - memory interface to bank
+     - addr, mshr, fill, poison, data
+     - 2
+   * - OP_WB_ACK
+     - 38
+     - rsp
+     - memory interface to bank
+     - addr
+     - 1
+   * - OP_LOCK_DATA
+     - 39
+     - rsp
+     - bank to migration engine
+     - addr, way, valid_line, state, sharers, dirty, poison, data
+     - 2
+   * - OP_NACK
+     - 40
+     - rsp
+     - bank to migration engine
+     - addr, way
+     - 1
+   * - OP_CANDIDATE
+     - 41
+     - rsp
+     - bank to migration engine
+     - addr, way, bank (destination)
+     - 1
+   * - OP_CMD_DONE
+     - 42
+     - rsp
+     - bank to locator
+     - addr, way, dirty
+     - 1
+   * - OP_MAINT_DONE
+     - 43
+     - rsp
+     - locator to maintenance unit
+     - addr
+     - 1
+
+Snoop answers, Pull data, fence answers and OP_INV_ORDERED answers go to the ``src`` of the
+message they answer. The ``dirty`` field of OP_VICTIM_DONE and OP_CMD_DONE is 1 when the bank sent
+a write-back for the command.
+
+Request flow
+------------
+
+Near probe
+~~~~~~~~~~
+
+The adapter sends every request as a near probe to the requester's yard bank and the hub bank of
+the line's bankset. A bank that holds the line valid and unlocked serves the probe, and waits in
+its transaction table first when the line has an open transaction. A bank that does not hold the
+line, or holds it locked, answers OP_RSP_MISS at once and never makes a probe wait behind an open
+transaction. The last free transaction-table entry is kept for near probes. A fence can wait for a
+near probe's answer, so a near probe must never wait for an entry held by a transaction that waits
+for a fence.
+
+The adapter waits for both near answers. When one bank hits, its answer completes the request (for
+a WriteBack, an OP_RSP_PULL comes first and OP_RSP_ACK last). When both miss, the adapter sends the
+request to the bankset's locator as OP_REQ_FAR. The adapter retires a request only after its final
+answer and both near answers have arrived.
+
+Far request
+~~~~~~~~~~~
+
+The locator looks the line up in its copy of the tags of all banks of the bankset. The lookup is
+pipelined and takes one request per cycle, and in the same stage it checks the line against the
+miss-status registers, the migration slots and the requests ahead of it in the pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lookup result
+     - Action
+   * - resident, not transient
+     - OP_REQ_FWD to the bank and way that hold the line
+   * - transient, or requests for the line already queued
+     - the request joins the line's conflict queue
+   * - migrating
+     - the migration is cancelled, and the request joins the conflict queue
+   * - not resident, ReadShared, ReadUnique or Upgrade
+     - miss (an Upgrade is handled as a ReadUnique)
+   * - not resident, WriteBack or Evict
+     - stale, OP_RSP_ACK with state I from the locator
+
+A bank that receives a forwarded request serves it when the named way holds the line valid and
+unlocked, or is being allocated for it. In the second case the request waits behind the
+allocation. Otherwise the bank answers OP_RSP_RETRY, and the adapter sends the request to the
+locator again. This happens when the bank locked the line as a victim after the locator forwarded
+the request. The victim report reaches the locator before the retried request, which then waits in
+the conflict queue.
+
+Requests to one line meet at the bank that holds it, where they are served in the order in which
+they reach its arbiter. A request to a line with an open transaction waits in the transaction table
+behind it, or at the head of its input queue while the table is full. The arbiter serves the other
+queues meanwhile.
+
+Directory
+---------
+
+The bank keeps the following directory state for every line it holds. Other copies in the table
+below means copies held by cores other than the requester r.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - State
+     - Meaning
+   * - I
+     - no L1 holds the line
+   * - S
+     - the L1s whose sharer bits are set hold clean read-only copies
+   * - E
+     - one L1 holds the line and may have written it without telling the L2
+   * - M
+     - one L1 holds the line for writing
+
+The dirty bit says that the L2 copy is newer than memory. The sticky shared bit and the migration
+counter serve the migration policy (see the Architecture chapter, section Migration policy).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 34 10 18
+
+   * - Request from r
+     - Directory before
+     - Bank action
+     - Grant
+     - Directory after
+   * - ReadShared
+     - I
+     - send data
+     - E
+     - E, r
+   * - ReadShared
+     - S
+     - send data
+     - S
+     - S, r added
+   * - ReadShared
+     - E or M at core o
+     - OP_SNP_DOWNGRADE to o (owner 1), merge dirty data
+     - S
+     - S, o kept only if keep = 1, r added
+   * - ReadUnique
+     - I
+     - send data
+     - M
+     - M, r
+   * - ReadUnique
+     - S
+     - OP_SNP_INVALIDATE to every other sharer (owner 0)
+     - M
+     - M, r
+   * - ReadUnique
+     - E or M at core o
+     - OP_SNP_INVALIDATE to o (owner 1), merge dirty data
+     - M
+     - M, r
+   * - Upgrade, r bit set
+     - S, E or M
+     - invalidate other copies, OP_RSP_ACK without data
+     - M
+     - M, r
+   * - Upgrade, r bit clear
+     - any
+     - served as ReadUnique with data
+     - M
+     - M, r
+   * - WriteBack, r bit set
+     - E or M
+     - OP_RSP_PULL, write the OP_WB_DATA beats, set dirty, clear r, OP_RSP_ACK
+     - I
+     - I
+   * - WriteBack, r bit clear
+     - any
+     - stale, OP_RSP_ACK without Pull
+     - I
+     - unchanged
+   * - Evict, r bit set
+     - S, E
+     - clear r, OP_RSP_ACK
+     - I
+     - I when no bit remains, otherwise S
+   * - Evict, r bit clear
+     - any
+     - stale, OP_RSP_ACK
+     - I
+     - unchanged
+
+A request that needs snoops keeps the line open until every snoop answer has arrived. An answer
+with ``keep`` = 0 clears the core's sharer bit, and ``keep`` = 1 leaves it set with the core holding
+S. An answer with ``dirty`` = 1 brings two beats, which replace the L2 data with their poison bits
+and set the dirty bit. The coherence engine sends one snoop flit per target and cycle.
+
+Fill and eviction
+-----------------
+
+A miss at the locator needs a free miss-status register, a fill buffer of the line's static bank
+(of its sub-bank in the hub), a command credit for that bank, a write-back credit, and no other
+victim choice pending in that bank and set. Until all are free the miss waits, and later lookups go
+on. A fill then runs as follows.
+
+#. The locator takes the register and the credits and, in the same cycle, sends OP_ALLOCATE to the
+   static bank and OP_MEM_READ to the memory interface of the bankset. Both carry the register
+   number and the fill id, and the Read carries the static bank number.
+#. The bank picks a victim way. It takes an invalid way first and otherwise the pseudo-LRU way,
+   never a locked way or one with an open transaction. It locks the way and reports it with
+   OP_VICTIM.
+#. The locator clears the pending victim choice of that bank and set and checks the victim against
+   its miss-status registers and migration slots. A migration that moves the victim line is
+   cancelled. A valid victim becomes transient. A victim with ``valid_line`` = 0 also counts as
+   VictimDone, and its write-back credit returns at once.
+#. For a valid victim the bank fences, for the victim line, the adapters that near-probe it (the
+   core of a yard bank, every core for a hub bank) and waits for every fence answer. It then sends
+   OP_SNP_INVALIDATE to every sharer, with owner set for an E or M owner, and collects the answers
+   and any dirty data. When the line is dirty in the L2 or an L1 returned data, the bank sends
+   OP_MEM_WRITE and waits for OP_WB_ACK, which comes once the write-back buffer holds both beats.
+   It then sends OP_VICTIM_DONE, with ``dirty`` = 1 when it sent a write-back.
+#. The memory interface reads the line and sends it to the bank as OP_FILL, two flits with the
+   fill id. In the cycle after the mesh accepts the last flit, it sends FillSent on the sideband.
+#. The fill data waits in the fill buffer named by its id, also when it arrives before the
+   Allocate. Once the Allocate and both beats are present and the victim has left, the bank
+   installs the line, grants E for a ReadShared and M for a ReadUnique or Upgrade, sends
+   OP_RSP_DATA with ``miss`` = 1, and returns the fill buffer with OP_CREDIT (CREDIT_FILL).
+#. The locator frees the miss-status register when both FillSent and VictimDone have arrived,
+   writes the new tag into its table and replays the line's conflict queue.
+
+Because the register is freed at FillSent, a forwarded request can reach the bank before the line
+is installed, and the bank holds it behind the allocation. A fill buffer id is reused only after
+its line is installed, so data of an earlier fill still in the mesh can never land in a new
+allocation. VictimDone follows the write-back acknowledgment, so a later miss to the victim line
+finds its data in the write-back buffer or its write tracked until the B response.
+
+Locator transient states
+------------------------
+
+A line is transient at the locator while an operation that changes where it lives or whether it
+is valid is in progress. Requests to a transient line wait in the line's conflict queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Transient state
+     - Begins
+     - Ends
+   * - miss
+     - miss-status register allocated
+     - FillSent and VictimDone both arrived
+   * - victim
+     - OP_VICTIM with ``valid_line`` = 1
+     - OP_VICTIM_DONE
+   * - parity eviction
+     - OP_PARITY_ERR for the way holding the line
+     - OP_CMD_DONE
+   * - maintenance
+     - OP_MAINT_WAY sent
+     - OP_CMD_DONE
+   * - migrating
+     - migration started, or victim reported by a LockVictim
+     - commit or cancellation
+
+The conflict queue is a FIFO per line. When a transient state ends, the queued requests of the line
+go back through the lookup in arrival order. A request for a line that still has queued requests
+joins the queue even after the transient state has ended, so no request overtakes an older one.
+When the conflict queue is full, the locator stops taking requests from its input queue, and
+replays continue.
+
+At most one victim choice, an Allocate or a LockVictim, is pending per bank and set. A Lock for a
+line waits at the locator while a victim choice is pending in the line's bank and set.
+
+Core port adapter
+-----------------
+
+The adapter accepts a core request once the block is initialized and a reorder-buffer slot is
+free, and a WriteBack only when one of its four line buffers is also free. The slot number is the
+request's ``txn``. A new request to a line for which the same core has an older request in flight
+is held until the older one completes. Responses leave for the core in request order.
+
+The core sends the two beats of a WriteBack after the request. They wait in a line buffer until
+the bank sends OP_RSP_PULL, and then go to that bank as OP_WB_DATA. An OP_RSP_ACK without a Pull
+drops them.
+
+Snoops and responses
+~~~~~~~~~~~~~~~~~~~~
+
+A snoop and a response for the same line can cross on their way to a core. The adapter orders them
+by the table below, so that no bank ever waits for a response that depends on another core. The
+L1 answers every snoop from the state it holds when the snoop is delivered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Request of this core to the line
+     - Snoop
+     - Action
+   * - none, not yet sent, WriteBack or Evict
+     - any
+     - deliver now
+   * - Upgrade, not answered
+     - Invalidate as sharer
+     - deliver now, and the bank will serve the Upgrade as a ReadUnique
+   * - ReadShared or ReadUnique, not answered
+     - any
+     - hold the snoop until the response is in the reorder buffer, because the bank has already
+       answered, then apply one of the two rows for answered requests
+   * - Upgrade, not answered
+     - as owner
+     - as the row above
+   * - answered, every older response present
+     - any
+     - deliver the snoop right after the response
+   * - answered, an older response missing
+     - any
+     - deliver now, pass the L1's answer on with ``keep`` set from the lowered grant, and lower
+       the buffered grant (Downgrade to S, Invalidate to I)
+   * - any, not answered
+     - OP_INV_ORDERED
+     - deliver at once as an Invalidate, because no answer of this bank can be behind it
+
+An OP_INV_ORDERED that finds its request answered follows the two rows for answered requests.
+Snoop answers go to the snooping bank as OP_SNP_RSP, followed by two data flits when the L1
+returned dirty data.
+
+The last answered row prevents a cycle between two cores whose reorder buffers each hold a response
+that the other core's snoop would otherwise wait behind. Lowering the grant keeps the directory in
+step with the core, because the bank clears the sharer bit exactly when ``keep`` is 0. The core
+retries a ReadUnique or Upgrade that completes below M.
+
+Probe fence
+~~~~~~~~~~~
+
+A fence for a line asks the adapter to flush its near probes for that line. The adapter answers
+OP_FENCE_ACK once every near probe for the line that it sent before the fence arrived has been
+answered by both banks. Near probes to a locked or absent line are answered at once, so a fence
+always completes.
+
+A bank fences a valid line before the line leaves it, whether by victim eviction, parity
+eviction, maintenance invalidation or migration. It fences the adapters that near-probe it, which
+are the yard bank's own core, or every core for a hub bank. Without the fence, a probe held up in
+the queue of the line's next bank could hit a second time after the line moved there, and grant
+the line twice. A core that was served by a near probe is always a near-prober of the bank that
+served it, so fencing the bank a line leaves is enough for every later location of the line.
+
+Migration
+---------
+
+A migration swaps line A in source bank X with victim B in destination bank Z of the same
+bankset, at the same set index. The migration engine holds the candidates, the four migration
+slots and their line buffers. The locator serializes the migration with every other access and
+sends all of its commands through its command port, so that a request forwarded after the commit
+reaches the bank behind the Install. The engine and its locator sit side by side and exchange
+start, commit and cancellation on direct ports.
+
+#. Bank X sends OP_CANDIDATE with A, its way and the destination bank number. The engine accepts
+   it when a slot is free (see the Architecture chapter, section Migration policy, for when it is
+   dropped), takes the slot and two line buffers, and asks the locator to start.
+#. The locator looks A up in order with other requests. It refuses the start when A is not
+   resident in the named bank and way, is transient or has queued requests, and the engine then
+   frees the slot.
+   Otherwise it marks A migrating and sends OP_LOCK (A, way) to X and OP_LOCK_VICTIM to Z. A
+   LockVictim is a victim choice in Z's set.
+#. X waits until A has no open transaction. If the named way holds A valid and unlocked, X locks
+   it, fences A and sends OP_LOCK_DATA with A's directory fields and data to the engine. Otherwise
+   it answers OP_NACK.
+#. Z picks a victim way as for a fill, locks it and reports it to the locator with OP_VICTIM. The
+   locator marks B migrating. When the way is valid, Z fences B and sends OP_LOCK_DATA for B.
+   An empty way is sent as OP_LOCK_DATA with ``valid_line`` = 0, and the migration becomes a move.
+#. When the engine holds both lock answers, it asks the locator to commit. In one step the locator
+   sends OP_INSTALL (A) to Z's way and either OP_INSTALL (B) or OP_RELEASE to X's way, rewrites
+   both table entries, and ends the migrating state of A and B. Install carries the directory
+   fields and data from the engine's buffer.
+#. A bank that takes an Install writes the tag, data and directory fields, sets the sticky shared
+   bit in a hub bank and clears it in a yard bank, clears the migration counter, unlocks the way
+   and sends OP_CMD_DONE. Release invalidates and unlocks the way. The slot is freed when both
+   banks have answered.
+
+From Lock until Install, Release or Unlock, the locked slot is not a valid copy. The one copy of
+the line is the data in the engine's buffer or on its way there or back, so every line has exactly
+one valid L2 copy at every moment. A locked line answers OP_RSP_MISS to near probes and
+OP_RSP_RETRY to forwarded requests.
+
+Cancellation and Nack
+~~~~~~~~~~~~~~~~~~~~~
+
+A demand request for A or B that reaches the locator before the commit cancels the migration, and
+so does a victim report or a maintenance operation that names A or B. The request waits in the
+line's conflict queue. Once both lock answers are in, the locator sends OP_UNLOCK to every way that
+was answered with OP_LOCK_DATA, ends the migrating state of A and B and replays their queues. The
+replayed requests reach each bank behind its Unlock. An Unlock makes the line valid again with the
+contents it had when it was locked, and the engine discards its buffered copy. The slot is freed
+when the Unlocks have been answered.
+
+A Nack from X cancels the migration in the same way, and only Z then receives an Unlock.
+
+Hub spill
+~~~~~~~~~
+
+When the destination is the hub and its set holds no invalid way, the victim is the hub set's
+pseudo-LRU line. It spills to the yard slot that A leaves and loses its sticky shared bit.
+
+Errors
+------
+
+Data errors
+~~~~~~~~~~~
+
+A correctable data error is corrected on the way out of the bank, and the event is counted with
+its address in the error log. An uncorrectable error is sent on with the poison bit of its beat
+set, logged and signaled on the interrupt. Poison is stored as the reserved check-bit pattern, so
+every later read of the beat sees it. It travels with the beat through fill buffers, the
+migration engine's buffers, the write-back buffer, AXI and the L1s. A correctable error on a
+migrating line moves the corrected data, and a poisoned line moves with its poison. Poisoned data
+is never returned as clean.
+
+Tag parity
+~~~~~~~~~~
+
+Forwarded requests and commands name the way, so a tag with a parity error never sends a request
+elsewhere. A bank that finds a parity error in a way treats the way as not holding the line. It
+answers OP_RSP_MISS to a near probe and OP_RSP_RETRY to a forwarded request, and reports the set,
+way and bank to the locator with OP_PARITY_ERR. A victim way whose tag fails parity is evicted in
+the same way, with the address from the locator table.
+
+The locator reads the line address of that way from its own table, makes the line transient and
+sends OP_PARITY_EVICT with the address and way. The bank fences the line as for a victim. It
+cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every
+answer. It then writes the line back
+poisoned, or writes the dirty data that an L1 returned with that data's own poison, waits for
+OP_WB_ACK, invalidates the way and sends OP_CMD_DONE. The locator invalidates its entry and
+replays the line's queue.
+
+The Invalidate of a parity eviction travels in the response class, behind the bank's earlier
+answers to that core. The request that found the error waits at the locator behind the eviction,
+and its adapter delivers the Invalidate at once because no answer to that request can be behind
+it. An ordinary snoop would be held by the adapter until that request is answered, which would
+never happen.
+
+A parity error in the locator table is logged as fatal and raises the interrupt. The contents of
+that bankset can no longer be trusted, and the block must be reset.
+
+Memory errors
+~~~~~~~~~~~~~
+
+A read with an SLVERR or DECERR response on any beat fills the line with both beats poisoned and
+is logged. A write with an error response is logged and raises the interrupt. The line's data is
+then lost.
+
+Credits
+-------
+
+The credit pools, their sizes and their rules are given in the Architecture chapter, section Flow
+control and credits. Near-probe credits return with the bank's first answer to the probe, and
+write-back credits return inside the locator or on the sideband. Every other credit returns as an
+OP_CREDIT message whose ``credit`` field names the pool. CREDIT_BANK_CMD carries the address of the
+command, which selects the hub sub-bank, and CREDIT_FILL carries the fill id.
+
+.. include:: models.rst
