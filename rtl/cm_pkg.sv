@@ -95,7 +95,7 @@ package cm_pkg;
   // snoops to cores
   typedef enum logic {
     SNP_INVALIDATE = 1'b0,
-    SNP_DOWNGRADE = 1'b1
+    SNP_DOWNGRADE  = 1'b1
   } cm_snp_e;
 
   // where a request was served
@@ -208,7 +208,7 @@ package cm_pkg;
   } cm_hdr_t;
 
   typedef struct packed {
-    cm_hdr_t hdr;
+    cm_hdr_t  hdr;
     cm_data_t data;
   } cm_flit_t;
 
@@ -217,7 +217,7 @@ package cm_pkg;
 
   // core port channels
   typedef struct packed {
-    cm_req_e op;
+    cm_req_e   op;
     cm_laddr_t addr;
   } cm_core_req_t;
 
@@ -270,12 +270,8 @@ package cm_pkg;
   localparam cm_router_t ROUTER_MEM1 = 4'd15;
 
   // edge routers and their center routers by core slot
-  localparam cm_router_t [7:0] SLOT_ROUTER = {
-    4'd4, 4'd8, 4'd13, 4'd14, 4'd11, 4'd7, 4'd2, 4'd1
-  };
-  localparam cm_router_t [7:0] SLOT_CENTER = {
-    4'd5, 4'd9, 4'd9, 4'd10, 4'd10, 4'd6, 4'd6, 4'd5
-  };
+  localparam cm_router_t [7:0] SLOT_ROUTER = {4'd4, 4'd8, 4'd13, 4'd14, 4'd11, 4'd7, 4'd2, 4'd1};
+  localparam cm_router_t [7:0] SLOT_CENTER = {4'd5, 4'd9, 4'd9, 4'd10, 4'd10, 4'd6, 4'd6, 4'd5};
 
   // hub bank and locator placement by bankset
   localparam cm_router_t [3:0] HUB_ROUTER = {4'd9, 4'd6, 4'd10, 4'd5};
@@ -385,7 +381,8 @@ package cm_pkg;
   endfunction
 
   // three banksets keep the bankset field in the tag so that no two lines alias
-  function automatic int unsigned tag_w(input int unsigned num_banksets, input int unsigned bank_kb);
+  function automatic int unsigned tag_w(input int unsigned num_banksets,
+                                        input int unsigned bank_kb);
     int unsigned width;
     width = LADDR_W - set_w(bank_kb);
     if (num_banksets != 3) begin
@@ -403,7 +400,7 @@ package cm_pkg;
     for (int unsigned digit = 0; digit < LADDR_W / 2; digit++) begin
       digit_sum = digit_sum + 6'(laddr[2*digit+:2]);
     end
-    fold = 4'(digit_sum[1:0]) + 4'(digit_sum[3:2]) + 4'(digit_sum[5:4]);
+    fold  = 4'(digit_sum[1:0]) + 4'(digit_sum[3:2]) + 4'(digit_sum[5:4]);
     fold2 = 3'(fold[1:0]) + 3'(fold[3:2]);
     case (fold2)
       3'd0, 3'd3, 3'd6: return 2'd0;
@@ -423,18 +420,16 @@ package cm_pkg;
     return bankset;
   endfunction
 
-  function automatic logic [MAX_SET_W-1:0] addr_set(input cm_laddr_t laddr,
-                                                    input int unsigned num_banksets,
-                                                    input int unsigned bank_kb);
+  function automatic logic [MAX_SET_W-1:0] addr_set(
+      input cm_laddr_t laddr, input int unsigned num_banksets, input int unsigned bank_kb);
     logic [MAX_SET_W-1:0] mask;
     mask = MAX_SET_W'((1 << set_w(bank_kb)) - 1);
     return MAX_SET_W'(laddr >> bankset_field_w(num_banksets)) & mask;
   endfunction
 
-  function automatic logic [MAX_TAG_W-1:0] addr_tag(input cm_laddr_t laddr,
-                                                    input int unsigned num_banksets,
-                                                    input int unsigned bank_kb);
-    cm_laddr_t high;
+  function automatic logic [MAX_TAG_W-1:0] addr_tag(
+      input cm_laddr_t laddr, input int unsigned num_banksets, input int unsigned bank_kb);
+    cm_laddr_t   high;
     int unsigned field_w;
     field_w = bankset_field_w(num_banksets);
     high = laddr >> (field_w + set_w(bank_kb));
@@ -445,29 +440,28 @@ package cm_pkg;
   endfunction
 
   // rebuild a line address from the bank's view of it
-  function automatic cm_laddr_t addr_join(input logic [MAX_TAG_W-1:0] tag,
-                                          input logic [MAX_SET_W-1:0] set,
-                                          input cm_bankset_t bankset,
-                                          input int unsigned num_banksets,
-                                          input int unsigned bank_kb);
-    cm_laddr_t laddr;
-    cm_laddr_t tag_bits;
-    cm_laddr_t set_bits;
+  function automatic cm_laddr_t addr_join(
+      input logic [MAX_TAG_W-1:0] tag, input logic [MAX_SET_W-1:0] set, input cm_bankset_t bankset,
+      input int unsigned num_banksets, input int unsigned bank_kb);
+    cm_laddr_t   laddr;
+    cm_laddr_t   tag_bits;
+    cm_laddr_t   set_bits;
     int unsigned field_w;
-    field_w = bankset_field_w(num_banksets);
+    field_w  = bankset_field_w(num_banksets);
     tag_bits = cm_laddr_t'(tag);
     set_bits = cm_laddr_t'(set);
     if (num_banksets == 3) begin
       laddr = ((tag_bits >> 2) << (field_w + set_w(bank_kb))) | (set_bits << field_w) |
-              (tag_bits & cm_laddr_t'(3));
+          (tag_bits & cm_laddr_t'(3));
     end else begin
       laddr = (tag_bits << (field_w + set_w(bank_kb))) | (set_bits << field_w) |
-              cm_laddr_t'(bankset) & cm_laddr_t'((1 << field_w) - 1);
+          cm_laddr_t'(bankset) & cm_laddr_t'((1 << field_w) - 1);
     end
     return laddr;
   endfunction
 
   // static placement, bank NUM_CORES is the hub bank
+  // verilog_format: off
   localparam logic [63:0][3:0] STATIC_BANK_NINE = {
     4'd0, 4'd8, 4'd7, 4'd6, 4'd5, 4'd4, 4'd3, 4'd2,
     4'd1, 4'd0, 4'd8, 4'd7, 4'd6, 4'd5, 4'd4, 4'd3,
@@ -488,9 +482,9 @@ package cm_pkg;
     4'd0, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0, 4'd4, 4'd3,
     4'd2, 4'd1, 4'd0, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0
   };
+  // verilog_format: on
 
-  function automatic cm_bank_t static_bank(input cm_laddr_t laddr,
-                                           input int unsigned num_cores,
+  function automatic cm_bank_t static_bank(input cm_laddr_t laddr, input int unsigned num_cores,
                                            input int unsigned num_banksets,
                                            input int unsigned bank_kb);
     logic [5:0] index;
@@ -502,9 +496,8 @@ package cm_pkg;
     return bankset[0];
   endfunction
 
-  function automatic cm_subbank_t addr_subbank(input cm_laddr_t laddr,
-                                               input int unsigned num_banksets,
-                                               input int unsigned bank_kb);
+  function automatic cm_subbank_t addr_subbank(
+      input cm_laddr_t laddr, input int unsigned num_banksets, input int unsigned bank_kb);
     return SUBBANK_W'(addr_set(laddr, num_banksets, bank_kb));
   endfunction
 
@@ -514,7 +507,8 @@ package cm_pkg;
     return (bank == cm_bank_t'(num_cores)) ? ep_hub(bankset) : ep_yard(cm_core_t'(bank), bankset);
   endfunction
 
-  function automatic cm_served_e served_by(input cm_ep_t ep, input cm_core_t core, input logic miss);
+  function automatic cm_served_e served_by(input cm_ep_t ep, input cm_core_t core,
+                                           input logic miss);
     cm_served_e served;
     if (miss) begin
       served = SERVED_MEMORY;
