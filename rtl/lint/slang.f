@@ -1,0 +1,2 @@
+// extra warnings, all treated as errors
+-Wextra

@@ -1,0 +1,209 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+usage() {
+  cat <<'USAGE'
+usage: scripts/sim.sh list
+       scripts/sim.sh key NAME
+       scripts/sim.sh seeds NAME
+       scripts/sim.sh build KEY
+       scripts/sim.sh run NAME SEED
+       scripts/sim.sh summary
+
+Builds and runs the self-checking tests from the repository root. Unit tests are found as
+dv/unit/<unit>/tb.f with top module tb_<unit>. Further tests and configurations are listed in
+dv/tests.list, one per line as "name | file list | top | build options | run options | seeds".
+Tests with the same file list, top and build options share one build, whose KEY the key command
+prints. The seeds field is optional and replaces SEEDS for that test.
+
+A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prints a line that
+is exactly "TEST PASSED". The summary counts every run and marks failures of tests named in
+dv/known_issues.txt as known. It fails if any other run failed.
+
+Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ and dv/, default
+the current directory), SEEDS (default "1 2"), TEST_TIMEOUT (default 120), VERILATOR_JOBS
+(default 1), SKIP_TESTS (names of tests to report as skipped).
+USAGE
+  exit 2
+}
+
+root=$(pwd)
+src_root=${SRC_ROOT:-$root}
+build_dir=${BUILD_DIR:-$root/build}
+timeout_seconds=${TEST_TIMEOUT:-120}
+jobs=${VERILATOR_JOBS:-1}
+
+trim() {
+  sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'
+}
+
+# name | file list | top | build options | run options | seeds
+test_table() {
+  local unit
+  for unit in "$root"/dv/unit/*/tb.f; do
+    [[ -e $unit ]] || continue
+    unit=$(basename "$(dirname "$unit")")
+    printf '%s|dv/unit/%s/tb.f|tb_%s||\n' "$unit" "$unit" "$unit"
+  done
+  if [[ -f $root/dv/tests.list ]]; then
+    sed -e 's/#.*//' "$root/dv/tests.list" | awk -F'|' 'NF >= 3'
+  fi
+}
+
+field() {
+  test_table | awk -F'|' -v name="$1" -v column="$2" '
+    { gsub(/^[ \t]+|[ \t]+$/, "", $1) }
+    $1 == name { print $column; found = 1; exit }
+    END { if (!found) exit 1 }' | trim
+}
+
+build_key() {
+  local top
+  top=$(field "$1" 3) || return 1
+  printf '%s.%s' "$top" "$(printf '%s|%s|%s' "$(field "$1" 2)" "$top" "$(field "$1" 4)" |
+    md5sum | cut -c1-8)"
+}
+
+result() {
+  mkdir -p "$build_dir/results"
+  printf '%s\n' "$3" >"$build_dir/results/$1.$2"
+}
+
+case ${1:-} in
+  list)
+    test_table | awk -F'|' '{ gsub(/^[ \t]+|[ \t]+$/, "", $1); print $1 }'
+    ;;
+
+  key)
+    [[ $# -eq 2 ]] || usage
+    key=$(build_key "$2")
+    echo "$key"
+    ;;
+
+  seeds)
+    [[ $# -eq 2 ]] || usage
+    seeds=$(field "$2" 6 || true)
+    echo "${seeds:-${SEEDS:-1 2}}"
+    ;;
+
+  build)
+    [[ $# -eq 2 ]] || usage
+    key=$2
+    dir=$build_dir/tests/$key
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    name=
+    for candidate in $("$0" list); do
+      if [[ $(build_key "$candidate") == "$key" ]]; then
+        name=$candidate
+        break
+      fi
+    done
+    if [[ -z $name ]]; then
+      echo "no test has build key $key" >"$dir/build.log"
+      exit 0
+    fi
+    file_list=$(field "$name" 2)
+    top=$(field "$name" 3)
+    options=$(field "$name" 4)
+    echo "build $key"
+    # shellcheck disable=SC2086
+    if (cd "$src_root" && verilator --binary --timing --assert -Wno-fatal \
+      --x-initial unique --x-assign unique --build-jobs "$jobs" \
+      -f "$file_list" --top-module "$top" -Mdir "$dir" $options) >"$dir/build.log" 2>&1; then
+      echo "$top" >"$dir/build.ok"
+    fi
+    ;;
+
+  run)
+    [[ $# -eq 3 ]] || usage
+    name=$2
+    seed=$3
+    dir=$build_dir/tests/$(build_key "$name" || echo unknown)
+    log=$dir/run.$name.$seed.log
+    if [[ " ${SKIP_TESTS:-} " == *" $name "* ]]; then
+      result "$name" "$seed" "SKIP $name seed=$seed: named in SKIP_TESTS"
+      exit 0
+    fi
+    if [[ ! -f $dir/build.ok ]]; then
+      result "$name" "$seed" "FAIL $name seed=$seed: build failed, see $dir/build.log"
+      exit 0
+    fi
+    top=$(cat "$dir/build.ok")
+    options=$(field "$name" 5)
+    status=0
+    # shellcheck disable=SC2086
+    (cd "$src_root" && timeout "$timeout_seconds" "$dir/V$top" +verilator+rand+reset+2 \
+      +seed="$seed" $options) >"$log" 2>&1 || status=$?
+    if [[ $status -eq 124 ]]; then
+      result "$name" "$seed" "FAIL $name seed=$seed: timed out after ${timeout_seconds} s"
+    elif [[ $status -ne 0 ]]; then
+      result "$name" "$seed" "FAIL $name seed=$seed: exit status $status, see $log"
+    elif ! grep -qx 'TEST PASSED' "$log"; then
+      result "$name" "$seed" "FAIL $name seed=$seed: no TEST PASSED line, see $log"
+    else
+      result "$name" "$seed" "PASS $name seed=$seed"
+    fi
+    echo "run $name seed=$seed: $(cut -d' ' -f1 "$build_dir/results/$name.$seed")"
+    ;;
+
+  summary)
+    passed=0
+    failed=0
+    skipped=0
+    known=0
+    unexpected=0
+    declare -A reasons=()
+    if [[ -f $root/dv/known_issues.txt ]]; then
+      while read -r name reason; do
+        [[ -z $name || $name == \#* ]] && continue
+        reasons[$name]=$reason
+      done <"$root/dv/known_issues.txt"
+    fi
+    shopt -s nullglob
+    files=("$build_dir"/results/*)
+    if [[ ${#files[@]} -eq 0 ]]; then
+      echo "no test results in $build_dir/results"
+      unexpected=1
+    fi
+    for file in "${files[@]}"; do
+      line=$(cat "$file")
+      read -r status name _ <<<"$line"
+      case $status in
+        PASS)
+          passed=$((passed + 1))
+          if [[ -n ${reasons[$name]+set} ]]; then
+            echo "$line (listed as a known issue, now passes)"
+          else
+            echo "$line"
+          fi
+          ;;
+        SKIP)
+          skipped=$((skipped + 1))
+          echo "$line"
+          ;;
+        *)
+          failed=$((failed + 1))
+          if [[ -n ${reasons[$name]+set} ]]; then
+            known=$((known + 1))
+            echo "$line (known issue: ${reasons[$name]})"
+          else
+            unexpected=$((unexpected + 1))
+            echo "$line"
+          fi
+          ;;
+      esac
+    done
+    [[ $known -gt 0 ]] && echo "$known of the failures are known issues"
+    if [[ $skipped -gt 0 ]]; then
+      echo "$passed passed, $failed failed, $skipped skipped"
+    else
+      echo "$passed passed, $failed failed"
+    fi
+    [[ $unexpected -eq 0 ]]
+    ;;
+
+  *)
+    usage
+    ;;
+esac
