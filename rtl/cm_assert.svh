@@ -24,13 +24,19 @@
 `define CM_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni) \
   `CM_ASSERT(name, $onehot0(sig), clk, rst_n)
 
-// valid must hold, and the payload stay stable, until ready
+// valid must hold, and the payload stay stable, until ready. The wait state is registered
+// because Verilator evaluates a |=> antecedent of another generate iteration.
 `define CM_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni) \
+  logic name``_wait_q; \
+  always_ff @(posedge clk or negedge rst_n) begin \
+    if (!(rst_n)) name``_wait_q <= 1'b0; \
+    else name``_wait_q <= (valid) && !(ready); \
+  end \
   name``_hold : assert property (@(posedge clk) disable iff (!(rst_n)) \
-    ((valid) && !(ready)) |=> (valid)) \
+    name``_wait_q |-> (valid)) \
     else $error("assertion %s_hold failed in %m", `"name`"); \
   name``_stable : assert property (@(posedge clk) disable iff (!(rst_n)) \
-    ((valid) && !(ready)) |=> $stable(payload)) \
+    name``_wait_q |-> $stable(payload)) \
     else $error("assertion %s_stable failed in %m", `"name`");
 
 `define CM_ASSERT_INIT(name, cond) \
