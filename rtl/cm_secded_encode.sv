@@ -10,13 +10,8 @@ module cm_secded_encode
 
   logic [SECDED_CHECK_W-1:0] parity;
 
-  always_comb begin
-    parity = '0;
-    for (int unsigned bit_index = 0; bit_index < SECDED_DATA_W; bit_index++) begin
-      if (data_i[bit_index]) begin
-        parity = parity ^ SECDED_COLUMNS[bit_index];
-      end
-    end
+  for (genvar row = 0; row < SECDED_CHECK_W; row++) begin : g_row
+    assign parity[row] = ^(data_i & SECDED_ROWS[row]);
   end
 
   assign check_o = poison_i ? (parity ^ SECDED_POISON) : parity;

@@ -26,6 +26,20 @@ package cm_secded_pkg;
   // more flipped bit leaves an even nonzero syndrome, so poison never decodes as clean or correctable.
   localparam cm_syndrome_t SECDED_POISON = 8'hfe;
 
+  // data bits covered by each check bit, the rows of the column table
+  function automatic logic [SECDED_CHECK_W-1:0][SECDED_DATA_W-1:0] secded_rows();
+    logic [SECDED_CHECK_W-1:0][SECDED_DATA_W-1:0] rows;
+    rows = '0;
+    for (int unsigned column = 0; column < SECDED_DATA_W; column++) begin
+      for (int unsigned row = 0; row < SECDED_CHECK_W; row++) begin
+        rows[row][column] = SECDED_COLUMNS[column][row];
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam logic [SECDED_CHECK_W-1:0][SECDED_DATA_W-1:0] SECDED_ROWS = secded_rows();
+
   // table sanity, checked at elaboration
   function automatic logic secded_table_ok();
     logic ok;
