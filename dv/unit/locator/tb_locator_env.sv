@@ -1,0 +1,648 @@
+module tb_locator_env
+  import cm_pkg::*;
+  import cm_locator_pkg::*;
+  import tb_locator_pkg::*;
+#(
+    parameter int unsigned NUM_CORES       = 8,
+    parameter int unsigned NUM_BANKSETS    = 4,
+    parameter int unsigned BANK_KB         = 256,
+    parameter int unsigned NUM_MSHRS       = 16,
+    parameter int unsigned BANKSET         = 0,
+    parameter string       NAME            = "default",
+    parameter int unsigned RANDOM_CYCLES   = 4000,
+    parameter int unsigned WATCHDOG_CYCLES = 200000
+) (
+    input  logic clk_i,
+    output logic done_o
+);
+
+  localparam int unsigned TARGETS = NUM_CORES + HUB_SUBBANKS;
+
+  logic                             rst_n;
+  logic          [ NUM_CLASSES-1:0] tx_valid;
+  cm_flit_t                         tx_flit       [NUM_CLASSES];
+  logic          [ NUM_CLASSES-1:0] tx_ready;
+  logic                             rx_valid;
+  cm_flit_t                         rx_flit;
+  logic          [ NUM_CLASSES-1:0] rx_ready;
+  cm_fill_sent_t                    fill_sent;
+  logic          [             1:0] wb_credit;
+  logic                             init_done;
+  logic                             fatal_valid;
+  cm_laddr_t                        fatal_addr;
+  int unsigned                      cmd_pool      [    TARGETS];
+  logic          [FILL_BUFFERS-1:0] fill_pool     [    TARGETS];
+  int unsigned                      wb_pool;
+  int unsigned                      mshr_busy;
+  int unsigned                      conflict_busy;
+
+  int unsigned                      seed;
+  int unsigned                      resets;
+  loc_config                        cfg;
+  loc_env                           env;
+  bit                               running;
+  longint                           cycle;
+
+  cm_locator #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .NUM_MSHRS   (NUM_MSHRS),
+      .BANKSET     (BANKSET)
+  ) dut (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .ep_tx_valid_o       (tx_valid),
+      .ep_tx_flit_o        (tx_flit),
+      .ep_tx_ready_i       (tx_ready),
+      .ep_rx_valid_i       (rx_valid),
+      .ep_rx_flit_i        (rx_flit),
+      .ep_rx_ready_o       (rx_ready),
+      .fill_sent_i         (fill_sent),
+      .wb_credit_i         (wb_credit),
+      .init_done_o         (init_done),
+      .parity_fatal_valid_o(fatal_valid),
+      .parity_fatal_addr_o (fatal_addr)
+  );
+
+  // credit pools inside the locator, read only by the idle check
+  for (genvar target = 0; target < TARGETS; target++) begin : g_pool
+    assign cmd_pool[target]  = 32'(dut.u_credits.g_cmd[target].count);
+    assign fill_pool[target] = dut.u_credits.fill_free_q[target];
+  end
+  assign wb_pool = 32'(dut.u_credits.wb_count);
+  assign mshr_busy = $countones(dut.u_mshr.valid_q);
+  assign conflict_busy = $countones(dut.u_conflict.valid_q);
+
+  // pipeline cases, counted so that a run shows it reached them
+  int unsigned cover_ahead_alloc;
+  int unsigned cover_held;
+  int unsigned cover_write_block;
+  int unsigned cover_stay;
+  int unsigned cover_pool_wait;
+  int unsigned cover_join;
+  int unsigned cover_victim_event;
+
+  always @(posedge clk_i) begin
+    if (rst_n && init_done) begin
+      if (dut.u_lookup.s1_advance && dut.u_lookup.s2_alloc &&
+          dut.u_lookup.s2_op_q.addr == dut.u_lookup.s1_line) begin
+        cover_ahead_alloc++;
+      end
+      if (dut.u_lookup.s1_valid_q && !dut.u_lookup.s1_advance) cover_held++;
+      if (dut.u_lookup.table_write_i && (dut.replay_valid || dut.request_valid))
+        cover_write_block++;
+      if (dut.u_lookup.conflict_stay_o) cover_stay++;
+      if (dut.u_lookup.s2_done && dut.u_lookup.s2_result_q == RESULT_MISS && !dut.u_lookup.s2_alloc) begin
+        cover_pool_wait++;
+      end
+      if (dut.u_lookup.s2_join) cover_join++;
+      if (dut.u_lookup.s1_advance && dut.u_lookup.victim_event_i &&
+          dut.u_lookup.victim_event_addr_i == dut.u_lookup.s1_line) begin
+        cover_victim_event++;
+      end
+    end
+  end
+
+  // flips tag bit 0 of one entry of the copy, through the array model
+  int unsigned flip_bank;
+  int unsigned flip_way;
+  int unsigned flip_set;
+  event        flip_now;
+
+  for (genvar bank = 0; bank < NUM_CORES + 1; bank++) begin : g_flip_bank
+    for (genvar way = 0; way < WAYS; way++) begin : g_flip_way
+      always @(flip_now) begin
+        if (flip_bank == bank && flip_way == way) begin
+          dut.u_table.g_bank[bank].g_way[way].u_ram.g_flop.memory_q[flip_set][0] =
+              !dut.u_table.g_bank[bank].g_way[way].u_ram.g_flop.memory_q[flip_set][0];
+        end
+      end
+    end
+  end
+
+  task automatic flip_copy(input int bank, input int way, input int set);
+    @(posedge clk_i);
+    #1;
+    flip_bank = bank;
+    flip_way  = way;
+    flip_set  = set;
+    ->flip_now;
+    #1;
+  endtask
+
+  // the models act at the falling edge, so every transfer happens at the next rising edge
+  always @(negedge clk_i) begin
+    cm_hdr_t hdr[NUM_CLASSES];
+    cm_hdr_t rx_hdr;
+    cycle++;
+    if (cycle > longint'(WATCHDOG_CYCLES)) $fatal(1, "[%s] watchdog expired", NAME);
+    if (!rst_n) begin
+      if (tx_valid != '0 || rx_ready != '0) $fatal(1, "[%s] port active in reset", NAME);
+    end
+    if (running && rst_n) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) hdr[cls] = tx_flit[cls].hdr;
+      env.step(tx_valid, hdr, rx_ready, fatal_valid, fatal_addr, tx_ready, rx_valid, rx_hdr,
+               fill_sent, wb_credit);
+      rx_flit = '{hdr: rx_hdr, data: '0};
+    end else begin
+      tx_ready  = '0;
+      rx_valid  = 1'b0;
+      rx_flit   = '0;
+      fill_sent = '0;
+      wb_credit = '0;
+    end
+  end
+
+  function automatic void fail(input string message);
+    $display("ERROR [%s] cycle %0d: %s", NAME, cycle, message);
+    $fatal(1, "locator testbench check failed");
+  endfunction
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(negedge clk_i);
+  endtask
+
+  // reset, then a far request in the first cycle the locator can take one
+  task automatic start(input bit in_traffic);
+    int        waited;
+    cm_laddr_t line;
+    if (in_traffic) begin
+      @(posedge clk_i);
+      #2;
+    end
+    rst_n   = 1'b0;
+    running = 1'b0;
+    wait_cycles(3);
+    cfg = new(NAME, NUM_CORES, NUM_BANKSETS, BANK_KB, NUM_MSHRS, BANKSET);
+    env = new(cfg);
+    env.seed(seed + resets * 7919 + (NUM_CORES * 131 + NUM_BANKSETS * 17 + BANK_KB) * 104729);
+    resets++;
+    env.build_pool(24, 24);
+    env.invalid_first_percent = 100;
+    line = cfg.make_line(env.random_tag(), 0);
+    void'(env.send(0, REQ_READ_SHARED, line));
+    env.first_access_pending = 1'b1;
+    @(posedge clk_i);
+    #2;
+    rst_n   = 1'b1;
+    running = 1'b1;
+    waited  = 0;
+    while (!init_done) begin
+      @(negedge clk_i);
+      if (!init_done && rx_ready[CLASS_REQ]) fail("request class ready before the tag sweep ended");
+      waited++;
+    end
+    if (waited + 1 < int'(BANK_KB) || waited > int'(BANK_KB) + 2) begin
+      fail($sformatf("tag sweep took %0d cycles for %0d sets", waited, BANK_KB));
+    end
+    wait_quiet(2000);
+  endtask
+
+  // every request answered, every model queue empty and every credit home
+  task automatic wait_quiet(input int limit);
+    int waited;
+    waited = 0;
+    while (!(env.idle() && credits_home())) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > limit) fail("traffic did not drain");
+    end
+    wait_cycles(4);
+    check_pools();
+  endtask
+
+  function automatic bit credits_home();
+    foreach (env.credits[core]) if (env.credits[core] != LOC_REQ_CREDITS) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic check_pools();
+    for (int target = 0; target < int'(TARGETS); target++) begin
+      if (cmd_pool[target] != BANK_CMD_CREDITS)
+        fail($sformatf("bank queue %0d pool at %0d", target, cmd_pool[target]));
+      if (fill_pool[target] != '1)
+        fail($sformatf("bank queue %0d fill ids %b", target, fill_pool[target]));
+    end
+    if (wb_pool != cfg.wb_share)
+      fail($sformatf("write-back pool at %0d of %0d", wb_pool, cfg.wb_share));
+    if (mshr_busy != 0 || conflict_busy != 0)
+      fail("miss registers or conflict queue busy when idle");
+    if (env.scoreboard.wb_outstanding != 0) fail("write-back credits outstanding when idle");
+  endtask
+
+  function automatic loc_alloc alloc_of(input cm_laddr_t line);
+    foreach (env.scoreboard.live[mshr]) begin
+      if (env.scoreboard.live[mshr].line == line) return env.scoreboard.live[mshr];
+    end
+    return null;
+  endfunction
+
+  task automatic wait_alloc(input cm_laddr_t line, output loc_alloc alloc);
+    int waited;
+    waited = 0;
+    alloc  = alloc_of(line);
+    while (alloc == null || !alloc.got_allocate) begin
+      @(negedge clk_i);
+      alloc = alloc_of(line);
+      waited++;
+      if (waited > 2000) fail($sformatf("no Allocate for line %h", line));
+    end
+  endtask
+
+  // lines that share one static bank and set
+  function automatic void crowded_lines(input int count, input int set, output cm_laddr_t lines[$]);
+    cm_laddr_t line;
+    int        bank;
+    int        tries;
+    lines.delete();
+    line = cfg.make_line(env.random_tag(), set);
+    bank = cfg.static_bank_of(line);
+    lines.push_back(line);
+    tries = 0;
+    while (lines.size() < count) begin
+      tries++;
+      if (tries > 10000) fail("no crowded lines");
+      line = cfg.make_line(env.random_tag(), set);
+      if (cfg.static_bank_of(line) == bank && line != lines[0]) lines.push_back(line);
+    end
+  endfunction
+
+  function automatic cm_laddr_t fresh_line(input int set);
+    cm_laddr_t line;
+    int        tries;
+    tries = 0;
+    do begin
+      line = cfg.make_line(env.random_tag(), set);
+      tries++;
+      if (tries > 1000) fail($sformatf("no fresh line in set %0d", set));
+    end while (!env.absent(
+        line
+    ) || env.in_pool(
+        line
+    ));
+    return line;
+  endfunction
+
+  function automatic void expect_outcome(input loc_request request, input string outcome);
+    if (request.outcome != outcome || !request.done) begin
+      fail($sformatf(
+           "request %0d for line %h ended in '%s', expected '%s'",
+           request.id,
+           request.line,
+           request.outcome,
+           outcome
+           ));
+    end
+  endfunction
+
+  // misses, then hits of every request type, then stale write-backs and evictions
+  task automatic directed_basic();
+    cm_laddr_t lines[$];
+    loc_request requests[$];
+    for (int index = 0; index < 6; index++) lines.push_back(fresh_line(index % 4));
+    foreach (lines[index])
+      requests.push_back(env.send(index % NUM_CORES, REQ_READ_SHARED, lines[index]));
+    wait_quiet(3000);
+    foreach (requests[index]) expect_outcome(requests[index], "allocate");
+    requests.delete();
+    requests.push_back(env.send(1, REQ_READ_UNIQUE, lines[0]));
+    requests.push_back(env.send(2, REQ_UPGRADE, lines[1]));
+    requests.push_back(env.send(3, REQ_WRITEBACK, lines[2]));
+    requests.push_back(env.send(0, REQ_EVICT, lines[3]));
+    requests.push_back(env.send(2, REQ_READ_SHARED, lines[4]));
+    wait_quiet(3000);
+    foreach (requests[index]) expect_outcome(requests[index], "forward");
+    requests.delete();
+    requests.push_back(env.send(1, REQ_WRITEBACK, fresh_line(1)));
+    requests.push_back(env.send(2, REQ_EVICT, fresh_line(2)));
+    requests.push_back(env.send(0, REQ_UPGRADE, fresh_line(3)));
+    wait_quiet(3000);
+    expect_outcome(requests[0], "ack");
+    expect_outcome(requests[1], "ack");
+    expect_outcome(requests[2], "allocate");
+  endtask
+
+  // the second miss to one bank and set waits for the first victim report
+  task automatic directed_same_set();
+    cm_laddr_t  lines  [$];
+    loc_request first;
+    loc_request second;
+    loc_alloc   alloc;
+    crowded_lines(2, 5 % int'(cfg.sets), lines);
+    env.hold_report_for[lines[0]] = 1'b1;
+    first = env.send(0, REQ_READ_SHARED, lines[0]);
+    wait_alloc(lines[0], alloc);
+    second = env.send(1, REQ_READ_UNIQUE, lines[1]);
+    wait_cycles(80);
+    if (second.outcome != "") fail("second miss to a set left before the first victim report");
+    alloc.hold_report = 1'b0;
+    env.hold_report_for.delete(lines[0]);
+    wait_quiet(3000);
+    expect_outcome(first, "allocate");
+    expect_outcome(second, "allocate");
+    if (second.outcome_at <= alloc.victim_delivered_at)
+      fail("second Allocate ahead of the victim report");
+  endtask
+
+  // a request to a line between its victim report and VictimDone waits, then misses
+  task automatic directed_victim_line();
+    cm_laddr_t  lines  [$];
+    loc_request waiters[$];
+    loc_request late;
+    loc_alloc   alloc;
+    int         key;
+    crowded_lines(2, 6 % int'(cfg.sets), lines);
+    void'(env.send(0, REQ_READ_SHARED, lines[0]));
+    wait_quiet(3000);
+    key = cfg.static_bank_of(lines[0]) * int'(cfg.sets) + cfg.set_of(lines[0]);
+    env.force_victim[key] = lines[0];
+    env.hold_done_for[lines[1]] = 1'b1;
+    void'(env.send(1, REQ_READ_SHARED, lines[1]));
+    wait_alloc(lines[1], alloc);
+    while (alloc.victim_delivered_at < 0) @(negedge clk_i);
+    if (!alloc.victim_valid || alloc.victim_line != lines[0]) fail("forced victim not taken");
+    // every other core asks for the victim line, so the queue holds a few of them
+    late = env.send(2 % NUM_CORES, REQ_READ_UNIQUE, lines[0]);
+    while (late.delivered_at < 0) @(negedge clk_i);
+    for (int core = 3; core < NUM_CORES; core++)
+      waiters.push_back(env.send(core, REQ_READ_SHARED, lines[0]));
+    wait_cycles(80);
+    if (late.outcome != "") fail("request to a victim line left before VictimDone");
+    alloc.hold_done = 1'b0;
+    env.hold_done_for.delete(lines[1]);
+    wait_quiet(3000);
+    expect_outcome(late, "allocate");
+    if (late.outcome_at <= alloc.done_delivered_at) fail("victim line allocated before VictimDone");
+    foreach (waiters[index]) expect_outcome(waiters[index], "forward");
+  endtask
+
+  // a request to a line between FillSent and VictimDone waits, then goes to the new way
+  task automatic directed_fill_sent();
+    cm_laddr_t  lines [$];
+    loc_request late;
+    loc_alloc   alloc;
+    int         key;
+    crowded_lines(2, 7 % int'(cfg.sets), lines);
+    void'(env.send(0, REQ_READ_SHARED, lines[0]));
+    wait_quiet(3000);
+    key = cfg.static_bank_of(lines[0]) * int'(cfg.sets) + cfg.set_of(lines[0]);
+    env.force_victim[key] = lines[0];
+    env.hold_done_for[lines[1]] = 1'b1;
+    env.fill_delay_for[lines[1]] = 0;
+    void'(env.send(1, REQ_READ_SHARED, lines[1]));
+    wait_alloc(lines[1], alloc);
+    while (!alloc.fill_sent_delivered || alloc.victim_delivered_at < 0) @(negedge clk_i);
+    late = env.send(3 % NUM_CORES, REQ_READ_SHARED, lines[1]);
+    wait_cycles(80);
+    if (late.outcome != "") fail("request to a filled line left before VictimDone");
+    alloc.hold_done = 1'b0;
+    env.hold_done_for.delete(lines[1]);
+    env.fill_delay_for.delete(lines[1]);
+    wait_quiet(3000);
+    expect_outcome(late, "forward");
+    if (late.forward_bank != alloc.bank || late.forward_way != alloc.way)
+      fail("forward to the wrong way");
+    if (late.outcome_at <= alloc.done_delivered_at) fail("filled line forwarded before VictimDone");
+  endtask
+
+  // every core asks for one absent line at once: one miss, the rest forwarded in order
+  task automatic directed_burst();
+    cm_laddr_t  line;
+    loc_request requests[$];
+    int         misses;
+    line = fresh_line(3);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      requests.push_back(env.send(core, (core % 2 == 0) ? REQ_READ_SHARED : REQ_READ_UNIQUE, line));
+    end
+    wait_quiet(3000);
+    misses = 0;
+    foreach (requests[index]) begin
+      if (requests[index].outcome == "allocate") misses++;
+      else expect_outcome(requests[index], "forward");
+    end
+    if (misses != 1) fail($sformatf("burst to one line made %0d misses", misses));
+  endtask
+
+  // a miss is issued within a few cycles while the lookup forwards a request in every cycle
+  task automatic directed_issue_under_stream();
+    cm_laddr_t  hits      [$];
+    int         per_target[int];
+    int         target;
+    loc_request miss;
+    loc_alloc   alloc;
+    int         core;
+    foreach (env.location[line]) begin
+      target = cfg.target_of(env.location[line] / (int'(cfg.sets) * WAYS), line);
+      if (hits.size() < 16 && (!per_target.exists(target) || per_target[target] < 3)) begin
+        per_target[target] = per_target.exists(target) ? per_target[target] + 1 : 1;
+        hits.push_back(line);
+      end
+    end
+    if (hits.size() < 8) fail("too few resident lines for a forward stream");
+    env.ready_percent = 100;
+    env.process_percent = 100;
+    env.requests_first = 1'b1;
+    miss = env.send(0, REQ_READ_SHARED, fresh_line(2));
+    core = 1;
+    foreach (hits[index]) begin
+      loc_request hit;
+      while (env.line_busy[core%NUM_CORES].exists(
+          hits[index]
+      ) && env.line_busy[core%NUM_CORES][hits[index]] != 0) begin
+        core++;
+      end
+      hit = env.send(core % NUM_CORES, REQ_READ_SHARED, hits[index]);
+      hit.ready_at = env.now + 1;
+      core++;
+    end
+    wait_alloc(miss.line, alloc);
+    while (alloc.read_at < 0) @(negedge clk_i);
+    $display("[%s] MEM_READ %0d cycles after its request behind a forward stream", NAME,
+             alloc.read_at - miss.delivered_at);
+    if (alloc.read_at - miss.delivered_at > 6) begin
+      fail($sformatf(
+           "MEM_READ %0d cycles after its request behind a forward stream",
+           alloc.read_at - miss.delivered_at
+           ));
+    end
+    env.requests_first  = 1'b0;
+    env.ready_percent   = 75;
+    env.process_percent = 70;
+    wait_quiet(3000);
+    expect_outcome(miss, "allocate");
+  endtask
+
+  // more misses than miss registers
+  task automatic directed_exhaust();
+    loc_request requests  [$];
+    cm_laddr_t  line;
+    int         peak;
+    int         per_target[int];
+    int         target;
+    int         attempt;
+    // at most two misses per bank queue, so that fill buffers never run out first
+    attempt = 0;
+    while (requests.size() < int'(NUM_MSHRS) + 4) begin
+      attempt++;
+      line   = fresh_line(attempt % int'(cfg.sets));
+      target = cfg.target_of(cfg.static_bank_of(line), line);
+      if (per_target.exists(target) && per_target[target] >= 2) continue;
+      per_target[target] = per_target.exists(target) ? per_target[target] + 1 : 1;
+      env.fill_delay_for[line] = 150;
+      requests.push_back(env.send(requests.size() % NUM_CORES, REQ_READ_SHARED, line));
+    end
+    wait_cycles(100);
+    if (env.scoreboard.live.num() != int'(NUM_MSHRS)) begin
+      fail($sformatf("%0d misses live with %0d registers", env.scoreboard.live.num(), NUM_MSHRS));
+    end
+    peak = 0;
+    foreach (requests[index]) if (requests[index].outcome == "") peak++;
+    if (peak != 4) fail($sformatf("%0d misses waiting for a register, expected 4", peak));
+    wait_quiet(5000);
+    foreach (requests[index]) begin
+      expect_outcome(requests[index], "allocate");
+      env.fill_delay_for.delete(requests[index].line);
+    end
+  endtask
+
+  // parity eviction through a report, through a forward, and a report of an empty way
+  task automatic directed_parity();
+    cm_laddr_t  line;
+    cm_laddr_t  second_line;
+    loc_request late;
+    loc_request probe;
+    int         evictions;
+    line = fresh_line(2);
+    second_line = fresh_line(3);
+    void'(env.send(0, REQ_READ_SHARED, line));
+    void'(env.send(1, REQ_READ_SHARED, second_line));
+    wait_quiet(3000);
+    env.parity_delay_min = 150;
+    env.parity_delay_max = 150;
+    evictions = env.scoreboard.parity_evictions;
+    env.corrupt(line, 1'b1);
+    while (env.scoreboard.parity_evictions == evictions) @(negedge clk_i);
+    late = env.send(2 % NUM_CORES, REQ_READ_SHARED, line);
+    wait_cycles(60);
+    if (late.outcome != "") fail("request left during a parity eviction");
+    wait_quiet(3000);
+    expect_outcome(late, "allocate");
+    env.parity_delay_min = 2;
+    env.parity_delay_max = 25;
+    env.corrupt(second_line, 1'b0);
+    probe = env.send(3 % NUM_CORES, REQ_READ_UNIQUE, second_line);
+    wait_quiet(3000);
+    expect_outcome(probe, "allocate");
+    if (env.scoreboard.parity_evictions != evictions + 2) fail("parity eviction count");
+    env.report_empty_way(fresh_line(1));
+    wait_quiet(3000);
+    if (env.scoreboard.parity_evictions != evictions + 2) fail("report of an empty way evicted");
+  endtask
+
+  // a flipped bit in the locator's own copy is reported with the line it now names
+  task automatic directed_copy_parity();
+    cm_laddr_t  line;
+    loc_request request;
+    int         index;
+    int         bank;
+    int         way;
+    int         set;
+    line = fresh_line(1);
+    void'(env.send(0, REQ_READ_SHARED, line));
+    wait_quiet(3000);
+    index = env.location[line];
+    bank = index / (int'(cfg.sets) * WAYS);
+    way = index % WAYS;
+    set = cfg.set_of(line);
+    env.fatal_expected = 1'b1;
+    env.fatal_addr = addr_join(
+        addr_tag(
+            line, NUM_BANKSETS, BANK_KB
+        ) ^ MAX_TAG_W'(1),
+        MAX_SET_W'(set),
+        cm_bankset_t'(BANKSET),
+        NUM_BANKSETS,
+        BANK_KB
+    );
+    flip_copy(bank, way, set);
+    request = env.send(1, REQ_WRITEBACK, fresh_line(set));
+    while (env.fatal_seen == 0) @(negedge clk_i);
+    flip_copy(bank, way, set);
+    env.fatal_expected = 1'b0;
+    wait_quiet(3000);
+    expect_outcome(request, "ack");
+  endtask
+
+  task automatic random_phase(input int cycles);
+    env.invalid_first_percent = 50;
+    env.generate_on = 1'b1;
+    env.parity_injection = 1'b1;
+    env.foreign_fill_sent = 1'b1;
+    wait_cycles(cycles);
+    env.generate_on = 1'b0;
+    env.parity_injection = 1'b0;
+    wait_quiet(20000);
+    env.invalid_first_percent = 100;
+  endtask
+
+  task automatic report();
+    $display("[%s] forwards %0d allocations %0d stale acks %0d retries %0d parity evictions %0d",
+             NAME, env.scoreboard.forwards, env.scoreboard.allocations, env.scoreboard.acks,
+             env.scoreboard.retries, env.scoreboard.parity_evictions);
+    $display(
+        "[%s] requests behind another of their line %0d, peak live miss registers %0d, victims %0d valid %0d",
+        NAME, env.scoreboard.ordered_behind, env.scoreboard.live_peak, env.victims,
+        env.valid_victims);
+    $display(
+        "[%s] fastest forward %0d cycles and MEM_READ %0d cycles after the request cycle on the port",
+        NAME, env.scoreboard.forward_latency, env.scoreboard.read_latency);
+    $display(
+        "[%s] pipeline: held %0d, read blocked by a write %0d, behind an allocation %0d, joined a queue %0d, replay waits again %0d, waits for a register %0d, victim report in the compare cycle %0d",
+        NAME, cover_held, cover_write_block, cover_ahead_alloc, cover_join, cover_stay,
+        cover_pool_wait, cover_victim_event);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    resets = 0;
+    done_o = 1'b0;
+    running = 1'b0;
+    cycle = 0;
+    rst_n = 1'b0;
+    tx_ready = '0;
+    rx_valid = 1'b0;
+    rx_flit = '0;
+    fill_sent = '0;
+    wb_credit = '0;
+
+    start(1'b0);
+    directed_basic();
+    directed_burst();
+    directed_same_set();
+    directed_victim_line();
+    directed_fill_sent();
+    directed_exhaust();
+    directed_issue_under_stream();
+    directed_parity();
+    report();
+
+    random_phase(int'(RANDOM_CYCLES));
+    env.ready_percent   = 30;
+    env.process_percent = 30;
+    env.max_outstanding = 8;
+    random_phase(int'(RANDOM_CYCLES) / 2);
+    report();
+
+    // reset in the middle of traffic, then traffic again from a clean locator
+    env.generate_on = 1'b1;
+    wait_cycles(int'(RANDOM_CYCLES) / 4 + env.random(0, 50));
+    start(1'b1);
+    random_phase(int'(RANDOM_CYCLES) / 2);
+    directed_copy_parity();
+    report();
+
+    done_o = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,574 @@
+`include "cm_assert.svh"
+
+module cm_locator
+  import cm_pkg::*;
+  import cm_locator_pkg::*;
+#(
+    parameter int unsigned NUM_CORES    = 8,
+    parameter int unsigned NUM_BANKSETS = 4,
+    parameter int unsigned BANK_KB      = 256,
+    parameter int unsigned NUM_MSHRS    = 16,
+    parameter int unsigned BANKSET      = 0
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    output logic          [NUM_CLASSES-1:0] ep_tx_valid_o,
+    output cm_flit_t                        ep_tx_flit_o        [NUM_CLASSES],
+    input  logic          [NUM_CLASSES-1:0] ep_tx_ready_i,
+    input  logic                            ep_rx_valid_i,
+    // no message to the locator carries data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cm_flit_t                        ep_rx_flit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [NUM_CLASSES-1:0] ep_rx_ready_o,
+    input  cm_fill_sent_t                   fill_sent_i,
+    input  logic          [            1:0] wb_credit_i,
+    output logic                            init_done_o,
+    output logic                            parity_fatal_valid_o,
+    output cm_laddr_t                       parity_fatal_addr_o
+);
+
+  localparam int unsigned BANKS = NUM_CORES + 1;
+  localparam int unsigned SET_W = set_w(BANK_KB);
+  localparam int unsigned TAG_W = tag_w(NUM_BANKSETS, BANK_KB);
+  localparam int unsigned TARGETS = loc_targets(NUM_CORES);
+  localparam int unsigned INPUT_DEPTH = NUM_CORES * LOC_REQ_CREDITS + 1;
+  localparam int unsigned WB_RETURN_W = $clog2(WB_RETURN_MAX + 1);
+  localparam int unsigned MSHR_INDEX_W = $clog2(NUM_MSHRS);
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [TAG_W-1:0] tag_t;
+
+  // fields of a response the locator acts on
+  typedef struct packed {
+    cm_op_e     op;
+    cm_ep_t     src;
+    cm_laddr_t  addr;
+    cm_mshr_t   mshr;
+    cm_fill_t   fill;
+    cm_way_t    way;
+    cm_bank_t   bank;
+    cm_credit_e credit;
+    logic       valid_line;
+    logic       dirty;
+  } response_t;
+
+  logic                                                   rx_enable_q;
+  logic                                                   init_done;
+  cm_hdr_t                                                rx_hdr;
+  logic                                                   rx_request;
+  cm_loc_op_t                                             rx_op;
+  logic                                                   input_in_valid;
+  logic                                                   input_in_ready;
+  logic                                                   input_out_valid;
+  cm_loc_op_t                                             input_out_op;
+  logic                                                   request_valid;
+  cm_loc_op_t                                             request_op;
+  logic                                                   request_take;
+
+  logic                                                   response_valid_q;
+  response_t                                              response_q;
+  logic                                                   credit_bank_cmd;
+  logic                                                   credit_fill;
+  cm_loc_target_t                                         credit_target;
+  logic                                                   victim;
+  logic                                                   victim_done;
+  logic                                                   parity_report;
+  logic                                                   cmd_done;
+  logic                                                   wb_return_own;
+  logic           [ WB_RETURN_W-1:0]                      wb_return;
+  logic                                                   fill_sent;
+
+  logic                                                   table_read;
+  logic           [       SET_W-1:0]                      table_read_set;
+  logic           [       BANKS-1:0][WAYS-1:0]            table_valid;
+  logic           [       BANKS-1:0][WAYS-1:0][TAG_W-1:0] table_tag;
+  logic           [       BANKS-1:0][WAYS-1:0]            table_parity_error;
+  cm_laddr_t                                              victim_line;
+  logic                                                   table_write;
+  logic           [       SET_W-1:0]                      table_write_set;
+  cm_bank_t                                               table_write_bank;
+  cm_way_t                                                table_write_way;
+  logic                                                   table_write_valid;
+  logic           [       TAG_W-1:0]                      table_write_tag;
+
+  logic                                                   mshr_free_any;
+  cm_mshr_t                                               mshr_free_index;
+  logic                                                   mshr_alloc;
+  cm_loc_op_t                                             mshr_alloc_op;
+  logic           [   NUM_MSHRS-1:0]                      mshr_valid;
+  cm_laddr_t                                              mshr_line                [   NUM_MSHRS];
+  logic           [   NUM_MSHRS-1:0]                      mshr_victim_active;
+  cm_laddr_t                                              mshr_victim              [   NUM_MSHRS];
+  cm_bank_t                                               mshr_bank                [   NUM_MSHRS];
+  logic           [   NUM_MSHRS-1:0]                      mshr_free_event;
+  logic           [   NUM_MSHRS-1:0]                      victim_end_event;
+  logic                                                   issue_valid;
+  cm_mshr_t                                               issue_index;
+  cm_laddr_t                                              issue_addr;
+  cm_req_e                                                issue_req;
+  cm_core_t                                               issue_core;
+  cm_txn_t                                                issue_txn;
+  cm_bank_t                                               issue_bank;
+  cm_loc_target_t                                         issue_target;
+  logic                                                   issue_ready;
+
+  logic           [    CONFLICT_W:0]                      conflict_free;
+  cm_laddr_t                                              conflict_line;
+  logic                                                   conflict_has_line;
+  logic                                                   conflict_pool_waiting;
+  logic                                                   conflict_enqueue;
+  cm_loc_op_t                                             conflict_op;
+  cm_loc_wait_t                                           conflict_wait;
+  logic                                                   conflict_stay;
+  logic                                                   conflict_complete;
+  cm_loc_entry_t                                          conflict_index;
+  logic                                                   conflict_successor_waits;
+  cm_loc_wait_t                                           conflict_successor_wait;
+  logic                                                   replay_valid;
+  cm_loc_entry_t                                          replay_index;
+  cm_loc_op_t                                             replay_op;
+  logic                                                   replay_take;
+
+  logic                                                   parity_valid;
+  cm_loc_op_t                                             parity_op;
+  logic                                                   parity_take;
+  logic                                                   slot_free;
+  cm_loc_slot_t                                           slot_index;
+  logic                                                   slot_start;
+  cm_laddr_t                                              slot_start_line;
+  cm_bank_t                                               slot_start_bank;
+  cm_way_t                                                slot_start_way;
+  logic           [PARITY_SLOTS-1:0]                      slot_valid;
+  cm_laddr_t                                              slot_line                [PARITY_SLOTS];
+  logic           [PARITY_SLOTS-1:0]                      parity_end_event;
+  logic                                                   parity_clear;
+  cm_bank_t                                               parity_clear_bank;
+  logic           [       SET_W-1:0]                      parity_clear_set;
+  cm_way_t                                                parity_clear_way;
+
+  logic                                                   cmd_valid;
+  cm_hdr_t                                                cmd_hdr;
+  cm_loc_target_t                                         cmd_target;
+  logic                                                   cmd_ready;
+  logic                                                   ack_valid;
+  cm_hdr_t                                                ack_hdr;
+  logic                                                   ack_ready;
+  logic           [     TARGETS-1:0]                      cmd_available;
+  logic           [     TARGETS-1:0]                      fill_available;
+  logic                                                   wb_available;
+  logic                                                   cmd_take;
+  cm_loc_target_t                                         cmd_take_target;
+  logic                                                   fill_take;
+  cm_fill_t                                               fill_take_id;
+  logic                                                   wb_take;
+  logic                                                   owed_valid;
+  cm_core_t                                               owed_core;
+  logic                                                   owed_sent;
+
+  // receive side
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_enable_q <= 1'b0;
+    end else begin
+      rx_enable_q <= 1'b1;
+    end
+  end
+
+  // Far requests are credited by the adapters, so the input queue always has room. Snoops are
+  // never addressed to the locator and are taken only to be flagged.
+  always_comb begin
+    ep_rx_ready_o = '0;
+    ep_rx_ready_o[CLASS_REQ] = init_done;
+    ep_rx_ready_o[CLASS_SNP] = rx_enable_q;
+    ep_rx_ready_o[CLASS_RSP] = rx_enable_q;
+  end
+
+  assign rx_hdr = ep_rx_flit_i.hdr;
+  assign rx_request = ep_rx_valid_i && rx_hdr.cls == CLASS_REQ && rx_hdr.op == OP_REQ_FAR;
+
+  always_comb begin
+    rx_op = '0;
+    rx_op.kind = LOC_OP_REQUEST;
+    rx_op.req = rx_hdr.req;
+    rx_op.addr = rx_hdr.addr;
+    rx_op.core = rx_hdr.core;
+    rx_op.txn = rx_hdr.txn;
+  end
+
+  // input queue with bypass
+  cm_fifo #(
+      .T    (cm_loc_op_t),
+      .DEPTH(INPUT_DEPTH)
+  ) u_input_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (input_in_valid),
+      .in_ready_o (input_in_ready),
+      .in_data_i  (rx_op),
+      .out_valid_o(input_out_valid),
+      .out_ready_i(request_take),
+      .out_data_o (input_out_op),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign request_valid = input_out_valid || rx_request;
+  assign request_op = input_out_valid ? input_out_op : rx_op;
+  assign input_in_valid = rx_request && (input_out_valid || !request_take);
+
+  // registered responses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_valid_q <= 1'b0;
+    end else begin
+      response_valid_q <= ep_rx_valid_i && rx_hdr.cls == CLASS_RSP;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ep_rx_valid_i && rx_hdr.cls == CLASS_RSP) begin
+      response_q.op <= rx_hdr.op;
+      response_q.src <= rx_hdr.src;
+      response_q.addr <= rx_hdr.addr;
+      response_q.mshr <= rx_hdr.mshr;
+      response_q.fill <= rx_hdr.fill;
+      response_q.way <= rx_hdr.way;
+      response_q.bank <= rx_hdr.bank;
+      response_q.credit <= rx_hdr.credit;
+      response_q.valid_line <= rx_hdr.valid_line;
+      response_q.dirty <= rx_hdr.dirty;
+    end
+  end
+
+  assign credit_bank_cmd = response_valid_q && response_q.op == OP_CREDIT &&
+                           response_q.credit == CREDIT_BANK_CMD;
+  assign credit_fill = response_valid_q && response_q.op == OP_CREDIT &&
+                       response_q.credit == CREDIT_FILL;
+  assign credit_target = ep_is_yard(
+      response_q.src
+  ) ? cm_loc_target_t'(ep_owner_core(
+      response_q.src
+  )) : loc_target(
+      cm_bank_t'(NUM_CORES), response_q.addr, NUM_CORES, NUM_BANKSETS, BANK_KB
+  );
+  assign victim = response_valid_q && response_q.op == OP_VICTIM;
+  assign victim_done = response_valid_q && response_q.op == OP_VICTIM_DONE;
+  assign parity_report = response_valid_q && response_q.op == OP_PARITY_ERR;
+  assign cmd_done = response_valid_q && response_q.op == OP_CMD_DONE;
+
+  // write-back credit returns
+  assign wb_return_own = (victim && !response_q.valid_line) || (victim_done && !response_q.dirty);
+  assign wb_return = WB_RETURN_W'(wb_credit_i) + WB_RETURN_W'(wb_return_own);
+
+  assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == cm_bankset_t'(BANKSET);
+
+  // The new line takes its way in the copy at the victim report, so the victim no longer
+  // matches there. The line stays hidden behind its miss register until the register is freed.
+  assign victim_line = mshr_line[MSHR_INDEX_W'(response_q.mshr)];
+
+  always_comb begin
+    table_write = victim || parity_clear;
+    table_write_set = parity_clear_set;
+    table_write_bank = parity_clear_bank;
+    table_write_way = parity_clear_way;
+    table_write_valid = 1'b0;
+    table_write_tag = '0;
+    if (victim) begin
+      table_write_set   = set_t'(addr_set(victim_line, NUM_BANKSETS, BANK_KB));
+      table_write_bank  = mshr_bank[MSHR_INDEX_W'(response_q.mshr)];
+      table_write_way   = response_q.way;
+      table_write_valid = 1'b1;
+      table_write_tag   = tag_t'(addr_tag(victim_line, NUM_BANKSETS, BANK_KB));
+    end
+  end
+
+  cm_locator_table #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB)
+  ) u_table (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_done_o   (init_done),
+      .read_i        (table_read),
+      .read_set_i    (table_read_set),
+      .valid_o       (table_valid),
+      .tag_o         (table_tag),
+      .parity_error_o(table_parity_error),
+      .write_i       (table_write),
+      .write_set_i   (table_write_set),
+      .write_bank_i  (table_write_bank),
+      .write_way_i   (table_write_way),
+      .write_valid_i (table_write_valid),
+      .write_tag_i   (table_write_tag)
+  );
+
+  assign init_done_o = init_done;
+
+  cm_locator_lookup #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .NUM_MSHRS   (NUM_MSHRS),
+      .BANKSET     (BANKSET)
+  ) u_lookup (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .init_done_i               (init_done),
+      .parity_valid_i            (parity_valid),
+      .parity_op_i               (parity_op),
+      .parity_take_o             (parity_take),
+      .replay_valid_i            (replay_valid),
+      .replay_index_i            (replay_index),
+      .replay_op_i               (replay_op),
+      .replay_take_o             (replay_take),
+      .request_valid_i           (request_valid),
+      .request_op_i              (request_op),
+      .request_take_o            (request_take),
+      .table_write_i             (table_write),
+      .table_read_o              (table_read),
+      .table_read_set_o          (table_read_set),
+      .table_valid_i             (table_valid),
+      .table_tag_i               (table_tag),
+      .table_parity_error_i      (table_parity_error),
+      .mshr_valid_i              (mshr_valid),
+      .mshr_line_i               (mshr_line),
+      .mshr_victim_active_i      (mshr_victim_active),
+      .mshr_victim_i             (mshr_victim),
+      .slot_valid_i              (slot_valid),
+      .slot_line_i               (slot_line),
+      .victim_event_i            (victim && response_q.valid_line),
+      .victim_event_addr_i       (response_q.addr),
+      .victim_event_mshr_i       (response_q.mshr),
+      .mshr_free_any_i           (mshr_free_any),
+      .mshr_free_index_i         (mshr_free_index),
+      .mshr_alloc_o              (mshr_alloc),
+      .mshr_alloc_op_o           (mshr_alloc_op),
+      .conflict_free_i           (conflict_free),
+      .conflict_line_o           (conflict_line),
+      .conflict_has_line_i       (conflict_has_line),
+      .conflict_pool_waiting_i   (conflict_pool_waiting),
+      .conflict_enqueue_o        (conflict_enqueue),
+      .conflict_op_o             (conflict_op),
+      .conflict_wait_o           (conflict_wait),
+      .conflict_stay_o           (conflict_stay),
+      .conflict_complete_o       (conflict_complete),
+      .conflict_index_o          (conflict_index),
+      .conflict_successor_waits_o(conflict_successor_waits),
+      .conflict_successor_wait_o (conflict_successor_wait),
+      .slot_free_i               (slot_free),
+      .slot_index_i              (slot_index),
+      .slot_start_o              (slot_start),
+      .slot_start_line_o         (slot_start_line),
+      .slot_start_bank_o         (slot_start_bank),
+      .slot_start_way_o          (slot_start_way),
+      .cmd_valid_o               (cmd_valid),
+      .cmd_hdr_o                 (cmd_hdr),
+      .cmd_target_o              (cmd_target),
+      .cmd_ready_i               (cmd_ready),
+      .ack_valid_o               (ack_valid),
+      .ack_hdr_o                 (ack_hdr),
+      .ack_ready_i               (ack_ready),
+      .parity_fatal_valid_o      (parity_fatal_valid_o),
+      .parity_fatal_addr_o       (parity_fatal_addr_o)
+  );
+
+  cm_locator_mshr #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .NUM_MSHRS   (NUM_MSHRS)
+  ) u_mshr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .free_any_o         (mshr_free_any),
+      .free_index_o       (mshr_free_index),
+      .alloc_i            (mshr_alloc),
+      .alloc_op_i         (mshr_alloc_op),
+      .valid_o            (mshr_valid),
+      .line_o             (mshr_line),
+      .victim_active_o    (mshr_victim_active),
+      .victim_o           (mshr_victim),
+      .bank_o             (mshr_bank),
+      .cmd_available_i    (cmd_available),
+      .fill_available_i   (fill_available),
+      .wb_available_i     (wb_available),
+      .issue_valid_o      (issue_valid),
+      .issue_index_o      (issue_index),
+      .issue_addr_o       (issue_addr),
+      .issue_req_o        (issue_req),
+      .issue_core_o       (issue_core),
+      .issue_txn_o        (issue_txn),
+      .issue_bank_o       (issue_bank),
+      .issue_target_o     (issue_target),
+      .issue_ready_i      (issue_ready),
+      .victim_i           (victim),
+      .victim_mshr_i      (response_q.mshr),
+      .victim_valid_line_i(response_q.valid_line),
+      .victim_addr_i      (response_q.addr),
+      .victim_bank_i      (response_q.bank),
+      .victim_done_i      (victim_done),
+      .victim_done_mshr_i (response_q.mshr),
+      .fill_sent_i        (fill_sent),
+      .fill_sent_mshr_i   (fill_sent_i.mshr),
+      .free_event_o       (mshr_free_event),
+      .victim_end_event_o (victim_end_event)
+  );
+
+  cm_locator_conflict #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_conflict (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .mshr_valid_i        (mshr_valid),
+      .mshr_victim_active_i(mshr_victim_active),
+      .mshr_free_any_i     (mshr_free_any),
+      .parity_valid_i      (slot_valid),
+      .mshr_free_event_i   (mshr_free_event),
+      .victim_end_event_i  (victim_end_event),
+      .parity_end_event_i  (parity_end_event),
+      .lookup_line_i       (conflict_line),
+      .has_line_o          (conflict_has_line),
+      .free_count_o        (conflict_free),
+      .pool_waiting_o      (conflict_pool_waiting),
+      .enqueue_i           (conflict_enqueue),
+      .enqueue_op_i        (conflict_op),
+      .enqueue_wait_i      (conflict_wait),
+      .replay_valid_o      (replay_valid),
+      .replay_index_o      (replay_index),
+      .replay_op_o         (replay_op),
+      .replay_take_i       (replay_take),
+      .stay_i              (conflict_stay),
+      .complete_i          (conflict_complete),
+      .result_index_i      (conflict_index),
+      .stay_wait_i         (conflict_wait),
+      .successor_waits_i   (conflict_successor_waits),
+      .successor_wait_i    (conflict_successor_wait)
+  );
+
+  cm_locator_parity #(
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB)
+  ) u_parity (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .report_i     (parity_report),
+      .report_addr_i(response_q.addr),
+      .report_bank_i(response_q.bank),
+      .report_way_i (response_q.way),
+      .op_valid_o   (parity_valid),
+      .op_o         (parity_op),
+      .op_take_i    (parity_take),
+      .slot_free_o  (slot_free),
+      .slot_index_o (slot_index),
+      .start_i      (slot_start),
+      .start_line_i (slot_start_line),
+      .start_bank_i (slot_start_bank),
+      .start_way_i  (slot_start_way),
+      .slot_valid_o (slot_valid),
+      .slot_line_o  (slot_line),
+      .done_i       (cmd_done),
+      .done_addr_i  (response_q.addr),
+      .done_way_i   (response_q.way),
+      .end_event_o  (parity_end_event),
+      .clear_o      (parity_clear),
+      .clear_bank_o (parity_clear_bank),
+      .clear_set_o  (parity_clear_set),
+      .clear_way_o  (parity_clear_way)
+  );
+
+  cm_locator_credits #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANKSET     (BANKSET)
+  ) u_credits (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cmd_take_i          (cmd_take),
+      .cmd_take_target_i   (cmd_take_target),
+      .cmd_return_i        (credit_bank_cmd),
+      .cmd_return_target_i (credit_target),
+      .cmd_available_o     (cmd_available),
+      .fill_take_i         (fill_take),
+      .fill_take_target_i  (issue_target),
+      .fill_take_id_o      (fill_take_id),
+      .fill_return_i       (credit_fill),
+      .fill_return_target_i(credit_target),
+      .fill_return_id_i    (response_q.fill),
+      .fill_available_o    (fill_available),
+      .wb_take_i           (wb_take),
+      .wb_return_i         (wb_return),
+      .wb_available_o      (wb_available),
+      .owed_add_i          (request_take),
+      .owed_add_core_i     (request_op.core),
+      .owed_valid_o        (owed_valid),
+      .owed_core_o         (owed_core),
+      .owed_sent_i         (owed_sent)
+  );
+
+  cm_locator_cmd #(
+      .NUM_CORES(NUM_CORES),
+      .BANKSET  (BANKSET)
+  ) u_cmd (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lookup_valid_i   (cmd_valid),
+      .lookup_hdr_i     (cmd_hdr),
+      .lookup_target_i  (cmd_target),
+      .lookup_ready_o   (cmd_ready),
+      .issue_valid_i    (issue_valid),
+      .issue_index_i    (issue_index),
+      .issue_addr_i     (issue_addr),
+      .issue_req_i      (issue_req),
+      .issue_core_i     (issue_core),
+      .issue_txn_i      (issue_txn),
+      .issue_bank_i     (issue_bank),
+      .issue_target_i   (issue_target),
+      .issue_fill_i     (fill_take_id),
+      .issue_ready_o    (issue_ready),
+      .ack_valid_i      (ack_valid),
+      .ack_hdr_i        (ack_hdr),
+      .ack_ready_o      (ack_ready),
+      .owed_valid_i     (owed_valid),
+      .owed_core_i      (owed_core),
+      .owed_sent_o      (owed_sent),
+      .cmd_available_i  (cmd_available),
+      .cmd_take_o       (cmd_take),
+      .cmd_take_target_o(cmd_take_target),
+      .fill_take_o      (fill_take),
+      .wb_take_o        (wb_take),
+      .ep_tx_valid_o    (ep_tx_valid_o),
+      .ep_tx_flit_o     (ep_tx_flit_o),
+      .ep_tx_ready_i    (ep_tx_ready_i)
+  );
+
+  `CM_ASSERT_INIT(
+      locator_build_valid,
+      (NUM_CORES == 4 || NUM_CORES == 8) && NUM_BANKSETS >= 2 && NUM_BANKSETS <= MAX_BANKSETS && BANKSET < NUM_BANKSETS && BANK_KB >= 32)
+  `CM_ASSERT_KNOWN(locator_rx_valid_known, ep_rx_valid_i)
+  `CM_ASSERT_KNOWN(locator_tx_valid_known, ep_tx_valid_o)
+  `CM_ASSERT(locator_rx_header_known, ep_rx_valid_i |-> !$isunknown(rx_hdr))
+  `CM_ASSERT(locator_rx_class_ready, ep_rx_valid_i |-> ep_rx_ready_o[rx_hdr.cls])
+  `CM_ASSERT(locator_response_always_ready, rx_enable_q |-> ep_rx_ready_o[CLASS_RSP])
+  `CM_ASSERT(locator_input_credited, (rx_request && input_in_valid) |-> input_in_ready)
+  `CM_ASSERT_NEVER(locator_maint_request, ep_rx_valid_i && rx_hdr.op == OP_MAINT_REQ)
+  `CM_ASSERT_NEVER(locator_snoop_received, ep_rx_valid_i && rx_hdr.cls == CLASS_SNP)
+  `CM_ASSERT(locator_request_op, (ep_rx_valid_i && rx_hdr.cls == CLASS_REQ) |-> rx_request)
+  `CM_ASSERT(locator_request_bankset, rx_request |-> (addr_bankset(rx_hdr.addr, NUM_BANKSETS
+                                      ) == cm_bankset_t'(BANKSET)))
+  `CM_ASSERT(
+      locator_response_op,
+      response_valid_q |-> (response_q.op inside {OP_CREDIT, OP_VICTIM, OP_VICTIM_DONE, OP_PARITY_ERR, OP_CMD_DONE}))
+  `CM_ASSERT(locator_credit_kind,
+             (response_valid_q && response_q.op == OP_CREDIT) |-> (credit_bank_cmd || credit_fill))
+  `CM_ASSERT(locator_credit_source, (credit_bank_cmd || credit_fill) |-> ((ep_is_yard(
+                                    response_q.src) && 32'(ep_owner_core(response_q.src
+                                    )) < NUM_CORES && response_q.src == ep_yard(
+                                    ep_owner_core(response_q.src), cm_bankset_t'(BANKSET)
+                                    )) || response_q.src == ep_hub(cm_bankset_t'(BANKSET))))
+  `CM_ASSERT(locator_parity_report_bank, parity_report |-> (32'(response_q.bank) < BANKS))
+  `CM_ASSERT_NEVER(locator_table_write_collision, victim && parity_clear)
+
+endmodule

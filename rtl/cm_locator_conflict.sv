@@ -1,0 +1,285 @@
+`include "cm_assert.svh"
+
+module cm_locator_conflict
+  import cm_pkg::*;
+  import cm_locator_pkg::*;
+#(
+    parameter int unsigned NUM_MSHRS = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // transient state and its ends
+    input logic [   NUM_MSHRS-1:0] mshr_valid_i,
+    input logic [   NUM_MSHRS-1:0] mshr_victim_active_i,
+    input logic                    mshr_free_any_i,
+    input logic [PARITY_SLOTS-1:0] parity_valid_i,
+    input logic [   NUM_MSHRS-1:0] mshr_free_event_i,
+    input logic [   NUM_MSHRS-1:0] victim_end_event_i,
+    input logic [PARITY_SLOTS-1:0] parity_end_event_i,
+
+    // membership of the line in the action stage
+    input  cm_laddr_t                lookup_line_i,
+    output logic                     has_line_o,
+    output logic      [CONFLICT_W:0] free_count_o,
+    output logic                     pool_waiting_o,
+
+    // a new operation joins the queue of its line
+    input logic         enqueue_i,
+    input cm_loc_op_t   enqueue_op_i,
+    input cm_loc_wait_t enqueue_wait_i,
+
+    // replay of the oldest operation of a line
+    output logic          replay_valid_o,
+    output cm_loc_entry_t replay_index_o,
+    output cm_loc_op_t    replay_op_o,
+    input  logic          replay_take_i,
+
+    // outcome of a replay
+    input logic          stay_i,
+    input logic          complete_i,
+    input cm_loc_entry_t result_index_i,
+    input cm_loc_wait_t  stay_wait_i,
+    input logic          successor_waits_i,
+    input cm_loc_wait_t  successor_wait_i
+);
+
+  localparam int unsigned DEPTH = CONFLICT_DEPTH;
+
+  localparam int unsigned MSHR_INDEX_W = $clog2(NUM_MSHRS);
+
+  typedef logic [DEPTH-1:0] mask_t;
+  typedef logic [MSHR_INDEX_W-1:0] mshr_index_t;
+  typedef logic [CONFLICT_W:0] count_t;
+
+  mask_t         valid_q;
+  mask_t         valid_d;
+  mask_t         head_q;
+  mask_t         head_d;
+  mask_t         tail_q;
+  mask_t         tail_d;
+  mask_t         ready_q;
+  mask_t         ready_d;
+  mask_t         flight_q;
+  mask_t         flight_d;
+  cm_loc_entry_t next_q     [DEPTH];
+  cm_loc_entry_t next_d     [DEPTH];
+  cm_loc_wait_t  wait_q     [DEPTH];
+  cm_loc_wait_t  wait_d     [DEPTH];
+  cm_loc_op_t    op_q       [DEPTH];
+  count_t        used_q;
+  count_t        used_d;
+
+  mask_t         match;
+  mask_t         eligible;
+  mask_t         grant;
+  mask_t         wait_over;
+  logic          free_any;
+  cm_loc_entry_t free_index;
+  cm_loc_entry_t tail_index;
+  cm_loc_entry_t successor;
+
+  // end of a wait
+  function automatic logic wait_ended(input cm_loc_wait_t wait_tag);
+    logic result;
+    case (wait_tag.kind)
+      WAIT_MSHR_LINE: begin
+        result = !mshr_valid_i[mshr_index_t'(wait_tag.index)] || mshr_free_event_i[mshr_index_t'(wait_tag.index)];
+      end
+      WAIT_MSHR_VICTIM: begin
+        result = !mshr_victim_active_i[mshr_index_t'(wait_tag.index)] || victim_end_event_i[mshr_index_t'(wait_tag.index)];
+      end
+      WAIT_PARITY: begin
+        result = !parity_valid_i[cm_loc_slot_t'(wait_tag.index)] ||
+                 parity_end_event_i[cm_loc_slot_t'(wait_tag.index)];
+      end
+      WAIT_MSHR_FREE: begin
+        result = mshr_free_any_i || (mshr_free_event_i != '0);
+      end
+      default: begin
+        result = 1'b1;
+      end
+    endcase
+    return result;
+  endfunction
+
+  // membership and tail of the line
+  always_comb begin
+    tail_index = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      match[entry] = valid_q[entry] && (op_q[entry].addr == lookup_line_i);
+      if (match[entry] && tail_q[entry]) begin
+        tail_index = cm_loc_entry_t'(entry);
+      end
+    end
+  end
+
+  assign has_line_o = |match;
+
+  always_comb begin
+    free_any   = 1'b0;
+    free_index = '0;
+    for (int unsigned entry = DEPTH; entry > 0; entry--) begin
+      if (!valid_q[entry-1]) begin
+        free_any   = 1'b1;
+        free_index = cm_loc_entry_t'(entry - 1);
+      end
+    end
+  end
+
+  assign free_count_o = count_t'(DEPTH) - used_q;
+
+  always_comb begin
+    pool_waiting_o = 1'b0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      wait_over[entry] = wait_ended(wait_q[entry]);
+      if (valid_q[entry] && head_q[entry] && wait_q[entry].kind == WAIT_MSHR_FREE) begin
+        pool_waiting_o = 1'b1;
+      end
+    end
+  end
+
+  // replay selection
+  assign eligible = valid_q & head_q & ready_q & ~flight_q;
+
+  cm_rr_arbiter #(
+      .N(DEPTH)
+  ) u_replay_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(eligible),
+      .grant_o  (grant),
+      .advance_i(replay_take_i)
+  );
+
+  always_comb begin
+    replay_index_o = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (grant[entry]) begin
+        replay_index_o = cm_loc_entry_t'(entry);
+      end
+    end
+  end
+
+  assign replay_valid_o = |eligible;
+  assign replay_op_o = op_q[replay_index_o];
+  assign successor = next_q[result_index_i];
+
+  // list updates
+  always_comb begin
+    valid_d  = valid_q;
+    head_d   = head_q;
+    tail_d   = tail_q;
+    ready_d  = ready_q | (valid_q & head_q & wait_over);
+    flight_d = flight_q;
+    next_d   = next_q;
+    wait_d   = wait_q;
+    used_d   = used_q;
+
+    if (replay_take_i) begin
+      flight_d[replay_index_o] = 1'b1;
+    end
+
+    if (stay_i) begin
+      flight_d[result_index_i] = 1'b0;
+      wait_d[result_index_i]   = stay_wait_i;
+      ready_d[result_index_i]  = wait_ended(stay_wait_i);
+    end
+
+    // successor becomes head
+    if (complete_i) begin
+      valid_d[result_index_i] = 1'b0;
+      head_d[result_index_i] = 1'b0;
+      flight_d[result_index_i] = 1'b0;
+      used_d = used_d - count_t'(1);
+      if (!tail_q[result_index_i]) begin
+        head_d[successor]  = 1'b1;
+        wait_d[successor]  = successor_waits_i ? successor_wait_i : '{kind: WAIT_NONE, index: '0};
+        // the miss register it waits on is allocated in this same cycle
+        ready_d[successor] = !successor_waits_i;
+      end
+    end
+
+    if (enqueue_i) begin
+      valid_d[free_index] = 1'b1;
+      tail_d[free_index] = 1'b1;
+      flight_d[free_index] = 1'b0;
+      wait_d[free_index] = enqueue_wait_i;
+      used_d = used_d + count_t'(1);
+      if (has_line_o) begin
+        next_d[tail_index]  = free_index;
+        tail_d[tail_index]  = 1'b0;
+        head_d[free_index]  = 1'b0;
+        ready_d[free_index] = 1'b0;
+      end else begin
+        head_d[free_index]  = 1'b1;
+        ready_d[free_index] = wait_ended(enqueue_wait_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      ready_q  <= '0;
+      flight_q <= '0;
+      used_q   <= '0;
+    end else begin
+      valid_q  <= valid_d;
+      head_q   <= head_d;
+      tail_q   <= tail_d;
+      ready_q  <= ready_d;
+      flight_q <= flight_d;
+      used_q   <= used_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    next_q <= next_d;
+    wait_q <= wait_d;
+    if (enqueue_i) begin
+      op_q[free_index] <= enqueue_op_i;
+    end
+  end
+
+  `CM_ASSERT_KNOWN(conflict_control_known, {enqueue_i, replay_take_i, stay_i, complete_i})
+  `CM_ASSERT_NEVER(conflict_overflow, enqueue_i && !free_any)
+  `CM_ASSERT_NEVER(conflict_one_action, enqueue_i && (stay_i || complete_i))
+  `CM_ASSERT_NEVER(conflict_stay_and_complete, stay_i && complete_i)
+  `CM_ASSERT(conflict_take_eligible, replay_take_i |-> replay_valid_o)
+  `CM_ASSERT(conflict_result_in_flight,
+             (stay_i || complete_i) |-> (valid_q[result_index_i] && flight_q[result_index_i]))
+  // A replay that finds its line transient again must have found a new transient, or the
+  // entry was woken before its wait ended.
+  `CM_ASSERT(
+      conflict_replay_after_end,
+      (stay_i && stay_wait_i.kind != WAIT_MSHR_FREE) |-> (stay_wait_i != wait_q[result_index_i]))
+  `CM_ASSERT(conflict_count_matches, 32'(used_q) == $countones(valid_q))
+
+  // one list per line
+  function automatic logic two_ends(input mask_t ends);
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      for (int unsigned other = entry + 1; other < DEPTH; other++) begin
+        if (valid_q[entry] && valid_q[other] && ends[entry] && ends[other] &&
+            op_q[entry].addr == op_q[other].addr) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  `CM_ASSERT_NEVER(conflict_one_head_per_line, two_ends(head_q))
+  `CM_ASSERT_NEVER(conflict_one_tail_per_line, two_ends(tail_q))
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_list_checks
+    `CM_ASSERT(conflict_flight_is_head, flight_q[entry] |-> (valid_q[entry] && head_q[entry]))
+    `CM_ASSERT(conflict_link_on_line,
+               (valid_q[entry] && !tail_q[entry]) |->
+               (valid_q[next_q[entry]] && !head_q[next_q[entry]] &&
+                op_q[next_q[entry]].addr == op_q[entry].addr))
+  end
+
+endmodule

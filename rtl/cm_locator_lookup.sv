@@ -1,0 +1,465 @@
+`include "cm_assert.svh"
+
+module cm_locator_lookup
+  import cm_pkg::*;
+  import cm_locator_pkg::*;
+#(
+    parameter  int unsigned NUM_CORES    = 8,
+    parameter  int unsigned NUM_BANKSETS = 4,
+    parameter  int unsigned BANK_KB      = 256,
+    parameter  int unsigned NUM_MSHRS    = 16,
+    parameter  int unsigned BANKSET      = 0,
+    localparam int unsigned BANKS        = NUM_CORES + 1,
+    localparam int unsigned SET_W        = set_w(BANK_KB),
+    localparam int unsigned TAG_W        = tag_w(NUM_BANKSETS, BANK_KB)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // operation sources, in priority order
+    input  logic          parity_valid_i,
+    input  cm_loc_op_t    parity_op_i,
+    output logic          parity_take_o,
+    input  logic          replay_valid_i,
+    input  cm_loc_entry_t replay_index_i,
+    input  cm_loc_op_t    replay_op_i,
+    output logic          replay_take_o,
+    input  logic          request_valid_i,
+    input  cm_loc_op_t    request_op_i,
+    output logic          request_take_o,
+
+    // tag copy
+    input  logic                                  table_write_i,
+    output logic                                  table_read_o,
+    output logic [SET_W-1:0]                      table_read_set_o,
+    input  logic [BANKS-1:0][WAYS-1:0]            table_valid_i,
+    input  logic [BANKS-1:0][WAYS-1:0][TAG_W-1:0] table_tag_i,
+    input  logic [BANKS-1:0][WAYS-1:0]            table_parity_error_i,
+
+    // transient lines
+    input logic      [   NUM_MSHRS-1:0] mshr_valid_i,
+    input cm_laddr_t                    mshr_line_i         [   NUM_MSHRS],
+    input logic      [   NUM_MSHRS-1:0] mshr_victim_active_i,
+    input cm_laddr_t                    mshr_victim_i       [   NUM_MSHRS],
+    input logic      [PARITY_SLOTS-1:0] slot_valid_i,
+    input cm_laddr_t                    slot_line_i         [PARITY_SLOTS],
+    input logic                         victim_event_i,
+    input cm_laddr_t                    victim_event_addr_i,
+    input cm_mshr_t                     victim_event_mshr_i,
+
+    // miss registers
+    input  logic       mshr_free_any_i,
+    input  cm_mshr_t   mshr_free_index_i,
+    output logic       mshr_alloc_o,
+    output cm_loc_op_t mshr_alloc_op_o,
+
+    // conflict queue
+    input  logic          [CONFLICT_W:0] conflict_free_i,
+    output cm_laddr_t                    conflict_line_o,
+    input  logic                         conflict_has_line_i,
+    input  logic                         conflict_pool_waiting_i,
+    output logic                         conflict_enqueue_o,
+    output cm_loc_op_t                   conflict_op_o,
+    output cm_loc_wait_t                 conflict_wait_o,
+    output logic                         conflict_stay_o,
+    output logic                         conflict_complete_o,
+    output cm_loc_entry_t                conflict_index_o,
+    output logic                         conflict_successor_waits_o,
+    output cm_loc_wait_t                 conflict_successor_wait_o,
+
+    // parity eviction slots
+    input  logic         slot_free_i,
+    input  cm_loc_slot_t slot_index_i,
+    output logic         slot_start_o,
+    output cm_laddr_t    slot_start_line_o,
+    output cm_bank_t     slot_start_bank_o,
+    output cm_way_t      slot_start_way_o,
+
+    // messages
+    output logic           cmd_valid_o,
+    output cm_hdr_t        cmd_hdr_o,
+    output cm_loc_target_t cmd_target_o,
+    input  logic           cmd_ready_i,
+    output logic           ack_valid_o,
+    output cm_hdr_t        ack_hdr_o,
+    input  logic           ack_ready_i,
+
+    // error in the copy itself
+    output logic      parity_fatal_valid_o,
+    output cm_laddr_t parity_fatal_addr_o
+);
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [CONFLICT_W:0] space_t;
+
+  // issue stage
+  logic                                 s0_open;
+  logic                                 s0_issue;
+  cm_loc_op_t                           s0_op;
+  logic                                 s0_replay;
+  space_t                               space_needed;
+  logic                                 parity_busy;
+
+  // compare stage
+  logic                                 s1_valid_q;
+  logic                                 s1_data_q;
+  logic                                 s1_replay_q;
+  cm_loc_entry_t                        s1_index_q;
+  cm_loc_op_t                           s1_op_q;
+  logic                                 s1_advance;
+  set_t                                 s1_set;
+  tag_t                                 s1_tag;
+  logic           [BANKS-1:0][WAYS-1:0] s1_hit;
+  logic                                 s1_hit_any;
+  cm_bank_t                             s1_hit_bank;
+  cm_way_t                              s1_hit_way;
+  logic                                 s1_entry_valid;
+  logic                                 s1_entry_error;
+  cm_laddr_t                            s1_entry_line;
+  cm_laddr_t                            s1_line;
+  cm_loc_op_t                           s1_resolved;
+  logic                                 s1_transient;
+  cm_loc_wait_t                         s1_wait;
+  cm_loc_result_e                       s1_result;
+  logic                                 s1_copy_error;
+  cm_laddr_t                            s1_copy_error_line;
+
+  // action stage
+  logic                                 s2_valid_q;
+  logic                                 s2_replay_q;
+  cm_loc_entry_t                        s2_index_q;
+  cm_loc_op_t                           s2_op_q;
+  cm_loc_result_e                       s2_result_q;
+  cm_bank_t                             s2_bank_q;
+  cm_way_t                              s2_way_q;
+  cm_loc_wait_t                         s2_wait_q;
+  logic                                 s2_done;
+  logic                                 s2_new_request;
+  logic                                 s2_join;
+  logic                                 s2_alloc;
+
+  logic                                 fatal_valid_q;
+  cm_laddr_t                            fatal_addr_q;
+
+  // issue priority
+  assign s1_advance = s1_valid_q && s1_data_q && (!s2_valid_q || s2_done);
+  assign s0_open = init_done_i && !table_write_i && (!s1_valid_q || s1_advance);
+
+  // A new request may end in the conflict queue, so it is only accepted while the queue has an
+  // entry for it and for every new request ahead of it in the pipeline.
+  assign space_needed = space_t'(1) +
+                        space_t'(s1_valid_q && !s1_replay_q && s1_op_q.kind == LOC_OP_REQUEST) +
+                        space_t'(s2_valid_q && !s2_replay_q && s2_op_q.kind == LOC_OP_REQUEST);
+  assign parity_busy = (s1_valid_q && s1_op_q.kind == LOC_OP_PARITY) ||
+                       (s2_valid_q && s2_op_q.kind == LOC_OP_PARITY);
+
+  always_comb begin
+    parity_take_o = 1'b0;
+    replay_take_o = 1'b0;
+    request_take_o = 1'b0;
+    s0_op = request_op_i;
+    s0_replay = 1'b0;
+    if (s0_open) begin
+      if (parity_valid_i && slot_free_i && !parity_busy) begin
+        parity_take_o = 1'b1;
+        s0_op = parity_op_i;
+      end else if (replay_valid_i) begin
+        replay_take_o = 1'b1;
+        s0_op = replay_op_i;
+        s0_replay = 1'b1;
+      end else if (request_valid_i && conflict_free_i >= space_needed) begin
+        request_take_o = 1'b1;
+      end
+    end
+  end
+
+  assign s0_issue = parity_take_o || replay_take_o || request_take_o;
+
+  // A held compare stage reads its set again because the array output lasts one cycle.
+  assign table_read_o = s0_issue || (s1_valid_q && !s1_advance && !table_write_i);
+  assign table_read_set_o = s0_issue ? set_t'(addr_set(s0_op.addr, NUM_BANKSETS, BANK_KB)) : s1_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_data_q  <= 1'b0;
+    end else begin
+      if (!s1_valid_q || s1_advance) begin
+        s1_valid_q <= s0_issue;
+      end
+      s1_data_q <= table_read_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_issue) begin
+      s1_op_q <= s0_op;
+      s1_replay_q <= s0_replay;
+      s1_index_q <= replay_index_i;
+    end
+  end
+
+  // tag compare
+  assign s1_set = set_t'(addr_set(s1_op_q.addr, NUM_BANKSETS, BANK_KB));
+  assign s1_tag = tag_t'(addr_tag(s1_op_q.addr, NUM_BANKSETS, BANK_KB));
+
+  always_comb begin
+    s1_hit_any  = 1'b0;
+    s1_hit_bank = '0;
+    s1_hit_way  = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        s1_hit[bank][way] = table_valid_i[bank][way] && (table_tag_i[bank][way] == s1_tag);
+        if (s1_hit[bank][way]) begin
+          s1_hit_any  = 1'b1;
+          s1_hit_bank = cm_bank_t'(bank);
+          s1_hit_way  = cm_way_t'(way);
+        end
+      end
+    end
+  end
+
+  // line named by a parity report
+  assign s1_entry_valid = table_valid_i[s1_op_q.bank][s1_op_q.way];
+  assign s1_entry_error = table_parity_error_i[s1_op_q.bank][s1_op_q.way];
+  assign s1_entry_line = addr_join(
+      MAX_TAG_W'(table_tag_i[s1_op_q.bank][s1_op_q.way]),
+      MAX_SET_W'(s1_set),
+      cm_bankset_t'(BANKSET),
+      NUM_BANKSETS,
+      BANK_KB
+  );
+  assign s1_line = (s1_op_q.kind == LOC_OP_PARITY) ? s1_entry_line : s1_op_q.addr;
+
+  always_comb begin
+    s1_resolved = s1_op_q;
+    s1_resolved.addr = s1_line;
+  end
+
+  // transient check
+  always_comb begin
+    s1_transient = 1'b0;
+    s1_wait = '{kind: WAIT_MSHR_LINE, index: '0};
+    for (int unsigned slot = 0; slot < PARITY_SLOTS; slot++) begin
+      if (slot_valid_i[slot] && slot_line_i[slot] == s1_line) begin
+        s1_transient = 1'b1;
+        s1_wait = '{kind: WAIT_PARITY, index: cm_mshr_t'(slot)};
+      end
+    end
+    for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+      if (mshr_victim_active_i[entry] && mshr_victim_i[entry] == s1_line) begin
+        s1_transient = 1'b1;
+        s1_wait = '{kind: WAIT_MSHR_VICTIM, index: cm_mshr_t'(entry)};
+      end
+    end
+    for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+      if (mshr_valid_i[entry] && mshr_line_i[entry] == s1_line) begin
+        s1_transient = 1'b1;
+        s1_wait = '{kind: WAIT_MSHR_LINE, index: cm_mshr_t'(entry)};
+      end
+    end
+    if (victim_event_i && victim_event_addr_i == s1_line) begin
+      s1_transient = 1'b1;
+      s1_wait = '{kind: WAIT_MSHR_VICTIM, index: victim_event_mshr_i};
+    end
+    if (slot_start_o && slot_start_line_o == s1_line) begin
+      s1_transient = 1'b1;
+      s1_wait = '{kind: WAIT_PARITY, index: cm_mshr_t'(slot_index_i)};
+    end
+    if (s2_alloc && s2_op_q.addr == s1_line) begin
+      s1_transient = 1'b1;
+      s1_wait = '{kind: WAIT_MSHR_LINE, index: mshr_free_index_i};
+    end
+  end
+
+  always_comb begin
+    if (s1_op_q.kind == LOC_OP_PARITY) begin
+      if (!s1_entry_valid || s1_entry_error || s1_transient) begin
+        s1_result = RESULT_DROP;
+      end else begin
+        s1_result = RESULT_EVICT;
+      end
+    end else if (s1_transient) begin
+      s1_result = RESULT_WAIT;
+    end else if (s1_hit_any) begin
+      s1_result = RESULT_FORWARD;
+    end else if (s1_op_q.req == REQ_WRITEBACK || s1_op_q.req == REQ_EVICT) begin
+      s1_result = RESULT_STALE;
+    end else begin
+      s1_result = RESULT_MISS;
+    end
+  end
+
+  // parity of the whole set
+  always_comb begin
+    s1_copy_error = 1'b0;
+    s1_copy_error_line = '0;
+    for (int unsigned bank = BANKS; bank > 0; bank--) begin
+      for (int unsigned way = WAYS; way > 0; way--) begin
+        if (table_parity_error_i[bank-1][way-1]) begin
+          s1_copy_error = 1'b1;
+          s1_copy_error_line = addr_join(
+            MAX_TAG_W'(table_tag_i[bank-1][way-1]),
+            MAX_SET_W'(s1_set),
+            cm_bankset_t'(BANKSET),
+            NUM_BANKSETS,
+            BANK_KB
+          );
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_valid_q <= 1'b0;
+      fatal_addr_q  <= '0;
+    end else begin
+      fatal_valid_q <= s1_advance && s1_copy_error;
+      if (s1_advance && s1_copy_error) begin
+        fatal_addr_q <= s1_copy_error_line;
+      end
+    end
+  end
+
+  assign parity_fatal_valid_o = fatal_valid_q;
+  assign parity_fatal_addr_o  = fatal_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else if (!s2_valid_q || s2_done) begin
+      s2_valid_q <= s1_advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_advance) begin
+      s2_op_q <= s1_resolved;
+      s2_replay_q <= s1_replay_q;
+      s2_index_q <= s1_index_q;
+      s2_result_q <= s1_result;
+      s2_bank_q <= (s1_op_q.kind == LOC_OP_PARITY) ? s1_op_q.bank : s1_hit_bank;
+      s2_way_q <= (s1_op_q.kind == LOC_OP_PARITY) ? s1_op_q.way : s1_hit_way;
+      s2_wait_q <= s1_wait;
+    end
+  end
+
+  // A new request for a line with queued operations always goes behind them.
+  assign conflict_line_o = s2_op_q.addr;
+  assign s2_new_request = s2_valid_q && !s2_replay_q && s2_op_q.kind == LOC_OP_REQUEST;
+  assign s2_join = s2_new_request && conflict_has_line_i;
+
+  always_comb begin
+    cmd_hdr_o = '0;
+    cmd_hdr_o.cls = CLASS_REQ;
+    cmd_hdr_o.dst = ep_bank(s2_bank_q, cm_bankset_t'(BANKSET), NUM_CORES);
+    cmd_hdr_o.src = ep_locator(cm_bankset_t'(BANKSET));
+    cmd_hdr_o.op = (s2_result_q == RESULT_EVICT) ? OP_PARITY_EVICT : OP_REQ_FWD;
+    cmd_hdr_o.addr = s2_op_q.addr;
+    cmd_hdr_o.way = s2_way_q;
+    cmd_hdr_o.bank = s2_bank_q;
+    cmd_hdr_o.last = 1'b1;
+    if (s2_result_q == RESULT_FORWARD) begin
+      cmd_hdr_o.req  = s2_op_q.req;
+      cmd_hdr_o.core = s2_op_q.core;
+      cmd_hdr_o.txn  = s2_op_q.txn;
+    end
+  end
+
+  assign cmd_target_o = loc_target(s2_bank_q, s2_op_q.addr, NUM_CORES, NUM_BANKSETS, BANK_KB);
+
+  always_comb begin
+    ack_hdr_o = '0;
+    ack_hdr_o.cls = CLASS_RSP;
+    ack_hdr_o.dst = ep_core(s2_op_q.core);
+    ack_hdr_o.src = ep_locator(cm_bankset_t'(BANKSET));
+    ack_hdr_o.op = OP_RSP_ACK;
+    ack_hdr_o.addr = s2_op_q.addr;
+    ack_hdr_o.req = s2_op_q.req;
+    ack_hdr_o.core = s2_op_q.core;
+    ack_hdr_o.txn = s2_op_q.txn;
+    ack_hdr_o.state = MESI_I;
+    ack_hdr_o.last = 1'b1;
+  end
+
+  always_comb begin
+    cmd_valid_o = 1'b0;
+    ack_valid_o = 1'b0;
+    s2_alloc = 1'b0;
+    slot_start_o = 1'b0;
+    conflict_enqueue_o = 1'b0;
+    conflict_stay_o = 1'b0;
+    conflict_complete_o = 1'b0;
+    conflict_wait_o = s2_wait_q;
+    conflict_successor_waits_o = 1'b0;
+    conflict_successor_wait_o = '{kind: WAIT_MSHR_LINE, index: mshr_free_index_i};
+    s2_done = 1'b0;
+
+    if (s2_valid_q) begin
+      if (s2_join) begin
+        conflict_enqueue_o = 1'b1;
+        s2_done = 1'b1;
+      end else begin
+        case (s2_result_q)
+          RESULT_FORWARD, RESULT_EVICT: begin
+            cmd_valid_o = 1'b1;
+            s2_done = cmd_ready_i;
+            slot_start_o = cmd_ready_i && s2_result_q == RESULT_EVICT;
+            conflict_complete_o = cmd_ready_i && s2_replay_q;
+          end
+          RESULT_STALE: begin
+            ack_valid_o = 1'b1;
+            s2_done = ack_ready_i;
+            conflict_complete_o = ack_ready_i && s2_replay_q;
+          end
+          RESULT_MISS: begin
+            s2_done = 1'b1;
+            // Waiting misses take a freed register before new requests do.
+            if (mshr_free_any_i && (s2_replay_q || !conflict_pool_waiting_i)) begin
+              s2_alloc = 1'b1;
+              conflict_complete_o = s2_replay_q;
+              conflict_successor_waits_o = 1'b1;
+            end else begin
+              conflict_wait_o = '{kind: WAIT_MSHR_FREE, index: '0};
+              conflict_enqueue_o = !s2_replay_q;
+              conflict_stay_o = s2_replay_q;
+            end
+          end
+          RESULT_WAIT: begin
+            s2_done = 1'b1;
+            conflict_enqueue_o = !s2_replay_q;
+            conflict_stay_o = s2_replay_q;
+          end
+          default: begin
+            s2_done = 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign mshr_alloc_o = s2_alloc;
+  assign mshr_alloc_op_o = s2_op_q;
+  assign conflict_op_o = s2_op_q;
+  assign conflict_index_o = s2_index_q;
+  assign slot_start_line_o = s2_op_q.addr;
+  assign slot_start_bank_o = s2_bank_q;
+  assign slot_start_way_o = s2_way_q;
+
+  `CM_ASSERT_KNOWN(lookup_control_known, {s1_valid_q, s2_valid_q, s0_issue, table_read_o})
+  `CM_ASSERT(lookup_single_location, (s1_advance && !s1_copy_error) |-> $onehot0(s1_hit))
+  `CM_ASSERT_NEVER(lookup_read_while_write, table_read_o && table_write_i)
+  `CM_ASSERT(lookup_replay_is_request,
+             (s2_valid_q && s2_replay_q) |-> (s2_op_q.kind == LOC_OP_REQUEST))
+  `CM_ASSERT(lookup_slot_free_at_start, slot_start_o |-> slot_free_i)
+  `CM_ASSERT_HANDSHAKE(lookup_cmd, cmd_valid_o, cmd_ready_i, cmd_hdr_o)
+  `CM_ASSERT_HANDSHAKE(lookup_ack, ack_valid_o, ack_ready_i, ack_hdr_o)
+  `CM_COVER(lookup_copy_parity_error, parity_fatal_valid_o)
+  `CM_COVER(lookup_forward, s2_done && s2_result_q == RESULT_FORWARD && !s2_join)
+  `CM_COVER(lookup_miss_queued, s2_done && s2_result_q == RESULT_MISS && !s2_alloc)
+  `CM_COVER(lookup_replay_forward, conflict_complete_o && s2_result_q == RESULT_FORWARD)
+
+endmodule

@@ -1,0 +1,155 @@
+`include "cm_assert.svh"
+
+module cm_locator_parity
+  import cm_pkg::*;
+  import cm_locator_pkg::*;
+#(
+    parameter  int unsigned NUM_BANKSETS = 4,
+    parameter  int unsigned BANK_KB      = 256,
+    localparam int unsigned SET_W        = set_w(BANK_KB)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // reports from banks
+    input logic      report_i,
+    input cm_laddr_t report_addr_i,
+    input cm_bank_t  report_bank_i,
+    input cm_way_t   report_way_i,
+
+    // reports into the lookup pipeline
+    output logic       op_valid_o,
+    output cm_loc_op_t op_o,
+    input  logic       op_take_i,
+
+    // eviction slots
+    output logic                            slot_free_o,
+    output cm_loc_slot_t                    slot_index_o,
+    input  logic                            start_i,
+    input  cm_laddr_t                       start_line_i,
+    input  cm_bank_t                        start_bank_i,
+    input  cm_way_t                         start_way_i,
+    output logic         [PARITY_SLOTS-1:0] slot_valid_o,
+    output cm_laddr_t                       slot_line_o [PARITY_SLOTS],
+
+    // eviction done at the bank
+    input  logic                         done_i,
+    input  cm_laddr_t                    done_addr_i,
+    input  cm_way_t                      done_way_i,
+    output logic      [PARITY_SLOTS-1:0] end_event_o,
+    output logic                         clear_o,
+    output cm_bank_t                     clear_bank_o,
+    output logic      [       SET_W-1:0] clear_set_o,
+    output cm_way_t                      clear_way_o
+);
+
+  typedef logic [PARITY_SLOTS-1:0] mask_t;
+  typedef logic [SET_W-1:0] set_t;
+
+  logic         report_ready;
+  cm_loc_op_t   report_op;
+  mask_t        valid_q;
+  mask_t        valid_d;
+  mask_t        done_match;
+  cm_laddr_t    line_q       [PARITY_SLOTS];
+  cm_bank_t     bank_q       [PARITY_SLOTS];
+  cm_way_t      way_q        [PARITY_SLOTS];
+  cm_loc_slot_t done_slot;
+
+  // A report that finds the queue full is dropped. The bank reports the way again on its next
+  // access, because the flipped tag stays until the way is evicted.
+  always_comb begin
+    report_op = '0;
+    report_op.kind = LOC_OP_PARITY;
+    report_op.addr = report_addr_i;
+    report_op.bank = report_bank_i;
+    report_op.way = report_way_i;
+  end
+
+  cm_fifo #(
+      .T    (cm_loc_op_t),
+      .DEPTH(PARITY_QUEUE_DEPTH)
+  ) u_report_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (report_i),
+      .in_ready_o (report_ready),
+      .in_data_i  (report_op),
+      .out_valid_o(op_valid_o),
+      .out_ready_i(op_take_i),
+      .out_data_o (op_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // slots
+  always_comb begin
+    slot_free_o  = 1'b0;
+    slot_index_o = '0;
+    for (int unsigned slot = PARITY_SLOTS; slot > 0; slot--) begin
+      if (!valid_q[slot-1]) begin
+        slot_free_o  = 1'b1;
+        slot_index_o = cm_loc_slot_t'(slot - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    done_slot = '0;
+    for (int unsigned slot = 0; slot < PARITY_SLOTS; slot++) begin
+      done_match[slot] = done_i && valid_q[slot] && line_q[slot] == done_addr_i &&
+                         way_q[slot] == done_way_i;
+      if (done_match[slot]) begin
+        done_slot = cm_loc_slot_t'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    valid_d = valid_q & ~done_match;
+    if (start_i) begin
+      valid_d[slot_index_o] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      line_q[slot_index_o] <= start_line_i;
+      bank_q[slot_index_o] <= start_bank_i;
+      way_q[slot_index_o]  <= start_way_i;
+    end
+  end
+
+  assign slot_valid_o = valid_q;
+  assign slot_line_o = line_q;
+  assign end_event_o = done_match;
+
+  // the evicted way leaves the copy
+  assign clear_o = |done_match;
+  assign clear_bank_o = bank_q[done_slot];
+  assign clear_set_o = set_t'(addr_set(line_q[done_slot], NUM_BANKSETS, BANK_KB));
+  assign clear_way_o = way_q[done_slot];
+
+  `CM_ASSERT_KNOWN(parity_control_known, {report_i, op_take_i, start_i, done_i})
+  `CM_ASSERT_NEVER(parity_start_without_slot, start_i && !slot_free_o)
+  `CM_ASSERT_ONEHOT0(parity_done_one_slot, done_match)
+  `CM_ASSERT(parity_done_matches, done_i |-> (done_match != '0))
+  `CM_COVER(parity_report_dropped, report_i && !report_ready)
+
+  for (genvar slot = 0; slot < PARITY_SLOTS; slot++) begin : g_slot_checks
+    for (genvar other = slot + 1; other < PARITY_SLOTS; other++) begin : g_pair
+      `CM_ASSERT_NEVER(parity_line_unique,
+                       valid_q[slot] && valid_q[other] && line_q[slot] == line_q[other])
+    end
+  end
+
+endmodule
