@@ -24,19 +24,25 @@
 `define CM_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni) \
   `CM_ASSERT(name, $onehot0(sig), clk, rst_n)
 
-// valid must hold, and the payload stay stable, until ready. The wait state is registered
-// because Verilator evaluates a |=> antecedent of another generate iteration.
+// valid must hold, and the payload stay stable, until ready. The wait state and the payload are
+// registered here because Verilator shares $past and |=> history between generate iterations.
 `define CM_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni) \
   logic name``_wait_q; \
+  logic [$bits(payload)-1:0] name``_payload_q; \
   always_ff @(posedge clk or negedge rst_n) begin \
-    if (!(rst_n)) name``_wait_q <= 1'b0; \
-    else name``_wait_q <= (valid) && !(ready); \
+    if (!(rst_n)) begin \
+      name``_wait_q <= 1'b0; \
+      name``_payload_q <= '0; \
+    end else begin \
+      name``_wait_q <= (valid) && !(ready); \
+      name``_payload_q <= (payload); \
+    end \
   end \
   name``_hold : assert property (@(posedge clk) disable iff (!(rst_n)) \
     name``_wait_q |-> (valid)) \
     else $error("assertion %s_hold failed in %m", `"name`"); \
   name``_stable : assert property (@(posedge clk) disable iff (!(rst_n)) \
-    name``_wait_q |-> $stable(payload)) \
+    name``_wait_q |-> ((payload) == name``_payload_q)) \
     else $error("assertion %s_stable failed in %m", `"name`");
 
 `define CM_ASSERT_INIT(name, cond) \
