@@ -1,0 +1,428 @@
+Registers
+=========
+
+Comoe-L2 is configured and observed through an APB4 slave with a 12-bit address and 32-bit data.
+Every register is 32 bits wide and word aligned. The register package ``cm_reg_pkg`` and the C
+header ``cm_l2_regs.h`` carry the same offsets and field positions as this chapter.
+
+Access
+------
+
+The slave holds ``pready_o`` low from reset until the tag sweep has ended. It raises ``pready_o``
+in the cycle after ``init_done_o`` is first high, so a transfer that started during the sweep
+completes then, and a read of STATUS already returns INIT_DONE as 1. After that every access phase
+completes in one cycle.
+
+Writes honor ``pstrb_i`` byte by byte. A byte whose strobe is low keeps its value, and an action
+bit (START, ARM, CLEAR and the write-one-to-clear bits) acts only when the strobe of its byte is
+high. Writes to read-only registers and to read-only fields are ignored and complete without an
+error. Reserved bits read as 0. ``pprot_i`` is not used.
+
+``pslverr_o`` is asserted, and the transfer has no effect, for:
+
+* an address that is not in the map below, including any address with bits [1:0] not 0,
+* a counter block of a core that the build does not have,
+* a write to MAINT_CMD with START set while an operation is in progress, or with a reserved OP or
+  TARGET,
+* a write to INJECT with ARM set that names a reserved KIND, a bank above NUM_CORES or a bankset
+  the build does not have.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 10 14 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Function
+   * - 0x000
+     - ID
+     - RO
+     - 0x434D4C32
+     - fixed identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - major version in [31:16], minor in [15:0]
+   * - 0x008
+     - BUILD
+     - RO
+     - build
+     - build parameters
+   * - 0x010
+     - STATUS
+     - RO
+     - 0x0
+     - initialization and operation status
+   * - 0x020
+     - MIGRATION
+     - RW
+     - 0x00000221
+     - migration enable and thresholds
+   * - 0x024
+     - RATE
+     - RW
+     - 0x00800004
+     - migration rate limiter
+   * - 0x030
+     - COUNTER_CTRL
+     - WO
+     - 0x0
+     - clears the per-core counters
+   * - 0x040
+     - MAINT_ADDR_LO
+     - RW
+     - 0x0
+     - line address of an operation by address, bits [31:6]
+   * - 0x044
+     - MAINT_ADDR_HI
+     - RW
+     - 0x0
+     - line address of an operation by address, bits [39:32]
+   * - 0x048
+     - MAINT_WAY
+     - RW
+     - 0x0
+     - bankset, bank, set and way of an operation by way
+   * - 0x04C
+     - MAINT_CMD
+     - RW
+     - 0x0
+     - operation and target, START
+   * - 0x050
+     - MAINT_STATUS
+     - RW1C
+     - 0x0
+     - operation done and busy
+   * - 0x060
+     - IRQ_STATUS
+     - RW1C
+     - 0x0
+     - interrupt causes
+   * - 0x064
+     - IRQ_ENABLE
+     - RW
+     - 0x0000002A
+     - interrupt cause enables
+   * - 0x070
+     - INJECT
+     - RW
+     - 0x0
+     - error injection
+   * - 0x100 + 0x10 k
+     - ERR_k_ADDR_LO
+     - RO
+     - 0x0
+     - first logged address of error kind k, bits [31:6]
+   * - 0x104 + 0x10 k
+     - ERR_k_ADDR_HI
+     - RO
+     - 0x0
+     - first logged address of error kind k, bits [39:32]
+   * - 0x108 + 0x10 k
+     - ERR_k_COUNT
+     - RO
+     - 0x0
+     - number of errors of kind k
+   * - 0x10C + 0x10 k
+     - ERR_k_STATUS
+     - RW1C
+     - 0x0
+     - record valid, write 1 to clear the record
+   * - 0x200 + 0x40 c + 0x8 n
+     - CNT_c_n_LO
+     - RO
+     - 0x0
+     - counter n of core c, bits [31:0]
+   * - 0x204 + 0x40 c + 0x8 n
+     - CNT_c_n_HI
+     - RO
+     - 0x0
+     - counter n of core c, bits [47:32] in [15:0]
+
+Error kind k runs from 0 to 5 and counter n from 0 to 6, as listed in their sections. Core c runs
+from 0 to NUM_CORES - 1.
+
+Identification and status
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - BUILD.CORES
+     - [3:0]
+     - NUM_CORES
+   * - BUILD.BANKSETS
+     - [7:4]
+     - NUM_BANKSETS
+   * - BUILD.MSHRS
+     - [12:8]
+     - NUM_MSHRS, miss-status registers per locator
+   * - BUILD.BANK_KB
+     - [31:16]
+     - BANK_KB, size of one bank in KiB
+   * - STATUS.INIT_DONE
+     - [0]
+     - 1 once every bank and locator has ended its tag sweep
+   * - STATUS.MAINT_BUSY
+     - [1]
+     - a maintenance operation is in progress, the same bit as MAINT_STATUS.BUSY
+
+Migration control
+-----------------
+
+The control registers drive the migration engines and the banks' migration counters. A change
+takes effect for candidates raised after the write completes. Migrations already in flight
+finish.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - MIGRATION.ENABLE
+     - [0]
+     - 1 lets the migration engines start migrations. With 0 every candidate is dropped.
+   * - MIGRATION.YARD_THRESHOLD
+     - [5:4]
+     - value of a line's migration counter at which a yard bank raises a candidate
+   * - MIGRATION.HUB_THRESHOLD
+     - [9:8]
+     - value of a line's migration counter at which a hub bank raises a candidate
+   * - RATE.TOKENS
+     - [3:0]
+     - size of the rate limiter's token bucket. Each migration start takes one token.
+   * - RATE.PERIOD
+     - [31:16]
+     - cycles between two token refills
+
+A threshold of 0 behaves as 1. The bucket is full after reset. With TOKENS at 0 or PERIOD at 0 no
+migration starts.
+
+Maintenance operations
+----------------------
+
+A maintenance operation is started by writing MAINT_CMD with START set. The operation goes to the
+locators as a credited request and is serialized there with every other access to its lines, so
+a request to a line under the operation waits and then sees its result. Only one operation runs
+at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - MAINT_ADDR_LO.ADDR
+     - [31:6]
+     - physical address bits [31:6] of the line. Bits [5:0] read as 0.
+   * - MAINT_ADDR_HI.ADDR
+     - [7:0]
+     - physical address bits [39:32] of the line
+   * - MAINT_WAY.SET
+     - [7:0]
+     - set index. Bits above the build's set index width are ignored.
+   * - MAINT_WAY.WAY
+     - [19:16]
+     - way
+   * - MAINT_WAY.BANK
+     - [27:24]
+     - bank within the bankset, 0 to NUM_CORES - 1 for the yard bank of that core and NUM_CORES
+       for the hub bank
+   * - MAINT_WAY.BANKSET
+     - [29:28]
+     - bankset
+   * - MAINT_CMD.OP
+     - [1:0]
+     - 0 clean, 1 invalidate, 2 clean and invalidate, 3 reserved
+   * - MAINT_CMD.TARGET
+     - [5:4]
+     - 0 the line in MAINT_ADDR, 1 the way in MAINT_WAY, 2 every line (full flush), 3 reserved
+   * - MAINT_CMD.START
+     - [31]
+     - write 1 to start the operation. Reads as 0.
+   * - MAINT_STATUS.DONE
+     - [0]
+     - set when an operation completes, write 1 to clear
+   * - MAINT_STATUS.BUSY
+     - [1]
+     - set from START until the operation completes, read only
+
+Clean writes a dirty line back to memory and leaves it valid and clean. An L1 that holds the line
+in E or M is downgraded to S first and its dirty data is merged. Invalidate removes the line from
+the L2 after every L1 copy has been invalidated, and writes dirty data back to memory first.
+Clean and invalidate has the same effect as invalidate, because an invalidation never discards
+dirty data. Both encodings are accepted.
+
+An operation by address that finds its line resident in no bank completes with no effect, and so
+does an operation by way on an invalid way. A BANKSET or BANK that the build does not have, and a
+set index beyond the bank, complete with no effect. A full flush applies OP to every line of every
+bankset and completes when the last line is done. Lines filled during a flush are not guaranteed
+to be cleaned or invalidated by it.
+
+Completion sets MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE and clears BUSY.
+
+Interrupt
+---------
+
+``irq_o`` is a level and is high while any bit of IRQ_STATUS is set whose bit in IRQ_ENABLE is
+set. An event sets its IRQ_STATUS bit whatever the enable. Writing 1 to a bit of IRQ_STATUS clears
+it. An event in the same cycle as the clear sets the bit again. ``irq_o`` follows a change of
+IRQ_STATUS or IRQ_ENABLE within three cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - CORRECTABLE
+     - a correctable data error is logged
+   * - 1
+     - UNCORRECTABLE
+     - an uncorrectable data error is logged
+   * - 2
+     - TAG_PARITY
+     - a tag parity error in a bank is logged
+   * - 3
+     - LOCATOR_FATAL
+     - a parity error in a locator's tag copy is logged
+   * - 4
+     - AXI_READ
+     - a read response with SLVERR or DECERR is logged
+   * - 5
+     - AXI_WRITE
+     - a write response with SLVERR or DECERR is logged
+   * - 8
+     - MAINT_DONE
+     - a maintenance operation completes
+
+At reset IRQ_ENABLE enables the uncorrectable, locator parity and AXI write errors.
+
+Error log
+---------
+
+Each error kind k has a record of four registers: the address of the first error logged since
+the record was last cleared, the number of errors logged and a valid bit. The count saturates at
+0xFFFFFFFF. Writing 1 to ERR_k_STATUS bit 0 clears the valid bit, the address and the count. An
+error that arrives in the cycle of the clear starts the new record. The address registers read as
+0 while the record is not valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - k
+     - Kind
+     - Source and address
+   * - 0
+     - CORRECTABLE
+     - a bank corrected a single-bit data error on a read, line address of the data
+   * - 1
+     - UNCORRECTABLE
+     - a bank found an uncorrectable data error and returned the beat poisoned, line address
+   * - 2
+     - TAG_PARITY
+     - a bank found a tag parity error, line address of the request that found it
+   * - 3
+     - LOCATOR_FATAL
+     - a locator found a parity error in its own tag copy, line address of the entry
+   * - 4
+     - AXI_READ
+     - a read burst returned SLVERR or DECERR, line address of the read
+   * - 5
+     - AXI_WRITE
+     - a write burst returned SLVERR or DECERR, line address of the write
+
+When several sources report errors of one kind in the same cycle, all are counted and the address
+of the lowest source is logged. Sources are ordered by bankset, then by bank number (yard banks by
+core, the hub bank last), then locators by bankset, then memory ports. Events reach the record
+two cycles after the source reports them.
+
+Error injection
+---------------
+
+INJECT arms a one-shot fault in one bank. A write with ARM set sends the request to the bank named
+by BANKSET and BANK, which applies the flip to the next data write (KIND 0 or 1) or tag write
+(KIND 2) of any of its sub-banks. The armed fault stays in that bank until it is used, and arming
+the same bank again before then replaces it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - KIND
+     - [1:0]
+     - 0 single-bit data flip, 1 double-bit data flip, 2 tag parity flip, 3 reserved
+   * - BIT
+     - [12:4]
+     - bit of the line to flip, 0 to 511 over both beats. The double-bit flip also flips bit
+       BIT XOR 1.
+   * - BANK
+     - [19:16]
+     - bank within the bankset, NUM_CORES for the hub bank
+   * - BANKSET
+     - [21:20]
+     - bankset
+   * - ARM
+     - [31]
+     - write 1 to arm. Reads as 0.
+
+Per-core counters
+-----------------
+
+Each core has seven 48-bit counters fed by its adapter, which reports every completed request
+once, after the last beat of its response has been accepted by the core. A counter wraps after
+2\ :sup:`48` - 1. Writing 1 to COUNTER_CTRL bit 0 clears every counter of every core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - n
+     - Counter
+     - Counts
+   * - 0
+     - YARD_HITS
+     - requests served by the core's own yard bank
+   * - 1
+     - HUB_HITS
+     - requests served by a hub bank
+   * - 2
+     - FAR_HITS
+     - requests served by another core's yard bank, and WriteBacks and Evicts completed by a
+       locator
+   * - 3
+     - MISSES
+     - requests served by a fill from memory
+   * - 4
+     - REQUESTS
+     - every completed request
+   * - 5
+     - READS
+     - completed ReadShared and ReadUnique requests
+   * - 6
+     - READ_LATENCY
+     - sum over READS of the cycles from the acceptance of the request to the cycle its first
+       response beat was first presented to the core
+
+The two halves of a counter are read by separate transfers. Software that needs a consistent value
+reads HI, then LO, then HI again, and repeats if HI changed. The average read latency is
+READ_LATENCY divided by READS.

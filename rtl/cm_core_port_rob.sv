@@ -1,0 +1,634 @@
+`include "cm_assert.svh"
+
+module cm_core_port_rob
+  import cm_pkg::*;
+  import cm_core_port_pkg::*;
+#(
+    parameter int unsigned NUM_BANKSETS = 4,
+    parameter int unsigned BANK_KB = 256,
+    parameter int unsigned CORE = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // allocation
+    input  logic         alloc_valid_i,
+    input  cm_core_req_t alloc_req_i,
+    output logic         alloc_ready_o,
+    output cm_txn_t      alloc_slot_o,
+
+    // issue
+    input  logic         [MAX_BANKSETS-1:0]                   yard_credit_i,
+    input  logic         [MAX_BANKSETS-1:0][HUB_SUBBANKS-1:0] hub_credit_i,
+    input  logic         [MAX_BANKSETS-1:0]                   locator_credit_i,
+    input  logic                                              issue_enable_i,
+    output logic                                              issue_valid_o,
+    output logic                                              issue_far_o,
+    output cm_txn_t                                           issue_slot_o,
+    output cm_core_req_t                                      issue_req_o,
+    output cm_bankset_t                                       issue_bankset_o,
+    output cm_subbank_t                                       issue_subbank_o,
+
+    // answers from banks and locators
+    input  logic        answer_valid_i,
+    input  cm_flit_t    answer_flit_i,
+    output logic        yard_return_o,
+    output logic        hub_return_o,
+    output cm_bankset_t return_bankset_o,
+    output cm_subbank_t return_subbank_o,
+    output logic        pull_valid_o,
+    output logic        release_valid_o,
+
+    // snoop ordering
+    input  cm_laddr_t       snoop_addr_i,
+    output cm_snoop_match_t snoop_match_o,
+    input  logic            lower_valid_i,
+    input  cm_mesi_e        lower_grant_i,
+    input  logic            give_valid_i,
+
+    // probe fence
+    input  cm_laddr_t     fence_addr_i,
+    output cm_slot_mask_t fence_match_o,
+    output cm_slot_mask_t near_wait_o,
+
+    // responses to the core
+    output logic         rsp_valid_o,
+    input  logic         rsp_ready_i,
+    output cm_core_rsp_t rsp_o,
+    output cm_event_t    event_o
+);
+
+  localparam int unsigned RAM_DEPTH = ROB_DEPTH * BEATS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned FIFO_COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    cm_txn_t      slot;
+    cm_core_rsp_t rsp;
+  } out_entry_t;
+
+  function automatic cm_txn_t slot_index(input cm_slot_mask_t mask);
+    cm_txn_t index;
+    index = '0;
+    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+      if (mask[slot]) begin
+        index = index | cm_txn_t'(slot);
+      end
+    end
+    return index;
+  endfunction
+
+  // slot control
+  cm_slot_mask_t valid_q;
+  cm_slot_mask_t valid_d;
+  cm_slot_mask_t tail_q;
+  cm_slot_mask_t tail_d;
+  cm_slot_mask_t held_q;
+  cm_slot_mask_t held_d;
+  cm_slot_mask_t sent_q;
+  cm_slot_mask_t sent_d;
+  cm_slot_mask_t yard_wait_q;
+  cm_slot_mask_t yard_wait_d;
+  cm_slot_mask_t hub_wait_q;
+  cm_slot_mask_t hub_wait_d;
+  cm_slot_mask_t hit_q;
+  cm_slot_mask_t hit_d;
+  cm_slot_mask_t far_q;
+  cm_slot_mask_t far_d;
+  cm_slot_mask_t far_out_q;
+  cm_slot_mask_t far_out_d;
+  cm_slot_mask_t answered_q;
+  cm_slot_mask_t answered_d;
+  cm_slot_mask_t present_q;
+  cm_slot_mask_t present_d;
+  cm_slot_mask_t delivered_q;
+  cm_slot_mask_t delivered_d;
+  cm_slot_mask_t has_data_q;
+  cm_slot_mask_t has_data_d;
+  cm_slot_mask_t given_q;
+  cm_slot_mask_t given_d;
+
+  // slot payload
+  cm_laddr_t     addr_q        [ROB_DEPTH];
+  cm_req_e       op_q          [ROB_DEPTH];
+  cm_bankset_t   bankset_q     [ROB_DEPTH];
+  cm_subbank_t   subbank_q     [ROB_DEPTH];
+  cm_txn_t       dep_q         [ROB_DEPTH];
+  cm_mesi_e      grant_q       [ROB_DEPTH];
+  cm_served_e    served_q      [ROB_DEPTH];
+  cm_ep_t        node_q        [ROB_DEPTH];
+  cm_stamp_t     stamp_q       [ROB_DEPTH];
+
+  cm_txn_t       alloc_ptr_q;
+  cm_txn_t       retire_ptr_q;
+  cm_txn_t       deliver_ptr_q;
+  cm_txn_t       fetch_slot_q;
+  logic          fetch_beat_q;
+  cm_stamp_t     cycle_q;
+
+  cm_slot_mask_t done;
+  cm_slot_mask_t line_match;
+  logic          line_hit;
+  cm_txn_t       line_slot;
+  logic          alloc;
+  cm_bankset_t   alloc_bankset;
+  cm_subbank_t   alloc_subbank;
+
+  // decode of the new request
+  assign alloc = alloc_valid_i && alloc_ready_o;
+  assign alloc_bankset = addr_bankset(alloc_req_i.addr, NUM_BANKSETS);
+  assign alloc_subbank = addr_subbank(alloc_req_i.addr, NUM_BANKSETS, BANK_KB);
+  assign alloc_ready_o = !valid_q[alloc_ptr_q];
+  assign alloc_slot_o = alloc_ptr_q;
+
+  // a slot is done once the core has its response and every answer is in
+  assign done = valid_q & delivered_q & present_q & ~yard_wait_q & ~hub_wait_q;
+
+  // same-line hold behind the youngest older request to the line
+  always_comb begin
+    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+      line_match[slot] = valid_q[slot] && tail_q[slot] && !done[slot] &&
+                         (addr_q[slot] == alloc_req_i.addr);
+    end
+  end
+
+  assign line_hit  = (line_match != '0);
+  assign line_slot = slot_index(line_match);
+
+  // issue selection
+  cm_slot_mask_t want;
+  cm_slot_mask_t grant;
+  logic          new_want;
+  logic          issue_new;
+  cm_txn_t       issue_slot;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+      want[slot] = valid_q[slot] && !held_q[slot] && !sent_q[slot] &&
+                   yard_credit_i[bankset_q[slot]] && hub_credit_i[bankset_q[slot]][subbank_q[slot]];
+      want[slot] = want[slot] || (valid_q[slot] && far_q[slot] && locator_credit_i[bankset_q[slot]]);
+    end
+    if (new_want) begin
+      want[alloc_ptr_q] = 1'b1;
+    end
+  end
+
+  assign new_want = alloc && !line_hit && yard_credit_i[alloc_bankset] &&
+                    hub_credit_i[alloc_bankset][alloc_subbank];
+
+  cm_rr_arbiter #(
+      .N(ROB_DEPTH)
+  ) u_issue_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(want),
+      .grant_o  (grant),
+      .advance_i(issue_valid_o)
+  );
+
+  assign issue_slot = slot_index(grant);
+  assign issue_new = new_want && (issue_slot == alloc_ptr_q);
+  assign issue_valid_o = issue_enable_i && (want != '0);
+  assign issue_slot_o = issue_slot;
+  assign issue_far_o = !issue_new && far_q[issue_slot];
+  assign issue_req_o.op = issue_new ? alloc_req_i.op : op_q[issue_slot];
+  assign issue_req_o.addr = issue_new ? alloc_req_i.addr : addr_q[issue_slot];
+  assign issue_bankset_o = issue_new ? alloc_bankset : bankset_q[issue_slot];
+  assign issue_subbank_o = issue_new ? alloc_subbank : subbank_q[issue_slot];
+
+  // answer decode
+  cm_hdr_t answer;
+  cm_txn_t answer_slot;
+  logic    from_yard;
+  logic    from_hub;
+  logic    first_answer;
+  logic    answer_data;
+  logic    answer_ack;
+  logic    answer_miss;
+  logic    answer_retry;
+  logic    answer_pull;
+
+  assign answer = answer_flit_i.hdr;
+  assign answer_slot = answer.txn;
+  assign answer_data = answer_valid_i && (answer.op == OP_RSP_DATA);
+  assign answer_ack = answer_valid_i && (answer.op == OP_RSP_ACK);
+  assign answer_miss = answer_valid_i && (answer.op == OP_RSP_MISS);
+  assign answer_retry = answer_valid_i && (answer.op == OP_RSP_RETRY);
+  assign answer_pull = answer_valid_i && (answer.op == OP_RSP_PULL);
+  assign first_answer = (answer_data && !answer.beat) || answer_ack || answer_miss || answer_pull;
+
+  // the first answer from a near bank returns its probe credit
+  assign from_yard = yard_wait_q[answer_slot] && (answer.src == ep_yard(
+      cm_core_t'(CORE), bankset_q[answer_slot]
+  ));
+  assign from_hub = hub_wait_q[answer_slot] && (answer.src == ep_hub(bankset_q[answer_slot]));
+  assign yard_return_o = first_answer && from_yard;
+  assign hub_return_o = first_answer && from_hub;
+  assign return_bankset_o = bankset_q[answer_slot];
+  assign return_subbank_o = subbank_q[answer_slot];
+  assign pull_valid_o = answer_pull;
+  assign release_valid_o = answer_ack && (op_q[answer_slot] == REQ_WRITEBACK);
+
+  // snoop ordering
+  cm_slot_mask_t snoop_hits;
+  cm_slot_mask_t older;
+  cm_txn_t       snoop_slot;
+  cm_txn_t       snoop_age;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+      snoop_hits[slot] = valid_q[slot] && !held_q[slot] && !delivered_q[slot] &&
+                         (addr_q[slot] == snoop_addr_i);
+    end
+  end
+
+  assign snoop_slot = slot_index(snoop_hits);
+  assign snoop_age  = snoop_slot - retire_ptr_q;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+      older[slot] = (cm_txn_t'(slot) - retire_ptr_q) < snoop_age;
+    end
+  end
+
+  assign snoop_match_o.found = (snoop_hits != '0);
+  assign snoop_match_o.op = op_q[snoop_slot];
+  assign snoop_match_o.sent = sent_q[snoop_slot];
+  assign snoop_match_o.answered = answered_q[snoop_slot];
+  assign snoop_match_o.present = present_q[snoop_slot];
+  assign snoop_match_o.older_missing = ((older & valid_q & ~present_q) != '0);
+  assign snoop_match_o.grant = grant_q[snoop_slot];
+  assign snoop_match_o.given = given_q[snoop_slot];
+
+  // probe fence
+  cm_slot_mask_t near_wait;
+  logic          fence_issue_hit;
+
+  assign near_wait = yard_wait_q | hub_wait_q;
+  assign near_wait_o = near_wait;
+  assign fence_issue_hit = issue_valid_o && !issue_far_o && (issue_req_o.addr == fence_addr_i);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+      fence_match_o[slot] = near_wait[slot] && (addr_q[slot] == fence_addr_i);
+    end
+    if (fence_issue_hit) begin
+      fence_match_o[issue_slot] = 1'b1;
+    end
+  end
+
+  // response beats
+  logic                      ram_read;
+  logic     [RAM_ADDR_W-1:0] ram_raddr;
+  cm_beat_t                  ram_rdata;
+  cm_beat_t                  answer_beat;
+
+  assign answer_beat.poison = answer.poison;
+  assign answer_beat.data   = answer_flit_i.data;
+
+  cm_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH($bits(cm_beat_t))
+  ) u_beats (
+      .clk_i  (clk_i),
+      .read_i (ram_read),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata),
+      .write_i(answer_data),
+      .waddr_i({answer_slot, answer.beat}),
+      .wdata_i(answer_beat)
+  );
+
+  // fetch toward the core in request order
+  logic                            fetch_ready;
+  logic                            fetch;
+  logic                            bypass;
+  logic                            room;
+  logic                            advance;
+  logic                            advance_beat;
+  logic                            stage_valid_q;
+  cm_core_rsp_t                    stage_rsp_q;
+  cm_txn_t                         stage_slot_q;
+  out_entry_t                      push_entry;
+  logic                            push;
+  logic                            push_ready;
+  out_entry_t                      out_entry;
+  logic                            pop;
+  logic         [FIFO_COUNT_W-1:0] fifo_count;
+
+  assign fetch_ready = valid_q[fetch_slot_q] &&
+                       (has_data_q[fetch_slot_q] ?
+                        (fetch_beat_q ? present_q[fetch_slot_q] : answered_q[fetch_slot_q]) :
+                        present_q[fetch_slot_q]);
+  assign room = (32'(fifo_count) + 32'(stage_valid_q)) < RSP_FIFO_DEPTH;
+  assign fetch = room && fetch_ready;
+
+  // an answer for the next beat in order skips the beat store
+  assign bypass = room && !stage_valid_q && (answer_slot == fetch_slot_q) &&
+                  ((answer_data && (answer.beat == fetch_beat_q)) || (answer_ack && !fetch_beat_q));
+
+  assign ram_read = fetch && has_data_q[fetch_slot_q];
+  assign ram_raddr = {fetch_slot_q, fetch_beat_q};
+  assign advance = fetch || bypass;
+  assign advance_beat = fetch ? (has_data_q[fetch_slot_q] && !fetch_beat_q) :
+                                (answer_data && !fetch_beat_q);
+
+  always_comb begin
+    push_entry.slot = fetch_slot_q;
+    push_entry.rsp.data = answer_flit_i.data;
+    push_entry.rsp.poison = answer.poison;
+    push_entry.rsp.has_data = answer_data;
+    push_entry.rsp.last = answer_ack || answer.beat;
+    push_entry.rsp.grant = answer.beat ? grant_q[fetch_slot_q] : answer.state;
+    push_entry.rsp.served = answer.beat ? served_q[fetch_slot_q] :
+        served_by(answer.src, cm_core_t'(CORE), answer.miss);
+    push_entry.rsp.node = answer.src;
+    if (stage_valid_q) begin
+      push_entry.slot = stage_slot_q;
+      push_entry.rsp  = stage_rsp_q;
+      if (stage_rsp_q.has_data) begin
+        push_entry.rsp.data   = ram_rdata.data;
+        push_entry.rsp.poison = ram_rdata.poison;
+      end
+    end
+  end
+
+  assign push = stage_valid_q || bypass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= fetch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch) begin
+      stage_slot_q <= fetch_slot_q;
+      stage_rsp_q.data <= '0;
+      stage_rsp_q.poison <= 1'b0;
+      stage_rsp_q.has_data <= has_data_q[fetch_slot_q];
+      stage_rsp_q.last <= !has_data_q[fetch_slot_q] || fetch_beat_q;
+      stage_rsp_q.grant <= grant_q[fetch_slot_q];
+      stage_rsp_q.served <= served_q[fetch_slot_q];
+      stage_rsp_q.node <= node_q[fetch_slot_q];
+    end
+  end
+
+  cm_fifo #(
+      .T    (out_entry_t),
+      .DEPTH(RSP_FIFO_DEPTH)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (push),
+      .in_ready_o (push_ready),
+      .in_data_i  (push_entry),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (out_entry),
+      .count_o    (fifo_count)
+  );
+
+  assign rsp_o = out_entry.rsp;
+  assign pop   = rsp_valid_o && rsp_ready_i;
+
+  // completion events
+  logic      shown_q;
+  cm_stamp_t latency_q;
+  cm_stamp_t latency_now;
+  logic      first_beat;
+  cm_event_t event_q;
+
+  assign latency_now = cycle_q - stamp_q[out_entry.slot];
+  assign first_beat  = !out_entry.rsp.has_data || !out_entry.rsp.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q   <= 1'b0;
+      latency_q <= '0;
+      event_q   <= '0;
+      cycle_q   <= '0;
+    end else begin
+      cycle_q <= cycle_q + cm_stamp_t'(1);
+      event_q.valid <= pop && out_entry.rsp.last;
+      event_q.op <= op_q[out_entry.slot];
+      event_q.served <= out_entry.rsp.served;
+      event_q.latency <= shown_q ? latency_q : latency_now;
+      if (pop && out_entry.rsp.last) begin
+        shown_q <= 1'b0;
+      end else if (rsp_valid_o && first_beat && !shown_q) begin
+        shown_q   <= 1'b1;
+        latency_q <= latency_now;
+      end
+    end
+  end
+
+  assign event_o = event_q;
+
+  // slot control next state
+  always_comb begin
+    valid_d = valid_q;
+    tail_d = tail_q;
+    held_d = held_q;
+    sent_d = sent_q;
+    yard_wait_d = yard_wait_q;
+    hub_wait_d = hub_wait_q;
+    hit_d = hit_q;
+    far_d = far_q;
+    far_out_d = far_out_q;
+    answered_d = answered_q;
+    present_d = present_q;
+    delivered_d = delivered_q;
+    has_data_d = has_data_q;
+    given_d = given_q;
+
+    // wake requests whose older same-line request is done
+    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+      if (held_q[slot] && done[dep_q[slot]]) begin
+        held_d[slot] = 1'b0;
+      end
+    end
+
+    // issue
+    if (issue_valid_o && !issue_new) begin
+      if (issue_far_o) begin
+        far_d[issue_slot] = 1'b0;
+        far_out_d[issue_slot] = 1'b1;
+      end else begin
+        sent_d[issue_slot] = 1'b1;
+        yard_wait_d[issue_slot] = 1'b1;
+        hub_wait_d[issue_slot] = 1'b1;
+      end
+    end
+
+    // answers
+    if (first_answer && from_yard) begin
+      yard_wait_d[answer_slot] = 1'b0;
+    end
+    if (first_answer && from_hub) begin
+      hub_wait_d[answer_slot] = 1'b0;
+    end
+    if (first_answer && !answer_miss) begin
+      if (from_yard || from_hub) begin
+        hit_d[answer_slot] = 1'b1;
+      end else begin
+        far_out_d[answer_slot] = 1'b0;
+      end
+    end
+    if (answer_miss && !hit_q[answer_slot] &&
+        !(from_yard ? hub_wait_q[answer_slot] : yard_wait_q[answer_slot])) begin
+      far_d[answer_slot] = 1'b1;
+    end
+    if (answer_retry) begin
+      far_d[answer_slot] = 1'b1;
+      far_out_d[answer_slot] = 1'b0;
+    end
+    if ((answer_data && !answer.beat) || answer_ack) begin
+      answered_d[answer_slot] = 1'b1;
+      has_data_d[answer_slot] = answer_data;
+    end
+    if ((answer_data && answer.beat) || answer_ack) begin
+      present_d[answer_slot] = 1'b1;
+    end
+
+    // WriteBack data leaves the adapter once, by Pull or by one snoop answer
+    if (answer_pull) begin
+      given_d[answer_slot] = 1'b1;
+    end
+    if (give_valid_i) begin
+      given_d[snoop_slot] = 1'b1;
+    end
+
+    // delivery and retirement
+    if (pop && out_entry.rsp.last) begin
+      delivered_d[out_entry.slot] = 1'b1;
+    end
+    if (done[retire_ptr_q]) begin
+      valid_d[retire_ptr_q] = 1'b0;
+    end
+
+    // allocation
+    if (alloc) begin
+      valid_d[alloc_ptr_q] = 1'b1;
+      tail_d[alloc_ptr_q] = 1'b1;
+      held_d[alloc_ptr_q] = line_hit;
+      sent_d[alloc_ptr_q] = issue_new && issue_valid_o;
+      yard_wait_d[alloc_ptr_q] = issue_new && issue_valid_o;
+      hub_wait_d[alloc_ptr_q] = issue_new && issue_valid_o;
+      hit_d[alloc_ptr_q] = 1'b0;
+      far_d[alloc_ptr_q] = 1'b0;
+      far_out_d[alloc_ptr_q] = 1'b0;
+      answered_d[alloc_ptr_q] = 1'b0;
+      present_d[alloc_ptr_q] = 1'b0;
+      delivered_d[alloc_ptr_q] = 1'b0;
+      has_data_d[alloc_ptr_q] = 1'b0;
+      given_d[alloc_ptr_q] = 1'b0;
+      if (line_hit) begin
+        tail_d[line_slot] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      tail_q <= '0;
+      held_q <= '0;
+      sent_q <= '0;
+      yard_wait_q <= '0;
+      hub_wait_q <= '0;
+      hit_q <= '0;
+      far_q <= '0;
+      far_out_q <= '0;
+      answered_q <= '0;
+      present_q <= '0;
+      delivered_q <= '0;
+      has_data_q <= '0;
+      given_q <= '0;
+      alloc_ptr_q <= '0;
+      retire_ptr_q <= '0;
+      deliver_ptr_q <= '0;
+      fetch_slot_q <= '0;
+      fetch_beat_q <= 1'b0;
+    end else begin
+      valid_q <= valid_d;
+      tail_q <= tail_d;
+      held_q <= held_d;
+      sent_q <= sent_d;
+      yard_wait_q <= yard_wait_d;
+      hub_wait_q <= hub_wait_d;
+      hit_q <= hit_d;
+      far_q <= far_d;
+      far_out_q <= far_out_d;
+      answered_q <= answered_d;
+      present_q <= present_d;
+      delivered_q <= delivered_d;
+      has_data_q <= has_data_d;
+      given_q <= given_d;
+      if (alloc) begin
+        alloc_ptr_q <= alloc_ptr_q + cm_txn_t'(1);
+      end
+      if (done[retire_ptr_q]) begin
+        retire_ptr_q <= retire_ptr_q + cm_txn_t'(1);
+      end
+      if (pop && out_entry.rsp.last) begin
+        deliver_ptr_q <= deliver_ptr_q + cm_txn_t'(1);
+      end
+      if (advance) begin
+        fetch_beat_q <= advance_beat;
+        if (!advance_beat) begin
+          fetch_slot_q <= fetch_slot_q + cm_txn_t'(1);
+        end
+      end
+    end
+  end
+
+  // slot payload
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      addr_q[alloc_ptr_q] <= alloc_req_i.addr;
+      op_q[alloc_ptr_q] <= alloc_req_i.op;
+      bankset_q[alloc_ptr_q] <= alloc_bankset;
+      subbank_q[alloc_ptr_q] <= alloc_subbank;
+      dep_q[alloc_ptr_q] <= line_slot;
+      stamp_q[alloc_ptr_q] <= cycle_q;
+    end
+    if ((answer_data && !answer.beat) || answer_ack) begin
+      grant_q[answer_slot]  <= answer.state;
+      served_q[answer_slot] <= served_by(answer.src, cm_core_t'(CORE), answer.miss);
+      node_q[answer_slot]   <= answer.src;
+    end
+    if (lower_valid_i && (lower_grant_i < grant_q[snoop_slot])) begin
+      grant_q[snoop_slot] <= lower_grant_i;
+    end
+  end
+
+  // unused header fields of the answers
+  logic unused_answer;
+  assign unused_answer = ^{answer.cls, answer.route, answer.dst, answer.addr, answer.req,
+                           answer.core, answer.mshr, answer.fill, answer.way, answer.bank,
+                           answer.sharers, answer.credit, answer.maint, answer.owner, answer.keep,
+                           answer.dirty, answer.valid_line, answer.last};
+
+  `CM_ASSERT_INIT(rob_core_valid, CORE < MAX_CORES)
+  `CM_ASSERT_NEVER(rob_overflow, alloc_valid_i && !alloc_ready_o)
+  `CM_ASSERT_ONEHOT0(rob_line_match_onehot, line_match)
+  `CM_ASSERT_ONEHOT0(rob_snoop_match_onehot, snoop_hits)
+  `CM_ASSERT(
+      rob_answer_reserved,
+      (answer_data || answer_ack || answer_miss || answer_retry || answer_pull) |-> (valid_q[answer_slot] && sent_q[answer_slot]))
+  `CM_ASSERT(rob_miss_from_near, answer_miss |-> (from_yard || from_hub))
+  `CM_ASSERT(rob_retry_after_far, answer_retry |-> far_out_q[answer_slot])
+  `CM_ASSERT(rob_answer_not_done, (answer_data || answer_ack) |-> !present_q[answer_slot])
+  `CM_ASSERT_NEVER(rob_fetch_and_bypass, fetch && bypass)
+  `CM_ASSERT(rob_push_room, push |-> push_ready)
+  `CM_ASSERT(rob_in_order, pop |-> (out_entry.slot == deliver_ptr_q))
+  `CM_ASSERT(rob_give_writeback,
+             give_valid_i |-> (snoop_match_o.found && (snoop_match_o.op == REQ_WRITEBACK)))
+  `CM_ASSERT(rob_lower_present, lower_valid_i |-> (snoop_match_o.found && snoop_match_o.present))
+  `CM_ASSERT(rob_retire_in_order, done[retire_ptr_q] |-> valid_q[retire_ptr_q])
+  `CM_ASSERT_HANDSHAKE(rob_rsp, rsp_valid_o, rsp_ready_i, rsp_o)
+
+endmodule

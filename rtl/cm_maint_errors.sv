@@ -1,0 +1,153 @@
+`include "cm_assert.svh"
+
+module cm_maint_errors
+  import cm_pkg::*;
+  import cm_reg_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 8,
+    parameter int unsigned NUM_BANKSETS = 4,
+    localparam int unsigned BANKS = NUM_CORES + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // error events from the banks, locators and memory interfaces
+    input logic      bank_ecc_valid_i        [NUM_BANKSETS][BANKS],
+    input logic      bank_ecc_uncorrectable_i[NUM_BANKSETS][BANKS],
+    input cm_laddr_t bank_ecc_addr_i         [NUM_BANKSETS][BANKS],
+    input logic      bank_parity_valid_i     [NUM_BANKSETS][BANKS],
+    input cm_laddr_t bank_parity_addr_i      [NUM_BANKSETS][BANKS],
+    input logic      locator_fatal_valid_i   [NUM_BANKSETS],
+    input cm_laddr_t locator_fatal_addr_i    [NUM_BANKSETS],
+    input logic      axi_error_valid_i       [   MEM_PORTS],
+    input logic      axi_error_write_i       [   MEM_PORTS],
+    input cm_laddr_t axi_error_addr_i        [   MEM_PORTS],
+
+    // one record per kind
+    input  logic      [ERROR_KINDS-1:0] clear_i,
+    output logic      [ERROR_KINDS-1:0] logged_o,
+    output logic      [ERROR_KINDS-1:0] record_valid_o,
+    output cm_laddr_t                   record_addr_o [ERROR_KINDS],
+    output logic      [ APB_DATA_W-1:0] record_count_o[ERROR_KINDS]
+);
+
+  localparam int unsigned SOURCES = NUM_BANKSETS * BANKS;
+  localparam int unsigned HITS_W = $clog2(SOURCES + 1);
+
+  typedef logic [HITS_W-1:0] hits_t;
+  typedef logic [APB_DATA_W-1:0] count_t;
+
+  // flatten the sources of each kind, lowest index first
+  logic      [SOURCES-1:0] source_valid[ERROR_KINDS];
+  cm_laddr_t               source_addr [ERROR_KINDS] [SOURCES];
+
+  always_comb begin
+    for (int unsigned kind = 0; kind < ERROR_KINDS; kind++) begin
+      source_valid[kind] = '0;
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        source_addr[kind][source] = '0;
+      end
+    end
+    for (int unsigned bankset = 0; bankset < NUM_BANKSETS; bankset++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        source_valid[ERROR_CORRECTABLE][bankset*BANKS+bank] =
+            bank_ecc_valid_i[bankset][bank] && !bank_ecc_uncorrectable_i[bankset][bank];
+        source_valid[ERROR_UNCORRECTABLE][bankset*BANKS+bank] =
+            bank_ecc_valid_i[bankset][bank] && bank_ecc_uncorrectable_i[bankset][bank];
+        source_valid[ERROR_TAG_PARITY][bankset*BANKS+bank] = bank_parity_valid_i[bankset][bank];
+        source_addr[ERROR_CORRECTABLE][bankset*BANKS+bank] = bank_ecc_addr_i[bankset][bank];
+        source_addr[ERROR_UNCORRECTABLE][bankset*BANKS+bank] = bank_ecc_addr_i[bankset][bank];
+        source_addr[ERROR_TAG_PARITY][bankset*BANKS+bank] = bank_parity_addr_i[bankset][bank];
+      end
+      source_valid[ERROR_LOCATOR_FATAL][bankset] = locator_fatal_valid_i[bankset];
+      source_addr[ERROR_LOCATOR_FATAL][bankset]  = locator_fatal_addr_i[bankset];
+    end
+    for (int unsigned port = 0; port < MEM_PORTS; port++) begin
+      source_valid[ERROR_AXI_READ][port]  = axi_error_valid_i[port] && !axi_error_write_i[port];
+      source_valid[ERROR_AXI_WRITE][port] = axi_error_valid_i[port] && axi_error_write_i[port];
+      source_addr[ERROR_AXI_READ][port]   = axi_error_addr_i[port];
+      source_addr[ERROR_AXI_WRITE][port]  = axi_error_addr_i[port];
+    end
+  end
+
+  // count and pick the first address of each kind
+  hits_t     hits      [ERROR_KINDS];
+  cm_laddr_t first_addr[ERROR_KINDS];
+
+  always_comb begin
+    for (int unsigned kind = 0; kind < ERROR_KINDS; kind++) begin
+      hits[kind] = '0;
+      first_addr[kind] = '0;
+      for (int source = SOURCES - 1; source >= 0; source--) begin
+        if (source_valid[kind][source]) begin
+          hits[kind] = hits[kind] + hits_t'(1);
+          first_addr[kind] = source_addr[kind][source];
+        end
+      end
+    end
+  end
+
+  // one register stage before the records
+  hits_t                       hits_q         [ERROR_KINDS];
+  cm_laddr_t                   addr_q         [ERROR_KINDS];
+  logic      [ERROR_KINDS-1:0] valid_q;
+  cm_laddr_t                   record_addr_q  [ERROR_KINDS];
+  count_t                      record_count_q [ERROR_KINDS];
+  logic      [ERROR_KINDS-1:0] record_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      record_valid_q <= '0;
+      for (int unsigned kind = 0; kind < ERROR_KINDS; kind++) begin
+        hits_q[kind] <= '0;
+        record_count_q[kind] <= '0;
+      end
+    end else begin
+      for (int unsigned kind = 0; kind < ERROR_KINDS; kind++) begin
+        valid_q[kind] <= (hits[kind] != '0);
+        hits_q[kind]  <= hits[kind];
+
+        // a clear starts a new record that already holds this cycle's events
+        if (clear_i[kind]) begin
+          record_valid_q[kind] <= valid_q[kind];
+          record_count_q[kind] <= count_t'(hits_q[kind]);
+        end else if (valid_q[kind]) begin
+          record_valid_q[kind] <= 1'b1;
+          if (record_count_q[kind] > ~count_t'(hits_q[kind])) begin
+            record_count_q[kind] <= '1;
+          end else begin
+            record_count_q[kind] <= record_count_q[kind] + count_t'(hits_q[kind]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned kind = 0; kind < ERROR_KINDS; kind++) begin
+      addr_q[kind] <= first_addr[kind];
+      if (valid_q[kind] && (clear_i[kind] || !record_valid_q[kind])) begin
+        record_addr_q[kind] <= addr_q[kind];
+      end
+    end
+  end
+
+  assign logged_o = valid_q;
+  assign record_valid_o = record_valid_q;
+
+  always_comb begin
+    for (int unsigned kind = 0; kind < ERROR_KINDS; kind++) begin
+      record_addr_o[kind]  = record_valid_q[kind] ? record_addr_q[kind] : '0;
+      record_count_o[kind] = record_count_q[kind];
+    end
+  end
+
+  `CM_ASSERT_INIT(errors_sources_fit, NUM_BANKSETS <= MAX_BANKSETS && NUM_CORES <= MAX_CORES)
+
+  for (genvar kind = 0; kind < ERROR_KINDS; kind++) begin : g_check
+    `CM_ASSERT(errors_count_needs_record, record_valid_q[kind] || (record_count_q[kind] == '0))
+  end
+  `CM_ASSERT_KNOWN(errors_valid_known, valid_q)
+
+endmodule
