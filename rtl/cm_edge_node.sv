@@ -1,0 +1,428 @@
+`include "cm_assert.svh"
+
+module cm_edge_node
+  import cm_pkg::*;
+  import cm_mesh_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 8,
+    parameter int unsigned NUM_BANKSETS = 4
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  cm_core_t                   core_i,
+    input  logic     [NUM_CLASSES-1:0] core_tx_valid_i,
+    input  cm_flit_t                   core_tx_flit_i [ NUM_CLASSES],
+    output logic     [NUM_CLASSES-1:0] core_tx_ready_o,
+    output logic                       core_rx_valid_o,
+    output cm_flit_t                   core_rx_flit_o,
+    input  logic     [NUM_CLASSES-1:0] core_rx_ready_i,
+    input  logic     [NUM_CLASSES-1:0] yard_tx_valid_i[MAX_BANKSETS],
+    input  cm_flit_t                   yard_tx_flit_i [MAX_BANKSETS][NUM_CLASSES],
+    output logic     [NUM_CLASSES-1:0] yard_tx_ready_o[MAX_BANKSETS],
+    output logic                       yard_rx_valid_o[MAX_BANKSETS],
+    output cm_flit_t                   yard_rx_flit_o [MAX_BANKSETS],
+    input  logic     [NUM_CLASSES-1:0] yard_rx_ready_i[MAX_BANKSETS],
+    output logic                       router_valid_o,
+    output cm_flit_t                   router_flit_o,
+    input  logic     [NUM_CLASSES-1:0] router_credit_i,
+    input  logic                       router_valid_i,
+    input  cm_flit_t                   router_flit_i,
+    output logic     [NUM_CLASSES-1:0] router_credit_o
+);
+
+  localparam cm_router_table_t ROUTER_OF = router_table(NUM_CORES);
+  localparam cm_endpoint_mask_t PRESENT = present_table(NUM_CORES, NUM_BANKSETS);
+  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
+  localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
+
+  // sources: the adapter, then the yard banks
+  localparam int unsigned SOURCES = 1 + MAX_BANKSETS;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned CHANNELS = SOURCES * NUM_CLASSES;
+  localparam int unsigned NEAR_CHANNEL = 32'(CLASS_REQ);
+
+  // yard intake: the adapter's classes, then the ejected classes
+  localparam int unsigned YARD_REQUESTERS = 2 * NUM_CLASSES;
+
+  // adapter intake: the yard banks' classes, then the ejected classes
+  localparam int unsigned CORE_EJECT = MAX_BANKSETS * NUM_CLASSES;
+  localparam int unsigned CORE_REQUESTERS = CORE_EJECT + NUM_CLASSES;
+
+  typedef logic [BANKSET_W-1:0] yard_index_t;
+  typedef logic [CLASS_W-1:0] class_index_t;
+  typedef logic [SOURCE_W-1:0] source_index_t;
+
+  cm_router_t own_router;
+  cm_router_t own_center;
+  cm_ep_t core_ep;
+  cm_ep_t yard_ep[MAX_BANKSETS];
+
+  logic live_q;
+  logic [CHANNELS-1:0] channel_valid;
+  logic [CHANNELS-1:0] channel_local;
+  logic [CHANNELS-1:0] channel_ready;
+
+  logic [MAX_BANKSETS-1:0] core_to_yard[NUM_CLASSES];
+  logic near_fork;
+  yard_index_t near_yard;
+  logic near_go;
+
+  logic [NUM_CLASSES-1:0] eject_valid;
+  cm_flit_t eject_flit[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] eject_pop;
+  logic [NUM_CLASSES-1:0] eject_to_core;
+  logic [MAX_BANKSETS-1:0] eject_to_yard[NUM_CLASSES];
+
+  logic [YARD_REQUESTERS-1:0] yard_request[MAX_BANKSETS];
+  logic [YARD_REQUESTERS-1:0] yard_grant[MAX_BANKSETS];
+  logic [MAX_BANKSETS-1:0] yard_transfer;
+
+  logic [CORE_REQUESTERS-1:0] core_request;
+  logic [CORE_REQUESTERS-1:0] core_grant;
+  yard_index_t core_from_yard;
+  class_index_t core_from_class;
+
+  logic [CHANNELS-1:0] router_request;
+  logic [CHANNELS-1:0] router_grant;
+  logic router_transfer;
+  source_index_t router_source;
+  class_index_t router_class;
+  cm_flit_t router_flit;
+  logic [NUM_CLASSES-1:0] credit_available;
+  logic [NUM_CLASSES-1:0] credit_take;
+
+  // own endpoints and routers
+  assign own_router = SLOT_ROUTER[core_slot(core_i, NUM_CORES)];
+  assign own_center = SLOT_CENTER[core_slot(core_i, NUM_CORES)];
+  assign core_ep = ep_core(core_i);
+
+  always_comb begin
+    for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+      yard_ep[bankset] = ep_yard(core_i, cm_bankset_t'(bankset));
+    end
+  end
+
+  // nothing is taken from a source until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // channels
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      channel_valid[vc] = live_q && core_tx_valid_i[vc];
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        core_to_yard[vc][bankset] = bankset < NUM_BANKSETS &&
+            core_tx_flit_i[vc].hdr.dst == yard_ep[bankset];
+        channel_valid[(1+bankset)*NUM_CLASSES+vc] = live_q && bankset < NUM_BANKSETS &&
+            yard_tx_valid_i[bankset][vc];
+        channel_local[(1+bankset)*NUM_CLASSES+vc] = yard_tx_flit_i[bankset][vc].hdr.dst == core_ep;
+      end
+      channel_local[vc] = core_to_yard[vc] != '0;
+    end
+  end
+
+  // a near probe goes to the yard bank and, as a copy, to the hub in the same cycle
+  always_comb begin
+    near_yard = '0;
+    for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+      if (core_to_yard[NEAR_CHANNEL][bankset]) begin
+        near_yard = near_yard | yard_index_t'(bankset);
+      end
+    end
+  end
+
+  assign near_fork = channel_local[NEAR_CHANNEL] &&
+      core_tx_flit_i[NEAR_CHANNEL].hdr.op == OP_REQ_NEAR;
+
+  // ejection
+  cm_mesh_vc_buffer #(
+      .BYPASS(1'b1)
+  ) u_eject (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .link_valid_i(router_valid_i),
+      .link_flit_i(router_flit_i),
+      .link_credit_o(router_credit_o),
+      .head_valid_o(eject_valid),
+      .head_flit_o(eject_flit),
+      .head_pop_i(eject_pop)
+  );
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      eject_to_core[vc] = eject_flit[vc].hdr.dst == core_ep;
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        eject_to_yard[vc][bankset] = bankset < NUM_BANKSETS &&
+            eject_flit[vc].hdr.dst == yard_ep[bankset];
+      end
+    end
+  end
+
+  // yard bank intake
+  for (genvar bankset = 0; bankset < MAX_BANKSETS; bankset++) begin : g_yard
+    if (bankset < NUM_BANKSETS) begin : g_present
+      class_index_t grant_class;
+      logic grant_eject;
+
+      always_comb begin
+        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+          yard_request[bankset][vc] = channel_valid[vc] && core_to_yard[vc][bankset] &&
+              yard_rx_ready_i[bankset][vc];
+          yard_request[bankset][NUM_CLASSES+vc] = eject_valid[vc] &&
+              eject_to_yard[vc][bankset] && yard_rx_ready_i[bankset][vc];
+        end
+        if (near_fork && !credit_available[CLASS_REQ]) begin
+          yard_request[bankset][NEAR_CHANNEL] = 1'b0;
+        end
+      end
+
+      cm_rr_arbiter #(
+          .N(YARD_REQUESTERS)
+      ) u_arbiter (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .request_i(yard_request[bankset]),
+          .grant_o(yard_grant[bankset]),
+          .advance_i(yard_transfer[bankset])
+      );
+
+      // a near probe granted here but not at the router leaves the yard idle for the cycle
+      assign yard_transfer[bankset] = yard_grant[bankset] != '0 &&
+          !(yard_grant[bankset][NEAR_CHANNEL] && near_fork && !near_go);
+
+      always_comb begin
+        grant_class = '0;
+        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+          if (yard_grant[bankset][vc] || yard_grant[bankset][NUM_CLASSES+vc]) begin
+            grant_class = grant_class | class_index_t'(vc);
+          end
+        end
+      end
+
+      assign grant_eject = yard_grant[bankset][YARD_REQUESTERS-1:NUM_CLASSES] != '0;
+
+      always_comb begin
+        if (grant_eject) begin
+          yard_rx_flit_o[bankset] = eject_flit[grant_class];
+        end else begin
+          yard_rx_flit_o[bankset] = core_tx_flit_i[grant_class];
+          yard_rx_flit_o[bankset].hdr.route = own_router;
+        end
+      end
+
+      assign yard_rx_valid_o[bankset] = yard_transfer[bankset];
+
+      for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
+        cm_mesh_tx_check #(
+            .PRESENT(PRESENT)
+        ) u_tx_check (
+            .clk_i(clk_i),
+            .rst_ni(rst_ni),
+            .class_i(cm_class_e'(vc)),
+            .source_i(yard_ep[bankset]),
+            .valid_i(yard_tx_valid_i[bankset][vc]),
+            .ready_i(yard_tx_ready_o[bankset][vc]),
+            .flit_i(yard_tx_flit_i[bankset][vc])
+        );
+      end
+
+      `CM_ASSERT(yard_response_ready, yard_rx_ready_i[bankset][CLASS_RSP])
+      `CM_ASSERT_NEVER(
+          yard_rx_destination,
+          yard_rx_valid_o[bankset] && yard_rx_flit_o[bankset].hdr.dst != yard_ep[bankset])
+      `CM_ASSERT_NEVER(
+          yard_rx_not_ready,
+          yard_rx_valid_o[bankset] && !yard_rx_ready_i[bankset][yard_rx_flit_o[bankset].hdr.cls])
+    end else begin : g_absent
+      assign yard_request[bankset] = '0;
+      assign yard_grant[bankset] = '0;
+      assign yard_transfer[bankset] = 1'b0;
+      assign yard_rx_valid_o[bankset] = 1'b0;
+      assign yard_rx_flit_o[bankset] = '0;
+    end
+  end
+
+  // adapter intake
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        core_request[bankset*NUM_CLASSES+vc] = channel_valid[(1+bankset)*NUM_CLASSES+vc] &&
+            channel_local[(1+bankset)*NUM_CLASSES+vc] && core_rx_ready_i[vc];
+      end
+      core_request[CORE_EJECT+vc] = eject_valid[vc] && eject_to_core[vc] && core_rx_ready_i[vc];
+    end
+  end
+
+  cm_rr_arbiter #(
+      .N(CORE_REQUESTERS)
+  ) u_core_arbiter (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(core_request),
+      .grant_o(core_grant),
+      .advance_i(1'b1)
+  );
+
+  always_comb begin
+    core_from_yard  = '0;
+    core_from_class = '0;
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        if (core_grant[bankset*NUM_CLASSES+vc]) begin
+          core_from_yard  = core_from_yard | yard_index_t'(bankset);
+          core_from_class = core_from_class | class_index_t'(vc);
+        end
+      end
+      if (core_grant[CORE_EJECT+vc]) begin
+        core_from_class = core_from_class | class_index_t'(vc);
+      end
+    end
+  end
+
+  always_comb begin
+    if (core_grant[CORE_REQUESTERS-1:CORE_EJECT] != '0) begin
+      core_rx_flit_o = eject_flit[core_from_class];
+    end else begin
+      core_rx_flit_o = yard_tx_flit_i[core_from_yard][core_from_class];
+      core_rx_flit_o.hdr.route = own_router;
+    end
+  end
+
+  assign core_rx_valid_o = core_grant != '0;
+
+  // router injection
+  always_comb begin
+    for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+      router_request[channel] = channel_valid[channel] && !channel_local[channel] &&
+          credit_available[channel%NUM_CLASSES];
+    end
+    if (channel_local[NEAR_CHANNEL]) begin
+      router_request[NEAR_CHANNEL] = near_fork && channel_valid[NEAR_CHANNEL] &&
+          credit_available[CLASS_REQ] && yard_rx_ready_i[near_yard][CLASS_REQ];
+    end
+  end
+
+  cm_rr_arbiter #(
+      .N(CHANNELS)
+  ) u_router_arbiter (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(router_request),
+      .grant_o(router_grant),
+      .advance_i(router_transfer)
+  );
+
+  assign near_go = near_fork && router_grant[NEAR_CHANNEL] && yard_grant[near_yard][NEAR_CHANNEL];
+  assign router_transfer = router_grant != '0 &&
+      !(router_grant[NEAR_CHANNEL] && near_fork && !near_go);
+
+  always_comb begin
+    router_source = '0;
+    router_class  = '0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+        if (router_grant[source*NUM_CLASSES+vc]) begin
+          router_source = router_source | source_index_t'(source);
+          router_class  = router_class | class_index_t'(vc);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (router_source == '0) begin
+      router_flit = core_tx_flit_i[router_class];
+    end else begin
+      router_flit = yard_tx_flit_i[yard_index_t'(router_source-source_index_t'(1))][router_class];
+    end
+    if (router_grant[NEAR_CHANNEL] && near_fork) begin
+      router_flit.hdr.dst = ep_hub(cm_bankset_t'(near_yard));
+    end
+    router_flit.hdr.route = ep_in_hub(router_flit.hdr.dst) ? own_center :
+        ROUTER_OF[router_flit.hdr.dst];
+  end
+
+  assign router_valid_o = router_transfer;
+  assign router_flit_o  = router_flit;
+
+  for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
+    logic [COUNT_W-1:0] credit_count;
+
+    assign credit_take[vc] = router_transfer && router_class == class_index_t'(vc);
+
+    cm_credit_counter #(
+        .CREDITS(VC_DEPTH),
+        .MAX_RETURN(1)
+    ) u_credit (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .take_i(credit_take[vc]),
+        .return_i(router_credit_i[vc]),
+        .available_o(credit_available[vc]),
+        .count_o(credit_count)
+    );
+
+    `CM_ASSERT(node_credit_range, 32'(credit_count) <= VC_DEPTH)
+  end
+
+  // handshakes back to the sources
+  always_comb begin
+    for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+      channel_ready[channel] = router_grant[channel] && router_transfer;
+    end
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        if (yard_grant[bankset][vc] && yard_transfer[bankset]) begin
+          channel_ready[vc] = 1'b1;
+        end
+        if (core_grant[bankset*NUM_CLASSES+vc]) begin
+          channel_ready[(1+bankset)*NUM_CLASSES+vc] = 1'b1;
+        end
+      end
+    end
+    if (near_fork) begin
+      channel_ready[NEAR_CHANNEL] = near_go;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      core_tx_ready_o[vc] = channel_ready[vc];
+      eject_pop[vc] = core_grant[CORE_EJECT+vc];
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        yard_tx_ready_o[bankset][vc] = channel_ready[(1+bankset)*NUM_CLASSES+vc];
+        if (yard_grant[bankset][NUM_CLASSES+vc]) begin
+          eject_pop[vc] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_core_check
+    cm_mesh_tx_check #(
+        .PRESENT(PRESENT)
+    ) u_tx_check (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .class_i(cm_class_e'(vc)),
+        .source_i(core_ep),
+        .valid_i(core_tx_valid_i[vc]),
+        .ready_i(core_tx_ready_o[vc]),
+        .flit_i(core_tx_flit_i[vc])
+    );
+
+    `CM_ASSERT_NEVER(eject_stray, eject_valid[vc] && !eject_to_core[vc] && eject_to_yard[vc] == '0)
+  end
+
+  `CM_ASSERT(core_response_ready, core_rx_ready_i[CLASS_RSP])
+  `CM_ASSERT_NEVER(core_rx_destination, core_rx_valid_o && core_rx_flit_o.hdr.dst != core_ep)
+  `CM_ASSERT_NEVER(core_rx_not_ready, core_rx_valid_o && !core_rx_ready_i[core_rx_flit_o.hdr.cls])
+  `CM_ASSERT_ONEHOT0(near_single_yard, core_to_yard[NEAR_CHANNEL])
+  `CM_ASSERT(edge_core_present, 32'(core_i) < NUM_CORES)
+
+endmodule

@@ -1,0 +1,94 @@
+`include "cm_assert.svh"
+
+module cm_mesh_vc_buffer
+  import cm_pkg::*;
+#(
+    parameter bit BYPASS = 1'b0
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       link_valid_i,
+    input  cm_flit_t                   link_flit_i,
+    output logic     [NUM_CLASSES-1:0] link_credit_o,
+    output logic     [NUM_CLASSES-1:0] head_valid_o,
+    output cm_flit_t                   head_flit_o  [NUM_CLASSES],
+    input  logic     [NUM_CLASSES-1:0] head_pop_i
+);
+
+  localparam int unsigned POINTER_W = $clog2(VC_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
+
+  typedef logic [POINTER_W-1:0] pointer_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // one circular queue per virtual channel, at most one write per cycle
+  cm_flit_t entry_q[NUM_CLASSES][VC_DEPTH];
+  pointer_t write_q[NUM_CLASSES];
+  pointer_t read_q[NUM_CLASSES];
+  count_t count_q[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] arrive;
+  logic [NUM_CLASSES-1:0] push;
+  logic [NUM_CLASSES-1:0] pop;
+  logic [NUM_CLASSES-1:0] stored_valid;
+  logic [NUM_CLASSES-1:0] credit_q;
+
+  for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_vc
+    assign arrive[vc] = link_valid_i && (link_flit_i.hdr.cls == cm_class_e'(vc));
+    assign stored_valid[vc] = count_q[vc] != '0;
+    assign pop[vc] = head_pop_i[vc] && stored_valid[vc];
+
+    // an arriving flit skips the queue when the queue is empty and the flit leaves at once
+    if (BYPASS) begin : g_bypass
+      assign push[vc] = arrive[vc] && !(head_pop_i[vc] && !stored_valid[vc]);
+      assign head_valid_o[vc] = stored_valid[vc] || arrive[vc];
+      assign head_flit_o[vc] = stored_valid[vc] ? entry_q[vc][read_q[vc]] : link_flit_i;
+    end else begin : g_registered
+      assign push[vc] = arrive[vc];
+      assign head_valid_o[vc] = stored_valid[vc];
+      assign head_flit_o[vc] = entry_q[vc][read_q[vc]];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q[vc] <= '0;
+        read_q[vc]  <= '0;
+        count_q[vc] <= '0;
+      end else begin
+        if (push[vc]) begin
+          write_q[vc] <= write_q[vc] + pointer_t'(1);
+        end
+        if (pop[vc]) begin
+          read_q[vc] <= read_q[vc] + pointer_t'(1);
+        end
+        count_q[vc] <= count_q[vc] + count_t'(push[vc]) - count_t'(pop[vc]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push[vc]) begin
+        entry_q[vc][write_q[vc]] <= link_flit_i;
+      end
+    end
+
+    `CM_ASSERT(vc_buffer_count_range, 32'(count_q[vc]) <= VC_DEPTH)
+    `CM_ASSERT_NEVER(vc_buffer_overflow, push[vc] && 32'(count_q[vc]) == VC_DEPTH)
+    `CM_ASSERT_NEVER(vc_buffer_pop_empty, head_pop_i[vc] && !head_valid_o[vc])
+    `CM_ASSERT(vc_buffer_head_known, stored_valid[vc] |-> !$isunknown(entry_q[vc][read_q[vc]].hdr))
+  end
+
+  // credits go back one cycle after the flit leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= head_pop_i;
+    end
+  end
+
+  assign link_credit_o = credit_q;
+
+  `CM_ASSERT_INIT(vc_buffer_depth_power_of_two, VC_DEPTH == (1 << POINTER_W))
+  `CM_ASSERT_KNOWN(vc_buffer_link_known, link_valid_i)
+  `CM_ASSERT_NEVER(vc_buffer_class_valid, link_valid_i && link_flit_i.hdr.cls > CLASS_RSP)
+
+endmodule
