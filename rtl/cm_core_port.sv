@@ -6,12 +6,12 @@ module cm_core_port
 #(
     parameter int unsigned NUM_CORES = 8,
     parameter int unsigned NUM_BANKSETS = 4,
-    parameter int unsigned BANK_KB = 256,
-    parameter int unsigned CORE = 0
+    parameter int unsigned BANK_KB = 256
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic init_done_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input cm_core_t core_i,
+    input logic     init_done_i,
 
     // core request channel
     input  logic         req_valid_i,
@@ -195,11 +195,11 @@ module cm_core_port
 
   cm_core_port_rob #(
       .NUM_BANKSETS(NUM_BANKSETS),
-      .BANK_KB     (BANK_KB),
-      .CORE        (CORE)
+      .BANK_KB     (BANK_KB)
   ) u_rob (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .core_i          (core_i),
       .alloc_valid_i   (accept),
       .alloc_req_i     (req_i),
       .alloc_ready_o   (alloc_ready),
@@ -247,13 +247,12 @@ module cm_core_port
   always_comb begin
     issue_flit = '0;
     issue_flit.hdr.cls = CLASS_REQ;
-    issue_flit.hdr.dst = issue_far ? ep_locator(issue_bankset) :
-        ep_yard(cm_core_t'(CORE), issue_bankset);
-    issue_flit.hdr.src = ep_core(cm_core_t'(CORE));
+    issue_flit.hdr.dst = issue_far ? ep_locator(issue_bankset) : ep_yard(core_i, issue_bankset);
+    issue_flit.hdr.src = ep_core(core_i);
     issue_flit.hdr.op = issue_far ? OP_REQ_FAR : OP_REQ_NEAR;
     issue_flit.hdr.addr = issue_req.addr;
     issue_flit.hdr.req = issue_req.op;
-    issue_flit.hdr.core = cm_core_t'(CORE);
+    issue_flit.hdr.core = core_i;
     issue_flit.hdr.txn = issue_slot;
     issue_flit.hdr.last = 1'b1;
   end
@@ -277,11 +276,10 @@ module cm_core_port
   cm_flit_t wb_tx_flit;
   logic     wb_tx_take;
 
-  cm_core_port_wb #(
-      .CORE(CORE)
-  ) u_wb (
+  cm_core_port_wb u_wb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .core_i         (core_i),
       .alloc_valid_i  (accept_wb),
       .alloc_slot_i   (alloc_slot),
       .alloc_addr_i   (req_i.addr),
@@ -306,11 +304,10 @@ module cm_core_port
   cm_flit_t fence_tx_flit;
   logic     fence_tx_take;
 
-  cm_core_port_snoop #(
-      .CORE(CORE)
-  ) u_snoop (
+  cm_core_port_snoop u_snoop (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .core_i          (core_i),
       .snoop_valid_i   (rx_snoop),
       .ordered_valid_i (rx_ordered),
       .rx_flit_i       (ep_rx_flit_i),
@@ -417,8 +414,10 @@ module cm_core_port
   logic unused_rx;
   assign unused_rx = ^{ep_tx_ready_i[CLASS_SNP], rx_hdr};
 
-  `CM_ASSERT_INIT(core_port_core_valid, CORE < NUM_CORES && NUM_CORES <= MAX_CORES)
+  `CM_ASSERT_INIT(core_port_cores_valid, NUM_CORES <= MAX_CORES)
   `CM_ASSERT_INIT(core_port_banksets_valid, NUM_BANKSETS >= 2 && NUM_BANKSETS <= MAX_BANKSETS)
+  `CM_ASSERT(core_port_core_valid, 32'(core_i) < NUM_CORES)
+  `CM_ASSERT_KNOWN(core_port_core_known, core_i)
   `CM_ASSERT_NEVER(core_port_request_before_init, accept && !init_done_i)
   `CM_ASSERT_KNOWN(core_port_request_known, req_valid_i)
   `CM_ASSERT(

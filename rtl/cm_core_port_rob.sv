@@ -5,11 +5,11 @@ module cm_core_port_rob
   import cm_core_port_pkg::*;
 #(
     parameter int unsigned NUM_BANKSETS = 4,
-    parameter int unsigned BANK_KB = 256,
-    parameter int unsigned CORE = 0
+    parameter int unsigned BANK_KB = 256
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input cm_core_t core_i,
 
     // allocation
     input  logic         alloc_valid_i,
@@ -219,7 +219,7 @@ module cm_core_port_rob
 
   // the first answer from a near bank returns its probe credit
   assign from_yard = yard_wait_q[answer_slot] && (answer.src == ep_yard(
-      cm_core_t'(CORE), bankset_q[answer_slot]
+      core_i, bankset_q[answer_slot]
   ));
   assign from_hub = hub_wait_q[answer_slot] && (answer.src == ep_hub(bankset_q[answer_slot]));
   assign yard_return_o = first_answer && from_yard;
@@ -341,7 +341,7 @@ module cm_core_port_rob
     push_entry.rsp.last = answer_ack || answer.beat;
     push_entry.rsp.grant = answer.beat ? grant_q[fetch_slot_q] : answer.state;
     push_entry.rsp.served = answer.beat ? served_q[fetch_slot_q] :
-        served_by(answer.src, cm_core_t'(CORE), answer.miss);
+        served_by(answer.src, core_i, answer.miss);
     push_entry.rsp.node = answer.src;
     if (stage_valid_q) begin
       push_entry.slot = stage_slot_q;
@@ -597,7 +597,7 @@ module cm_core_port_rob
     end
     if ((answer_data && !answer.beat) || answer_ack) begin
       grant_q[answer_slot]  <= answer.state;
-      served_q[answer_slot] <= served_by(answer.src, cm_core_t'(CORE), answer.miss);
+      served_q[answer_slot] <= served_by(answer.src, core_i, answer.miss);
       node_q[answer_slot]   <= answer.src;
     end
     if (lower_valid_i && (lower_grant_i < grant_q[snoop_slot])) begin
@@ -612,7 +612,6 @@ module cm_core_port_rob
                            answer.sharers, answer.credit, answer.maint, answer.owner, answer.keep,
                            answer.dirty, answer.valid_line, answer.last};
 
-  `CM_ASSERT_INIT(rob_core_valid, CORE < MAX_CORES)
   `CM_ASSERT_NEVER(rob_overflow, alloc_valid_i && !alloc_ready_o)
   `CM_ASSERT_ONEHOT0(rob_line_match_onehot, line_match)
   `CM_ASSERT_ONEHOT0(rob_snoop_match_onehot, snoop_hits)

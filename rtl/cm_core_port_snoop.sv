@@ -3,11 +3,10 @@
 module cm_core_port_snoop
   import cm_pkg::*;
   import cm_core_port_pkg::*;
-#(
-    parameter int unsigned CORE = 0
-) (
-    input logic clk_i,
-    input logic rst_ni,
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input cm_core_t core_i,
 
     // snoops, fences and ordered invalidations from the fabric
     input  logic     snoop_valid_i,
@@ -266,10 +265,10 @@ module cm_core_port_snoop
     rsp_tx_flit_o = '0;
     rsp_tx_flit_o.hdr.cls = CLASS_RSP;
     rsp_tx_flit_o.hdr.dst = dst_q[read_ptr_q];
-    rsp_tx_flit_o.hdr.src = ep_core(cm_core_t'(CORE));
+    rsp_tx_flit_o.hdr.src = ep_core(core_i);
     rsp_tx_flit_o.hdr.op = OP_SNP_RSP;
     rsp_tx_flit_o.hdr.addr = addr_q[read_ptr_q];
-    rsp_tx_flit_o.hdr.core = cm_core_t'(CORE);
+    rsp_tx_flit_o.hdr.core = core_i;
     rsp_tx_flit_o.hdr.keep = keep_q[read_ptr_q];
     rsp_tx_flit_o.hdr.dirty = dirty_q[read_ptr_q];
     rsp_tx_flit_o.hdr.beat = read_beat_q;
@@ -358,10 +357,10 @@ module cm_core_port_snoop
     fence_tx_flit_o = '0;
     fence_tx_flit_o.hdr.cls = CLASS_RSP;
     fence_tx_flit_o.hdr.dst = fence_src_q[fence_out];
-    fence_tx_flit_o.hdr.src = ep_core(cm_core_t'(CORE));
+    fence_tx_flit_o.hdr.src = ep_core(core_i);
     fence_tx_flit_o.hdr.op = OP_FENCE_ACK;
     fence_tx_flit_o.hdr.addr = fence_line_q[fence_out];
-    fence_tx_flit_o.hdr.core = cm_core_t'(CORE);
+    fence_tx_flit_o.hdr.core = core_i;
     fence_tx_flit_o.hdr.last = 1'b1;
   end
 

@@ -3,11 +3,10 @@
 module cm_core_port_wb
   import cm_pkg::*;
   import cm_core_port_pkg::*;
-#(
-    parameter int unsigned CORE = 0
-) (
-    input logic clk_i,
-    input logic rst_ni,
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input cm_core_t core_i,
 
     // WriteBack requests accepted from the core
     input  logic      alloc_valid_i,
@@ -136,11 +135,11 @@ module cm_core_port_wb
     tx_flit_o = '0;
     tx_flit_o.hdr.cls = CLASS_RSP;
     tx_flit_o.hdr.dst = job.dst;
-    tx_flit_o.hdr.src = ep_core(cm_core_t'(CORE));
+    tx_flit_o.hdr.src = ep_core(core_i);
     tx_flit_o.hdr.op = OP_WB_DATA;
     tx_flit_o.hdr.addr = addr_q[job.buffer];
     tx_flit_o.hdr.req = REQ_WRITEBACK;
-    tx_flit_o.hdr.core = cm_core_t'(CORE);
+    tx_flit_o.hdr.core = core_i;
     tx_flit_o.hdr.txn = slot_q[job.buffer];
     tx_flit_o.hdr.beat = job_beat_q;
     tx_flit_o.hdr.last = job_beat_q;

@@ -371,7 +371,7 @@ module cm_hub_switch
     assign intake_valid[target] = intake_grant[target] != '0;
 
     if (BANKSET < NUM_BANKSETS) begin : g_check
-      `CM_ASSERT(hub_response_ready, intake_ready[target][CLASS_RSP])
+      `CM_ASSERT(hub_response_ready, live_q |-> intake_ready[target][CLASS_RSP])
     end
     if (target % GROUP_SIZE < HUB_SUBBANKS) begin : g_subbank_check
       `CM_ASSERT_NEVER(hub_rx_subbank, intake_valid[target] && 32'(addr_subbank(

@@ -229,11 +229,11 @@ module cm_l2_top
       cm_core_port #(
           .NUM_CORES   (NUM_CORES),
           .NUM_BANKSETS(NUM_BANKSETS),
-          .BANK_KB     (BANK_KB),
-          .CORE        (core)
+          .BANK_KB     (BANK_KB)
       ) u_core_port (
           .clk_i          (clk_i),
           .rst_ni         (rst_n),
+          .core_i         (cm_core_t'(core)),
           .init_done_i    (init_done_q),
           .req_valid_i    (core_req_valid_i[core]),
           .req_ready_o    (core_req_ready_o[core]),
@@ -351,11 +351,11 @@ module cm_l2_top
           .NUM_CORES   (NUM_CORES),
           .NUM_BANKSETS(NUM_BANKSETS),
           .BANK_KB     (BANK_KB),
-          .NUM_MSHRS   (NUM_MSHRS),
-          .BANKSET     (bankset)
+          .NUM_MSHRS   (NUM_MSHRS)
       ) u_locator (
           .clk_i               (clk_i),
           .rst_ni              (rst_n),
+          .bankset_i           (cm_bankset_t'(bankset)),
           .ep_tx_valid_o       (locator_tx_valid[bankset]),
           .ep_tx_flit_o        (locator_tx_flit[bankset]),
           .ep_tx_ready_i       (locator_tx_ready[bankset]),
@@ -372,7 +372,7 @@ module cm_l2_top
       for (genvar subbank = 0; subbank < HUB_SUBBANKS; subbank++) begin : g_subbank
         assign hub_tx_valid[bankset][subbank] = '0;
         assign hub_rx_ready[bankset][subbank] = '0;
-        for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+        for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_hub_class
           assign hub_tx_flit[bankset][subbank][class_index] = '0;
         end
       end

@@ -7,11 +7,11 @@ module cm_locator
     parameter int unsigned NUM_CORES    = 8,
     parameter int unsigned NUM_BANKSETS = 4,
     parameter int unsigned BANK_KB      = 256,
-    parameter int unsigned NUM_MSHRS    = 16,
-    parameter int unsigned BANKSET      = 0
+    parameter int unsigned NUM_MSHRS    = 16
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  cm_bankset_t                     bankset_i,
     output logic          [NUM_CLASSES-1:0] ep_tx_valid_o,
     output cm_flit_t                        ep_tx_flit_o        [NUM_CLASSES],
     input  logic          [NUM_CLASSES-1:0] ep_tx_ready_i,
@@ -262,7 +262,7 @@ module cm_locator
   assign wb_return_own = (victim && !response_q.valid_line) || (victim_done && !response_q.dirty);
   assign wb_return = WB_RETURN_W'(wb_credit_i) + WB_RETURN_W'(wb_return_own);
 
-  assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == cm_bankset_t'(BANKSET);
+  assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == bankset_i;
 
   // The new line takes its way in the copy at the victim report, so the victim no longer
   // matches there. The line stays hidden behind its miss register until the register is freed.
@@ -311,11 +311,11 @@ module cm_locator
       .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS),
       .BANK_KB     (BANK_KB),
-      .NUM_MSHRS   (NUM_MSHRS),
-      .BANKSET     (BANKSET)
+      .NUM_MSHRS   (NUM_MSHRS)
   ) u_lookup (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
+      .bankset_i                 (bankset_i),
       .init_done_i               (init_done),
       .parity_valid_i            (parity_valid),
       .parity_op_i               (parity_op),
@@ -481,11 +481,11 @@ module cm_locator
 
   cm_locator_credits #(
       .NUM_CORES   (NUM_CORES),
-      .NUM_BANKSETS(NUM_BANKSETS),
-      .BANKSET     (BANKSET)
+      .NUM_BANKSETS(NUM_BANKSETS)
   ) u_credits (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .bankset_i           (bankset_i),
       .cmd_take_i          (cmd_take),
       .cmd_take_target_i   (cmd_take_target),
       .cmd_return_i        (credit_bank_cmd),
@@ -509,11 +509,11 @@ module cm_locator
   );
 
   cm_locator_cmd #(
-      .NUM_CORES(NUM_CORES),
-      .BANKSET  (BANKSET)
+      .NUM_CORES(NUM_CORES)
   ) u_cmd (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .bankset_i        (bankset_i),
       .lookup_valid_i   (cmd_valid),
       .lookup_hdr_i     (cmd_hdr),
       .lookup_target_i  (cmd_target),
@@ -546,7 +546,8 @@ module cm_locator
 
   `CM_ASSERT_INIT(
       locator_build_valid,
-      (NUM_CORES == 4 || NUM_CORES == 8) && NUM_BANKSETS >= 2 && NUM_BANKSETS <= MAX_BANKSETS && BANKSET < NUM_BANKSETS && BANK_KB >= 32)
+      (NUM_CORES == 4 || NUM_CORES == 8) && NUM_BANKSETS >= 2 && NUM_BANKSETS <= MAX_BANKSETS && BANK_KB >= 32)
+  `CM_ASSERT(locator_bankset_valid, 32'(bankset_i) < NUM_BANKSETS)
   `CM_ASSERT_KNOWN(locator_rx_valid_known, ep_rx_valid_i)
   `CM_ASSERT_KNOWN(locator_tx_valid_known, ep_tx_valid_o)
   `CM_ASSERT(locator_rx_header_known, ep_rx_valid_i |-> !$isunknown(rx_hdr))
@@ -557,17 +558,16 @@ module cm_locator
   `CM_ASSERT_NEVER(locator_snoop_received, ep_rx_valid_i && rx_hdr.cls == CLASS_SNP)
   `CM_ASSERT(locator_request_op, (ep_rx_valid_i && rx_hdr.cls == CLASS_REQ) |-> rx_request)
   `CM_ASSERT(locator_request_bankset, rx_request |-> (addr_bankset(rx_hdr.addr, NUM_BANKSETS
-                                      ) == cm_bankset_t'(BANKSET)))
+                                      ) == bankset_i))
   `CM_ASSERT(
       locator_response_op,
       response_valid_q |-> (response_q.op inside {OP_CREDIT, OP_VICTIM, OP_VICTIM_DONE, OP_PARITY_ERR, OP_CMD_DONE}))
   `CM_ASSERT(locator_credit_kind,
              (response_valid_q && response_q.op == OP_CREDIT) |-> (credit_bank_cmd || credit_fill))
-  `CM_ASSERT(locator_credit_source, (credit_bank_cmd || credit_fill) |-> ((ep_is_yard(
-                                    response_q.src) && 32'(ep_owner_core(response_q.src
-                                    )) < NUM_CORES && response_q.src == ep_yard(
-                                    ep_owner_core(response_q.src), cm_bankset_t'(BANKSET)
-                                    )) || response_q.src == ep_hub(cm_bankset_t'(BANKSET))))
+  `CM_ASSERT(locator_credit_source,
+             (credit_bank_cmd || credit_fill) |-> ((ep_is_yard(response_q.src
+             ) && 32'(ep_owner_core(response_q.src)) < NUM_CORES && response_q.src == ep_yard(
+             ep_owner_core(response_q.src), bankset_i)) || response_q.src == ep_hub(bankset_i)))
   `CM_ASSERT(locator_parity_report_bank, parity_report |-> (32'(response_q.bank) < BANKS))
   `CM_ASSERT_NEVER(locator_table_write_collision, victim && parity_clear)
 

@@ -5,11 +5,11 @@ module cm_locator_cmd
   import cm_locator_pkg::*;
 #(
     parameter  int unsigned NUM_CORES = 8,
-    parameter  int unsigned BANKSET   = 0,
     localparam int unsigned TARGETS   = loc_targets(NUM_CORES)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input cm_bankset_t bankset_i,
 
     // forwarded requests and parity evictions from the lookup pipeline
     input  logic           lookup_valid_i,
@@ -84,8 +84,8 @@ module cm_locator_cmd
   always_comb begin
     read_hdr = '0;
     read_hdr.cls = CLASS_REQ;
-    read_hdr.dst = ep_mem(bankset_mem_port(cm_bankset_t'(BANKSET)));
-    read_hdr.src = ep_locator(cm_bankset_t'(BANKSET));
+    read_hdr.dst = ep_mem(bankset_mem_port(bankset_i));
+    read_hdr.src = ep_locator(bankset_i);
     read_hdr.op = OP_MEM_READ;
     read_hdr.addr = issue_addr_i;
     read_hdr.mshr = issue_index_i;
@@ -98,8 +98,8 @@ module cm_locator_cmd
   always_comb begin
     allocate_hdr = '0;
     allocate_hdr.cls = CLASS_REQ;
-    allocate_hdr.dst = ep_bank(issue_bank_i, cm_bankset_t'(BANKSET), NUM_CORES);
-    allocate_hdr.src = ep_locator(cm_bankset_t'(BANKSET));
+    allocate_hdr.dst = ep_bank(issue_bank_i, bankset_i, NUM_CORES);
+    allocate_hdr.src = ep_locator(bankset_i);
     allocate_hdr.op = OP_ALLOCATE;
     allocate_hdr.addr = issue_addr_i;
     allocate_hdr.req = (issue_req_i == REQ_UPGRADE) ? REQ_READ_UNIQUE : issue_req_i;
@@ -115,7 +115,7 @@ module cm_locator_cmd
     credit_hdr = '0;
     credit_hdr.cls = CLASS_RSP;
     credit_hdr.dst = ep_core(owed_core_i);
-    credit_hdr.src = ep_locator(cm_bankset_t'(BANKSET));
+    credit_hdr.src = ep_locator(bankset_i);
     credit_hdr.op = OP_CREDIT;
     credit_hdr.core = owed_core_i;
     credit_hdr.credit = CREDIT_LOC_REQ;

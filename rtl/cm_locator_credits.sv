@@ -6,13 +6,12 @@ module cm_locator_credits
 #(
     parameter  int unsigned NUM_CORES    = 8,
     parameter  int unsigned NUM_BANKSETS = 4,
-    parameter  int unsigned BANKSET      = 0,
     localparam int unsigned TARGETS      = loc_targets(NUM_CORES),
-    localparam int unsigned WB_CREDITS   = loc_wb_share(NUM_BANKSETS, BANKSET),
     localparam int unsigned WB_RETURN_W  = $clog2(WB_RETURN_MAX + 1)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input cm_bankset_t bankset_i,
 
     // bank command queues
     input  logic                         cmd_take_i,
@@ -44,7 +43,6 @@ module cm_locator_credits
 );
 
   localparam int unsigned CMD_COUNT_W = $clog2(BANK_CMD_CREDITS + 1);
-  localparam int unsigned WB_COUNT_W = $clog2(WB_CREDITS + 1);
   localparam int unsigned OWED_W = $clog2(LOC_REQ_CREDITS + 1);
 
   localparam int unsigned TARGET_INDEX_W = $clog2(TARGETS);
@@ -53,13 +51,16 @@ module cm_locator_credits
   typedef logic [TARGET_INDEX_W-1:0] target_index_t;
   typedef logic [OWED_W-1:0] owed_t;
 
-  fill_mask_t                  fill_free_q  [  TARGETS];
-  fill_mask_t                  fill_free_d  [  TARGETS];
-  logic       [WB_COUNT_W-1:0] wb_count;
-  owed_t                       owed_q       [NUM_CORES];
-  owed_t                       owed_d       [NUM_CORES];
-  logic       [ NUM_CORES-1:0] owed_request;
-  logic       [ NUM_CORES-1:0] owed_grant;
+  fill_mask_t                       fill_free_q  [  TARGETS];
+  fill_mask_t                       fill_free_d  [  TARGETS];
+  cm_loc_wb_count_t                 wb_share;
+  cm_loc_wb_count_t                 wb_used_q;
+  cm_loc_wb_count_t                 wb_used_d;
+  cm_loc_wb_count_t                 wb_count;
+  owed_t                            owed_q       [NUM_CORES];
+  owed_t                            owed_d       [NUM_CORES];
+  logic             [NUM_CORES-1:0] owed_request;
+  logic             [NUM_CORES-1:0] owed_grant;
 
   // bank command queues
   for (genvar target = 0; target < TARGETS; target++) begin : g_cmd
@@ -118,18 +119,19 @@ module cm_locator_credits
     end
   end
 
-  // write-back share
-  cm_credit_counter #(
-      .CREDITS   (WB_CREDITS),
-      .MAX_RETURN(WB_RETURN_MAX)
-  ) u_wb_counter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .take_i     (wb_take_i),
-      .return_i   (wb_return_i),
-      .available_o(wb_available_o),
-      .count_o    (wb_count)
-  );
+  // write-back share, counted as credits in use
+  assign wb_share = loc_wb_share(NUM_BANKSETS, bankset_i);
+  assign wb_used_d = wb_used_q + cm_loc_wb_count_t'(wb_take_i) - cm_loc_wb_count_t'(wb_return_i);
+  assign wb_count = wb_share - wb_used_q;
+  assign wb_available_o = (wb_count != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_used_q <= '0;
+    end else begin
+      wb_used_q <= wb_used_d;
+    end
+  end
 
   // request credits owed, returned one message per cycle
   always_comb begin
@@ -181,7 +183,7 @@ module cm_locator_credits
     end
   end
 
-  `CM_ASSERT_INIT(credits_share_valid, WB_CREDITS > 0)
+  `CM_ASSERT_INIT(credits_banksets_valid, NUM_BANKSETS >= 2 && NUM_BANKSETS <= MAX_BANKSETS)
   `CM_ASSERT_KNOWN(credits_control_known, {cmd_take_i, cmd_return_i, fill_take_i, fill_return_i,
                                            wb_take_i, wb_return_i, owed_add_i, owed_sent_i})
   `CM_ASSERT(credits_cmd_take_range, cmd_take_i |-> (32'(cmd_take_target_i) < TARGETS))
@@ -192,7 +194,10 @@ module cm_locator_credits
   `CM_ASSERT(
       credits_fill_return_taken,
       fill_return_i |-> (32'(fill_return_target_i) < TARGETS && !fill_free_q[target_index_t'(fill_return_target_i)][fill_return_id_i]))
-  `CM_ASSERT(credits_wb_pool_range, 32'(wb_count) <= WB_CREDITS)
+  `CM_ASSERT(credits_wb_pool_range, wb_used_q <= wb_share)
+  `CM_ASSERT_NEVER(credits_wb_underflow, wb_take_i && !wb_available_o)
+  `CM_ASSERT_NEVER(credits_wb_overflow, 32'(wb_return_i) > 32'(wb_used_q) + 32'(wb_take_i))
+  `CM_ASSERT(credits_wb_return_range, 32'(wb_return_i) <= WB_RETURN_MAX)
   `CM_ASSERT_NEVER(credits_owed_sent_empty, owed_sent_i && !owed_valid_o)
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_owed_checks

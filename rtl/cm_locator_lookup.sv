@@ -8,14 +8,14 @@ module cm_locator_lookup
     parameter  int unsigned NUM_BANKSETS = 4,
     parameter  int unsigned BANK_KB      = 256,
     parameter  int unsigned NUM_MSHRS    = 16,
-    parameter  int unsigned BANKSET      = 0,
     localparam int unsigned BANKS        = NUM_CORES + 1,
     localparam int unsigned SET_W        = set_w(BANK_KB),
     localparam int unsigned TAG_W        = tag_w(NUM_BANKSETS, BANK_KB)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic init_done_i,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input cm_bankset_t bankset_i,
+    input logic        init_done_i,
 
     // operation sources, in priority order
     input  logic          parity_valid_i,
@@ -227,7 +227,7 @@ module cm_locator_lookup
   assign s1_entry_line = addr_join(
       MAX_TAG_W'(table_tag_i[s1_op_q.bank][s1_op_q.way]),
       MAX_SET_W'(s1_set),
-      cm_bankset_t'(BANKSET),
+      bankset_i,
       NUM_BANKSETS,
       BANK_KB
   );
@@ -303,7 +303,7 @@ module cm_locator_lookup
           s1_copy_error_line = addr_join(
             MAX_TAG_W'(table_tag_i[bank-1][way-1]),
             MAX_SET_W'(s1_set),
-            cm_bankset_t'(BANKSET),
+            bankset_i,
             NUM_BANKSETS,
             BANK_KB
           );
@@ -355,8 +355,8 @@ module cm_locator_lookup
   always_comb begin
     cmd_hdr_o = '0;
     cmd_hdr_o.cls = CLASS_REQ;
-    cmd_hdr_o.dst = ep_bank(s2_bank_q, cm_bankset_t'(BANKSET), NUM_CORES);
-    cmd_hdr_o.src = ep_locator(cm_bankset_t'(BANKSET));
+    cmd_hdr_o.dst = ep_bank(s2_bank_q, bankset_i, NUM_CORES);
+    cmd_hdr_o.src = ep_locator(bankset_i);
     cmd_hdr_o.op = (s2_result_q == RESULT_EVICT) ? OP_PARITY_EVICT : OP_REQ_FWD;
     cmd_hdr_o.addr = s2_op_q.addr;
     cmd_hdr_o.way = s2_way_q;
@@ -375,7 +375,7 @@ module cm_locator_lookup
     ack_hdr_o = '0;
     ack_hdr_o.cls = CLASS_RSP;
     ack_hdr_o.dst = ep_core(s2_op_q.core);
-    ack_hdr_o.src = ep_locator(cm_bankset_t'(BANKSET));
+    ack_hdr_o.src = ep_locator(bankset_i);
     ack_hdr_o.op = OP_RSP_ACK;
     ack_hdr_o.addr = s2_op_q.addr;
     ack_hdr_o.req = s2_op_q.req;

@@ -14,9 +14,15 @@ package cm_locator_pkg;
   localparam int unsigned TARGET_W = $clog2(MAX_TARGETS);
   localparam int unsigned WB_RETURN_MAX = 4;
 
+  // write-back share, at most the whole buffer
+  localparam int unsigned WB_SHARE_FULL = WB_BUFFER_DEPTH;
+  localparam int unsigned WB_SHARE_HALF = WB_BUFFER_DEPTH / 2;
+  localparam int unsigned WB_COUNT_W = $clog2(WB_SHARE_FULL + 1);
+
   typedef logic [CONFLICT_W-1:0] cm_loc_entry_t;
   typedef logic [PARITY_SLOT_W-1:0] cm_loc_slot_t;
   typedef logic [TARGET_W-1:0] cm_loc_target_t;
+  typedef logic [WB_COUNT_W-1:0] cm_loc_wb_count_t;
 
   // operations that travel through the lookup pipeline
   typedef enum logic [1:0] {
@@ -75,16 +81,17 @@ package cm_locator_pkg;
   endfunction
 
   // write-back buffer share of a bankset on its memory port
-  function automatic int unsigned loc_wb_share(input int unsigned num_banksets,
-                                               input int unsigned bankset);
-    int unsigned sharing;
-    sharing = 0;
-    for (int unsigned other = 0; other < num_banksets; other++) begin
-      if ((other % 2) == (bankset % 2)) begin
-        sharing++;
-      end
-    end
-    return WB_BUFFER_DEPTH / sharing;
+  function automatic cm_loc_wb_count_t loc_wb_share(input int unsigned num_banksets,
+                                                    input cm_bankset_t bankset);
+    case (num_banksets)
+      2: return cm_loc_wb_count_t'(WB_SHARE_FULL);
+      // port one serves bankset one alone
+      3:
+      return bankset_mem_port(
+          bankset
+      ) ? cm_loc_wb_count_t'(WB_SHARE_FULL) : cm_loc_wb_count_t'(WB_SHARE_HALF);
+      default: return cm_loc_wb_count_t'(WB_SHARE_HALF);
+    endcase
   endfunction
 
 endpackage

@@ -47,11 +47,11 @@ module tb_locator_env
       .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS),
       .BANK_KB     (BANK_KB),
-      .NUM_MSHRS   (NUM_MSHRS),
-      .BANKSET     (BANKSET)
+      .NUM_MSHRS   (NUM_MSHRS)
   ) dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
+      .bankset_i           (cm_bankset_t'(BANKSET)),
       .ep_tx_valid_o       (tx_valid),
       .ep_tx_flit_o        (tx_flit),
       .ep_tx_ready_i       (tx_ready),
