@@ -1,0 +1,2350 @@
+`timescale 1ns / 1ps
+
+module tb_bank;
+
+  import cm_pkg::*;
+  import cm_bank_pkg::*;
+
+  localparam int unsigned NUM_CORES = 4;
+  localparam int unsigned NUM_BANKSETS = 2;
+  localparam int unsigned BANK_KB = 32;
+  localparam int unsigned BANKSET = 0;
+  localparam int unsigned HUB = NUM_CORES;
+  localparam int unsigned EPS = 1 + HUB_SUBBANKS;
+  localparam int unsigned SETS = BANK_KB;
+  localparam int unsigned LOCATOR = NUM_CORES;
+  localparam int unsigned MEMORY = NUM_CORES + 1;
+  localparam int unsigned AGENTS = NUM_CORES + 2;
+  localparam int unsigned KEYS = AGENTS * NUM_CLASSES;
+  localparam int unsigned TXNS = 32;
+  localparam int unsigned MAX_OUTSTANDING = 6;
+  localparam int unsigned MSHRS = 16;
+  localparam int unsigned WATCHDOG = 100000;
+  localparam int unsigned REQUEST_TIMEOUT = 5000;
+  localparam cm_ep_t YARD_EP = ep_bank(cm_bank_t'(0), cm_bankset_t'(BANKSET), NUM_CORES);
+  localparam cm_ep_t HUB_EP = ep_bank(cm_bank_t'(HUB), cm_bankset_t'(BANKSET), NUM_CORES);
+  localparam cm_ep_t LOCATOR_EP = ep_locator(cm_bankset_t'(BANKSET));
+  localparam cm_ep_t MEMORY_EP = ep_mem(bankset_mem_port(cm_bankset_t'(BANKSET)));
+
+  // clock, reset and the two banks
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  logic       [NUM_CLASSES-1:0] tx_valid         [         EPS];
+  cm_flit_t                     tx_flit          [         EPS] [NUM_CLASSES];
+  logic       [NUM_CLASSES-1:0] tx_ready         [         EPS];
+  logic                         rx_valid         [         EPS];
+  cm_flit_t                     rx_flit          [         EPS];
+  logic       [NUM_CLASSES-1:0] rx_ready         [         EPS];
+
+  logic       [NUM_CLASSES-1:0] yard_tx_valid    [           1];
+  cm_flit_t                     yard_tx_flit     [           1] [NUM_CLASSES];
+  logic       [NUM_CLASSES-1:0] yard_tx_ready    [           1];
+  logic                         yard_rx_valid    [           1];
+  cm_flit_t                     yard_rx_flit     [           1];
+  logic       [NUM_CLASSES-1:0] yard_rx_ready    [           1];
+  logic       [NUM_CLASSES-1:0] hub_tx_valid     [HUB_SUBBANKS];
+  cm_flit_t                     hub_tx_flit      [HUB_SUBBANKS] [NUM_CLASSES];
+  logic       [NUM_CLASSES-1:0] hub_tx_ready     [HUB_SUBBANKS];
+  logic                         hub_rx_valid     [HUB_SUBBANKS];
+  cm_flit_t                     hub_rx_flit      [HUB_SUBBANKS];
+  logic       [NUM_CLASSES-1:0] hub_rx_ready     [HUB_SUBBANKS];
+
+  logic                         init_done        [           2];
+  logic                         ecc_valid        [           2];
+  logic                         ecc_uncorrectable[           2];
+  cm_laddr_t                    ecc_addr         [           2];
+  logic                         parity_valid     [           2];
+  cm_laddr_t                    parity_addr      [           2];
+  cm_inject_t                   inject           [           2];
+
+  cm_bank #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .BANKSET     (BANKSET),
+      .BANK        (0)
+  ) u_yard (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .ep_tx_valid_o      (yard_tx_valid),
+      .ep_tx_flit_o       (yard_tx_flit),
+      .ep_tx_ready_i      (yard_tx_ready),
+      .ep_rx_valid_i      (yard_rx_valid),
+      .ep_rx_flit_i       (yard_rx_flit),
+      .ep_rx_ready_o      (yard_rx_ready),
+      .init_done_o        (init_done[0]),
+      .ecc_valid_o        (ecc_valid[0]),
+      .ecc_uncorrectable_o(ecc_uncorrectable[0]),
+      .ecc_addr_o         (ecc_addr[0]),
+      .parity_valid_o     (parity_valid[0]),
+      .parity_addr_o      (parity_addr[0]),
+      .inject_i           (inject[0])
+  );
+
+  cm_bank #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .BANKSET     (BANKSET),
+      .BANK        (HUB)
+  ) u_hub (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .ep_tx_valid_o      (hub_tx_valid),
+      .ep_tx_flit_o       (hub_tx_flit),
+      .ep_tx_ready_i      (hub_tx_ready),
+      .ep_rx_valid_i      (hub_rx_valid),
+      .ep_rx_flit_i       (hub_rx_flit),
+      .ep_rx_ready_o      (hub_rx_ready),
+      .init_done_o        (init_done[1]),
+      .ecc_valid_o        (ecc_valid[1]),
+      .ecc_uncorrectable_o(ecc_uncorrectable[1]),
+      .ecc_addr_o         (ecc_addr[1]),
+      .parity_valid_o     (parity_valid[1]),
+      .parity_addr_o      (parity_addr[1]),
+      .inject_i           (inject[1])
+  );
+
+  // endpoint 0 is the yard bank, endpoints 1 to 4 the hub sub-banks
+  always_comb begin
+    tx_valid[0] = yard_tx_valid[0];
+    tx_flit[0] = yard_tx_flit[0];
+    rx_ready[0] = yard_rx_ready[0];
+    yard_tx_ready[0] = tx_ready[0];
+    yard_rx_valid[0] = rx_valid[0];
+    yard_rx_flit[0] = rx_flit[0];
+    for (int sub = 0; sub < HUB_SUBBANKS; sub++) begin
+      tx_valid[1+sub] = hub_tx_valid[sub];
+      tx_flit[1+sub] = hub_tx_flit[sub];
+      rx_ready[1+sub] = hub_rx_ready[sub];
+      hub_tx_ready[sub] = tx_ready[1+sub];
+      hub_rx_valid[sub] = rx_valid[1+sub];
+      hub_rx_flit[sub] = rx_flit[1+sub];
+    end
+  end
+
+  class bank_env;
+
+    // bank ports as seen at the last clock edge
+    logic       [NUM_CLASSES-1:0] tx_valid         [EPS];
+    cm_flit_t                     tx_flit          [EPS] [NUM_CLASSES];
+    logic       [NUM_CLASSES-1:0] tx_ready         [EPS];
+    logic       [NUM_CLASSES-1:0] rx_ready         [EPS];
+    logic                         init_done        [  2];
+    logic                         ecc_valid        [  2];
+    logic                         ecc_uncorrectable[  2];
+    cm_laddr_t                    ecc_addr         [  2];
+    logic                         parity_valid     [  2];
+    cm_inject_t                   inject_out       [  2];
+    bit                           probe_request;
+    int                           probe_ep;
+    int                           probe_beat;
+    int                           probe_index;
+    logic       [ CODEWORD_W-1:0] probe_word;
+    event                         tick;
+
+    // test state
+
+    typedef struct {
+      cm_flit_t flit;
+      int       due;
+    } timed_t;
+
+    typedef struct {
+      bit        valid;
+      bit        raw;
+      cm_req_e   req;
+      cm_laddr_t addr;
+      bit        near_sent[EPS];
+      bit        near_answered[EPS];
+      int        near_missing;
+      int        near_probes;
+      int        misses;
+      bit        served;
+      bit        answered;
+      bit        far_pending;
+      bit        pulled;
+      bit        allocated;
+      bit        miss;
+      bit        beat_open;
+      int        retries;
+      int        issued;
+      cm_op_e    final_op;
+      cm_mesi_e  final_state;
+      cm_line_t  data;
+      cm_beats_t poison;
+    } request_t;
+
+    typedef struct {
+      bit        active;
+      cm_laddr_t addr;
+      int        ep;
+      int        fill;
+      int        core;
+      int        txn;
+      int        way;
+      cm_laddr_t victim;
+      bit        victim_valid;
+      bit        victim_done;
+      bit        fill_sent;
+      int        fill_at;
+    } mshr_t;
+
+    typedef struct {
+      int        core;
+      int        txn;
+      cm_laddr_t addr;
+    } far_t;
+
+    typedef struct {
+      cm_flit_t flit;
+      int       not_before;
+    } command_t;
+
+    typedef struct {
+      int        core;
+      cm_req_e   req;
+      cm_laddr_t addr;
+      bit        raw;
+      int        tag;
+    } directed_t;
+
+    typedef struct {
+      int       ep;
+      cm_flit_t flit;
+    } snoop_t;
+
+    typedef enum int {
+      TRANSIENT_MISS   = 1,
+      TRANSIENT_VICTIM = 2,
+      TRANSIENT_PARITY = 3,
+      TRANSIENT_MAINT  = 4
+    } transient_e;
+
+    int         cycle;
+    int         seed;
+    int         stretch;
+    int         errors;
+
+    // delivery queues, ordered per source, destination and class
+    timed_t     to_bank                  [       EPS] [        KEYS] [   $];
+    int         to_bank_last             [       EPS] [        KEYS];
+    timed_t     from_bank                [       EPS] [        KEYS] [   $];
+    int         from_bank_last           [       EPS] [        KEYS];
+    timed_t     locator_to_core          [ NUM_CORES] [           $];
+    cm_flit_t   presented                [       EPS];
+    bit         presenting               [       EPS];
+
+    // memory, golden copy and L1 caches
+    cm_line_t   memory_data              [cm_laddr_t];
+    cm_beats_t  memory_poison            [cm_laddr_t];
+    cm_line_t   golden_data              [cm_laddr_t];
+    cm_beats_t  golden_poison            [cm_laddr_t];
+    cm_mesi_e   l1_state                 [ NUM_CORES] [  cm_laddr_t];
+    cm_line_t   l1_data                  [ NUM_CORES] [  cm_laddr_t];
+    cm_beats_t  l1_poison                [ NUM_CORES] [  cm_laddr_t];
+    bit         l1_writeback             [ NUM_CORES] [  cm_laddr_t];
+
+    // adapters
+    request_t   requests                 [ NUM_CORES] [        TXNS];
+    int         yard_credits;
+    int         hub_credits              [ NUM_CORES] [HUB_SUBBANKS];
+    directed_t  directed_queue           [ NUM_CORES] [           $];
+    snoop_t     held_snoops              [ NUM_CORES] [           $];
+    snoop_t     fences                   [ NUM_CORES] [           $];
+    int         near_seen                [       EPS] [   NUM_CORES] [TXNS];
+    bit         latency_seen             [       EPS] [   NUM_CORES] [TXNS];
+
+    // locator model
+    int         resident_ep              [cm_laddr_t];
+    int         resident_way             [cm_laddr_t];
+    bit         way_used                 [       EPS] [        SETS] [WAYS];
+    cm_laddr_t  way_line                 [       EPS] [        SETS] [WAYS];
+    bit         way_reserved             [       EPS] [        SETS] [WAYS];
+    transient_e transient                [cm_laddr_t];
+    far_t       conflicts                [         $];
+    far_t       far_queue                [         $];
+    far_t       miss_queue               [         $];
+    command_t   commands                 [       EPS] [           $];
+    int         command_credits          [       EPS];
+    bit         fill_free                [       EPS] [FILL_BUFFERS];
+    bit         victim_pending           [       EPS] [        SETS];
+    mshr_t      mshrs                    [     MSHRS];
+    snoop_t     victim_reports           [         $];
+    int         victim_report_due        [         $];
+    bit         written_back             [cm_laddr_t];
+    int         write_count              [cm_laddr_t];
+    int         maint_kind               [cm_laddr_t];
+
+    // last answer of each core
+    cm_op_e     last_op                  [ NUM_CORES];
+    cm_mesi_e   last_state               [ NUM_CORES];
+    bit         last_pulled              [ NUM_CORES];
+
+    // memory write assembly and armed injections
+    cm_flit_t   write_beat0              [       EPS];
+    bit         write_open               [       EPS];
+    cm_inject_t inject_pending           [         2];
+
+    // test knobs
+    int         force_bank;
+    int         ready_percent;
+    int         max_delay;
+    int         memory_latency;
+    int         allocate_delay;
+    int         slow_core;
+    int         slow_cycles;
+    int         victim_delay;
+    bit         random_traffic;
+    int         random_percent;
+    cm_laddr_t  pool                     [         $];
+
+    // observations
+    int         yard_latency_min;
+    int         yard_latency_max;
+    int         hub_latency_min;
+    int         hub_latency_max;
+    int         latency_samples;
+    int         retry_count;
+    int         parity_reports;
+    int         parity_events;
+    int         ecc_events;
+    int         ecc_uncorrectable_events;
+    cm_laddr_t  last_ecc_addr;
+    int         completed;
+    int         writebacks;
+    int         stale_acks;
+    int         downgrades;
+    int         fences_answered;
+
+    cm_laddr_t  trace_addr;
+    bit         tracing;
+
+    function void trace(input cm_laddr_t addr, input string message);
+      if (tracing && addr == trace_addr) begin
+        $display("[%0d] %h %s", cycle, addr, message);
+      end
+    endfunction
+
+    function void fail(input string message);
+      $error("[%0d] %s", cycle, message);
+      errors++;
+      if (errors > 10) begin
+        $fatal(1, "too many errors");
+      end
+    endfunction
+
+    function int pick(input int low, input int high);
+      return (high <= low) ? low : low + int'($urandom_range(high - low, 0));
+    endfunction
+
+    function bit chance(input int percent);
+      return int'($urandom_range(99, 0)) < percent;
+    endfunction
+
+    // address decode
+
+    function int set_of(input cm_laddr_t addr);
+      return int'(addr_set(addr, NUM_BANKSETS, BANK_KB));
+    endfunction
+
+    function int subbank_of(input cm_laddr_t addr);
+      return int'(addr_subbank(addr, NUM_BANKSETS, BANK_KB));
+    endfunction
+
+    function int hub_ep(input cm_laddr_t addr);
+      return 1 + subbank_of(addr);
+    endfunction
+
+    function int bank_ep(input int bank, input cm_laddr_t addr);
+      return (bank == 0) ? 0 : hub_ep(addr);
+    endfunction
+
+    function cm_ep_t endpoint_id(input int ep);
+      return (ep == 0) ? YARD_EP : HUB_EP;
+    endfunction
+
+    function cm_laddr_t make_addr(input int set, input int tag);
+      return addr_join(MAX_TAG_W'(tag), MAX_SET_W'(set), cm_bankset_t'(BANKSET), NUM_BANKSETS,
+                       BANK_KB);
+    endfunction
+
+    function cm_line_t initial_line(input cm_laddr_t addr);
+      cm_line_t line;
+      for (int word = 0; word < 8; word++) begin
+        line[word/4][64*(word%4)+:64] = {32'(addr), 16'(word), 16'(addr >> 16)} ^ 64'h5a5a_0000_c3c3_0000;
+      end
+      return line;
+    endfunction
+
+    function void ensure_line(input cm_laddr_t addr);
+      if (!golden_data.exists(addr)) begin
+        golden_data[addr]   = initial_line(addr);
+        golden_poison[addr] = '0;
+        memory_data[addr]   = initial_line(addr);
+        memory_poison[addr] = '0;
+      end
+    endfunction
+
+    function cm_mesi_e state_of(input int core, input cm_laddr_t addr);
+      return l1_state[core].exists(addr) ? l1_state[core][addr] : MESI_I;
+    endfunction
+
+    // data checks
+
+    function void check_line(input string what, input cm_laddr_t addr, input cm_line_t data,
+                             input cm_beats_t poison);
+      ensure_line(addr);
+      for (int beat = 0; beat < BEATS; beat++) begin
+        if (golden_poison[addr][beat]) begin
+          if (!poison[beat]) begin
+            fail($sformatf("%s %h beat %0d returned clean, expected poison", what, addr, beat));
+          end
+        end else if (poison[beat]) begin
+          fail($sformatf("%s %h beat %0d poisoned, expected clean", what, addr, beat));
+        end else if (data[beat] != golden_data[addr][beat]) begin
+          fail($sformatf("%s %h beat %0d data mismatch", what, addr, beat));
+        end
+      end
+    endfunction
+
+    // single writer or many readers, and every clean copy matches the golden copy
+    function void check_coherence(input cm_laddr_t addr);
+      int owners;
+      int readers;
+      trace(addr, $sformatf(
+            "L1 states %0d %0d %0d %0d",
+            state_of(
+                0, addr
+            ),
+            state_of(
+                1, addr
+            ),
+            state_of(
+                2, addr
+            ),
+            state_of(
+                3, addr
+            )
+            ));
+      owners  = 0;
+      readers = 0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        case (state_of(
+            core, addr
+        ))
+          MESI_M, MESI_E: owners++;
+          MESI_S: readers++;
+          default: ;
+        endcase
+      end
+      if (owners > 1 || (owners == 1 && readers > 0)) begin
+        fail($sformatf("coherence broken for %h: %0d owners, %0d readers", addr, owners, readers));
+      end
+    endfunction
+
+    // flit builders
+
+    function cm_flit_t new_flit(input cm_class_e cls, input cm_ep_t src, input cm_ep_t dst,
+                                input cm_op_e op, input cm_laddr_t addr);
+      cm_flit_t flit;
+      flit = '0;
+      flit.hdr.cls = cls;
+      flit.hdr.src = src;
+      flit.hdr.dst = dst;
+      flit.hdr.op = op;
+      flit.hdr.addr = addr;
+      flit.hdr.last = 1'b1;
+      return flit;
+    endfunction
+
+    function void send_to_bank(input int ep, input int agent, input cm_flit_t flit,
+                               input int delay);
+      timed_t entry;
+      int key;
+      key = agent * NUM_CLASSES + int'(flit.hdr.cls);
+      entry.flit = flit;
+      entry.due = cycle + delay;
+      if (entry.due < to_bank_last[ep][key]) begin
+        entry.due = to_bank_last[ep][key];
+      end
+      to_bank_last[ep][key] = entry.due;
+      to_bank[ep][key].push_back(entry);
+    endfunction
+
+    function void send_line(input int ep, input int agent, input cm_flit_t head,
+                            input cm_line_t data, input cm_beats_t poison, input int delay);
+      cm_flit_t flit;
+      for (int beat = 0; beat < BEATS; beat++) begin
+        flit = head;
+        flit.hdr.beat = 1'(beat);
+        flit.hdr.last = (beat == BEATS - 1);
+        flit.hdr.poison = poison[beat];
+        flit.data = data[beat];
+        send_to_bank(ep, agent, flit, delay);
+      end
+    endfunction
+
+    function int delay();
+      return pick(0, max_delay);
+    endfunction
+
+    // adapters
+
+    function bit line_busy(input int core, input cm_laddr_t addr);
+      for (int txn = 0; txn < TXNS; txn++) begin
+        if (requests[core][txn].valid && requests[core][txn].addr == addr) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function int outstanding(input int core);
+      int count;
+      count = 0;
+      for (int txn = 0; txn < TXNS; txn++) begin
+        count += int'(requests[core][txn].valid);
+      end
+      return count;
+    endfunction
+
+    function bit try_issue(input int core, input cm_req_e req, input cm_laddr_t addr,
+                           input bit raw);
+      int txn;
+      int sub;
+      cm_flit_t flit;
+      if (line_busy(core, addr) || outstanding(core) >= MAX_OUTSTANDING) begin
+        return 1'b0;
+      end
+      sub = subbank_of(addr);
+      if (hub_credits[core][sub] == 0 || (core == 0 && yard_credits == 0)) begin
+        return 1'b0;
+      end
+      txn = -1;
+      for (int index = 0; index < TXNS; index++) begin
+        if (!requests[core][index].valid && txn < 0) begin
+          txn = index;
+        end
+      end
+      if (txn < 0) begin
+        return 1'b0;
+      end
+      ensure_line(addr);
+      requests[core][txn] = '{
+          default: '0,
+          req: REQ_READ_SHARED,
+          final_op: OP_RSP_ACK,
+          final_state: MESI_I
+      };
+      requests[core][txn].valid = 1'b1;
+      requests[core][txn].raw = raw;
+      requests[core][txn].req = req;
+      requests[core][txn].addr = addr;
+      requests[core][txn].issued = cycle;
+
+      flit = new_flit(CLASS_REQ, ep_core(cm_core_t'(core)), HUB_EP, OP_REQ_NEAR, addr);
+      flit.hdr.req = req;
+      flit.hdr.core = cm_core_t'(core);
+      flit.hdr.txn = cm_txn_t'(txn);
+      hub_credits[core][sub]--;
+      requests[core][txn].near_sent[1+sub] = 1'b1;
+      requests[core][txn].near_probes++;
+      send_to_bank(1 + sub, core, flit, delay());
+      if (core == 0) begin
+        flit.hdr.dst = YARD_EP;
+        yard_credits--;
+        requests[core][txn].near_sent[0] = 1'b1;
+        requests[core][txn].near_probes++;
+        send_to_bank(0, core, flit, delay());
+      end
+      requests[core][txn].near_missing = requests[core][txn].near_probes;
+
+      if (!raw) begin
+        if (req == REQ_EVICT) begin
+          l1_state[core][addr] = MESI_I;
+        end else if (req == REQ_WRITEBACK) begin
+          l1_writeback[core][addr] = 1'b1;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    function void store(input int core, input cm_laddr_t addr);
+      cm_line_t data;
+      data = l1_data[core][addr];
+      data[pick(0, 1)][64*pick(0, 3)+:64] = {$urandom, $urandom};
+      l1_data[core][addr] = data;
+      l1_state[core][addr] = MESI_M;
+      golden_data[addr] = data;
+    endfunction
+
+    // a request whose answer travels to the core delays snoops that depend on it
+    function bit must_hold(input int core, input cm_flit_t flit);
+      for (int txn = 0; txn < TXNS; txn++) begin
+        if (requests[core][txn].valid && requests[core][txn].addr == flit.hdr.addr &&
+          !requests[core][txn].answered) begin
+          if (requests[core][txn].req == REQ_READ_SHARED ||
+            requests[core][txn].req == REQ_READ_UNIQUE ||
+            (requests[core][txn].req == REQ_UPGRADE && flit.hdr.owner)) begin
+            return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void answer_snoop(input int core, input int ep, input cm_flit_t flit);
+      cm_laddr_t addr;
+      cm_mesi_e  state;
+      bit        dirty;
+      bit        keep;
+      int        extra;
+      cm_flit_t  answer;
+      addr  = flit.hdr.addr;
+      state = state_of(core, addr);
+      dirty = (state == MESI_M);
+      keep  = 1'b0;
+      if (flit.hdr.op == OP_SNP_DOWNGRADE) begin
+        downgrades++;
+        if (state != MESI_I && !(l1_writeback[core].exists(addr) && l1_writeback[core][addr])) begin
+          keep = 1'b1;
+        end
+      end else if (flit.hdr.op == OP_SNP_INVALIDATE && !flit.hdr.owner && mesi_owned(state)) begin
+        fail($sformatf("core %0d snooped as sharer while owning %h", core, addr));
+      end
+      l1_state[core][addr] = keep ? MESI_S : MESI_I;
+      answer = new_flit(CLASS_RSP, ep_core(cm_core_t'(core)), flit.hdr.src, OP_SNP_RSP, addr);
+      answer.hdr.core = cm_core_t'(core);
+      answer.hdr.keep = keep;
+      answer.hdr.dirty = dirty;
+      extra = (core == slow_core) ? slow_cycles : 0;
+      if (dirty) begin
+        send_line(ep, core, answer, l1_data[core][addr], l1_poison[core][addr], delay() + extra);
+      end else begin
+        send_to_bank(ep, core, answer, delay() + extra);
+      end
+      check_coherence(addr);
+    endfunction
+
+    function void go_far(input int core, input int txn);
+      far_t far;
+      far.core = core;
+      far.txn = txn;
+      far.addr = requests[core][txn].addr;
+      requests[core][txn].far_pending = 1'b1;
+      far_queue.push_back(far);
+    endfunction
+
+    function void retire_if_done(input int core, input int txn);
+      if (requests[core][txn].answered && requests[core][txn].near_missing == 0) begin
+        requests[core][txn].valid = 1'b0;
+        completed++;
+      end
+    endfunction
+
+    function void apply_answer(input int core, input int txn);
+      cm_laddr_t addr;
+      cm_mesi_e  previous;
+      addr = requests[core][txn].addr;
+      previous = state_of(core, addr);
+      requests[core][txn].answered = 1'b1;
+      last_op[core] = requests[core][txn].final_op;
+      last_state[core] = requests[core][txn].final_state;
+      last_pulled[core] = requests[core][txn].pulled;
+      case (requests[core][txn].final_op)
+        OP_RSP_DATA: begin
+          if (requests[core][txn].req == REQ_READ_SHARED) begin
+            if (requests[core][txn].final_state != MESI_E &&
+              requests[core][txn].final_state != MESI_S) begin
+              fail("ReadShared granted neither E nor S");
+            end
+          end else if (requests[core][txn].req == REQ_READ_UNIQUE ||
+                     requests[core][txn].req == REQ_UPGRADE) begin
+            if (requests[core][txn].final_state != MESI_M) begin
+              fail("ReadUnique or Upgrade granted below M");
+            end
+          end else begin
+            fail("data answer to a WriteBack or Evict");
+          end
+          if (requests[core][txn].miss != requests[core][txn].allocated) begin
+            fail($sformatf(
+                 "miss flag %0b for a request %0s allocated",
+                 requests[core][txn].miss,
+                 requests[core][txn].allocated ? "" : "not"
+                 ));
+          end
+          check_line("data", addr, requests[core][txn].data, requests[core][txn].poison);
+          l1_state[core][addr]  = requests[core][txn].final_state;
+          l1_data[core][addr]   = requests[core][txn].data;
+          l1_poison[core][addr] = requests[core][txn].poison;
+        end
+        OP_RSP_ACK: begin
+          if (requests[core][txn].req == REQ_UPGRADE) begin
+            if (requests[core][txn].final_state != MESI_M ||
+              (previous != MESI_S && !requests[core][txn].raw)) begin
+              fail($sformatf(
+                   "Upgrade acknowledged with %0d while holding %0d",
+                   requests[core][txn].final_state,
+                   previous
+                   ));
+            end
+            l1_state[core][addr] = MESI_M;
+          end else if (requests[core][txn].req == REQ_WRITEBACK ||
+                     requests[core][txn].req == REQ_EVICT) begin
+            if (requests[core][txn].final_state != MESI_I) begin
+              fail("WriteBack or Evict acknowledged with a state");
+            end
+            if (requests[core][txn].req == REQ_WRITEBACK && !requests[core][txn].raw) begin
+              l1_writeback[core][addr] = 1'b0;
+              l1_state[core][addr] = MESI_I;
+            end
+          end else begin
+            fail("acknowledge for a read");
+          end
+        end
+        default: fail("unexpected final answer");
+      endcase
+      check_coherence(addr);
+    endfunction
+
+    function void core_response(input int core, input int ep, input cm_flit_t flit);
+      int txn;
+      bit near;
+      txn = int'(flit.hdr.txn);
+      if (flit.hdr.op == OP_INV_ORDERED) begin
+        answer_snoop(core, ep, flit);
+        return;
+      end
+      if (!requests[core][txn].valid || requests[core][txn].addr != flit.hdr.addr) begin
+        fail($sformatf("answer %0d for an idle txn %0d of core %0d", flit.hdr.op, txn, core));
+        return;
+      end
+      near = 1'b0;
+      if (ep >= 0 && requests[core][txn].near_sent[ep] && !requests[core][txn].near_answered[ep] &&
+        !(flit.hdr.op == OP_RSP_DATA && flit.hdr.beat)) begin
+        near = 1'b1;
+        requests[core][txn].near_answered[ep] = 1'b1;
+        requests[core][txn].near_missing--;
+        if (ep == 0) begin
+          yard_credits++;
+        end else begin
+          hub_credits[core][ep-1]++;
+        end
+      end
+      case (flit.hdr.op)
+        OP_RSP_MISS: begin
+          if (!near) begin
+            fail("Miss for a forwarded request");
+          end
+          requests[core][txn].misses++;
+        end
+        OP_RSP_RETRY: begin
+          if (near) begin
+            fail("Retry for a near probe");
+          end
+          retry_count++;
+          requests[core][txn].retries++;
+          go_far(core, txn);
+        end
+        OP_RSP_PULL: begin
+          requests[core][txn].served = 1'b1;
+          requests[core][txn].pulled = 1'b1;
+          if (requests[core][txn].req != REQ_WRITEBACK || requests[core][txn].raw) begin
+            fail("Pull for a request other than an owned WriteBack");
+          end else begin
+            cm_flit_t head;
+            if (!l1_writeback[core][flit.hdr.addr] || state_of(core, flit.hdr.addr) != MESI_M) begin
+              fail("Pull after the L1 gave the line away");
+            end
+            head = new_flit(CLASS_RSP, ep_core(cm_core_t'(core)), flit.hdr.src, OP_WB_DATA,
+                            flit.hdr.addr);
+            head.hdr.core = cm_core_t'(core);
+            head.hdr.txn = flit.hdr.txn;
+            send_line(ep, core, head, l1_data[core][flit.hdr.addr], l1_poison[core][flit.hdr.addr],
+                      delay());
+            l1_state[core][flit.hdr.addr] = MESI_I;
+            writebacks++;
+          end
+        end
+        OP_RSP_DATA: begin
+          requests[core][txn].served = 1'b1;
+          requests[core][txn].data[flit.hdr.beat] = flit.data;
+          requests[core][txn].poison[flit.hdr.beat] = flit.hdr.poison;
+          if (flit.hdr.beat != requests[core][txn].beat_open || flit.hdr.last != flit.hdr.beat) begin
+            fail("data beats out of order");
+          end
+          requests[core][txn].beat_open = !flit.hdr.beat;
+          if (flit.hdr.beat) begin
+            requests[core][txn].final_op = OP_RSP_DATA;
+            requests[core][txn].final_state = flit.hdr.state;
+            requests[core][txn].miss = flit.hdr.miss;
+            apply_answer(core, txn);
+          end
+        end
+        OP_RSP_ACK: begin
+          requests[core][txn].served = 1'b1;
+          requests[core][txn].final_op = OP_RSP_ACK;
+          requests[core][txn].final_state = flit.hdr.state;
+          if (requests[core][txn].req == REQ_WRITEBACK && ep >= 0 &&
+            !requests[core][txn].pulled && !requests[core][txn].raw &&
+            l1_writeback[core][flit.hdr.addr] && state_of(
+                  core, flit.hdr.addr
+              ) == MESI_M) begin
+            fail("WriteBack of an owned line acknowledged without Pull");
+          end
+          if (!requests[core][txn].pulled) begin
+            stale_acks += int'(requests[core][txn].req == REQ_WRITEBACK);
+          end
+          apply_answer(core, txn);
+        end
+        default: fail($sformatf("unexpected response op %0d to core %0d", flit.hdr.op, core));
+      endcase
+      if (requests[core][txn].near_missing == 0 && !requests[core][txn].served &&
+        !requests[core][txn].far_pending && requests[core][txn].misses ==
+        requests[core][txn].near_probes) begin
+        go_far(core, txn);
+      end
+      retire_if_done(core, txn);
+    endfunction
+
+    function void core_snoop(input int core, input int ep, input cm_flit_t flit);
+      snoop_t snoop;
+      snoop.ep   = ep;
+      snoop.flit = flit;
+      if (flit.hdr.op == OP_FENCE) begin
+        fences[core].push_back(snoop);
+      end else if (held_snoops[core].size() != 0 || must_hold(core, flit)) begin
+        held_snoops[core].push_back(snoop);
+      end else begin
+        answer_snoop(core, ep, flit);
+      end
+    endfunction
+
+    function bit probe_pending(input int core, input cm_laddr_t addr);
+      for (int txn = 0; txn < TXNS; txn++) begin
+        if (requests[core][txn].valid && requests[core][txn].addr == addr &&
+          requests[core][txn].near_missing != 0) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void adapter_step(input int core);
+      snoop_t   snoop;
+      cm_flit_t answer;
+      while (held_snoops[core].size() != 0 && !must_hold(
+          core, held_snoops[core][0].flit
+      )) begin
+        snoop = held_snoops[core].pop_front();
+        answer_snoop(core, snoop.ep, snoop.flit);
+      end
+      for (int index = fences[core].size() - 1; index >= 0; index--) begin
+        if (!probe_pending(core, fences[core][index].flit.hdr.addr)) begin
+          snoop = fences[core][index];
+          fences[core].delete(index);
+          answer = new_flit(
+              CLASS_RSP,
+              ep_core(
+                  cm_core_t'(core)
+              ),
+              snoop.flit.hdr.src,
+              OP_FENCE_ACK,
+              snoop.flit.hdr.addr
+          );
+          send_to_bank(snoop.ep, core, answer, delay());
+          fences_answered++;
+        end
+      end
+      while (locator_to_core[core].size() != 0 && locator_to_core[core][0].due <= cycle) begin
+        core_response(core, -1, locator_to_core[core].pop_front().flit);
+      end
+      for (int txn = 0; txn < TXNS; txn++) begin
+        if (requests[core][txn].valid && cycle - requests[core][txn].issued > REQUEST_TIMEOUT) begin
+          fail($sformatf("core %0d txn %0d to %h timed out", core, txn, requests[core][txn].addr));
+          requests[core][txn].issued = cycle;
+        end
+      end
+    endfunction
+
+    // random core behaviour from the L1 state
+    function void random_core(input int core);
+      cm_laddr_t addr;
+      cm_mesi_e state;
+      int choice;
+      if (!chance(random_percent) || pool.size() == 0) begin
+        return;
+      end
+      addr = pool[pick(0, pool.size()-1)];
+      if (line_busy(core, addr)) begin
+        return;
+      end
+      state  = state_of(core, addr);
+      choice = pick(0, 99);
+      case (state)
+        MESI_I:
+        void'(try_issue(core, (choice < 60) ? REQ_READ_SHARED : REQ_READ_UNIQUE, addr, 1'b0));
+        MESI_S: begin
+          if (choice < 45) begin
+            void'(try_issue(core, REQ_UPGRADE, addr, 1'b0));
+          end else if (choice < 75) begin
+            void'(try_issue(core, REQ_EVICT, addr, 1'b0));
+          end
+        end
+        MESI_E: begin
+          if (choice < 35) begin
+            store(core, addr);
+          end else if (choice < 65) begin
+            void'(try_issue(core, REQ_EVICT, addr, 1'b0));
+          end
+        end
+        default: begin
+          if (choice < 45) begin
+            store(core, addr);
+          end else if (choice < 75) begin
+            void'(try_issue(core, REQ_WRITEBACK, addr, 1'b0));
+          end
+        end
+      endcase
+    endfunction
+
+    // locator model
+
+    function void send_command(input int ep, input cm_flit_t flit, input int hold);
+      command_t command;
+      command.flit = flit;
+      command.not_before = cycle + hold;
+      commands[ep].push_back(command);
+    endfunction
+
+    function void handle_far(input far_t far);
+      cm_flit_t flit;
+      request_t request;
+      int ep;
+      request = requests[far.core][far.txn];
+      if (!request.valid || request.addr != far.addr) begin
+        fail("far request for an idle txn");
+        return;
+      end
+      requests[far.core][far.txn].far_pending = 1'b0;
+      if (transient.exists(far.addr)) begin
+        conflicts.push_back(far);
+      end else if (resident_ep.exists(far.addr)) begin
+        ep = resident_ep[far.addr];
+        flit = new_flit(CLASS_REQ, LOCATOR_EP, endpoint_id(ep), OP_REQ_FWD, far.addr);
+        flit.hdr.req = request.req;
+        flit.hdr.core = cm_core_t'(far.core);
+        flit.hdr.txn = cm_txn_t'(far.txn);
+        flit.hdr.way = cm_way_t'(resident_way[far.addr]);
+        flit.hdr.bank = (ep == 0) ? cm_bank_t'(0) : cm_bank_t'(HUB);
+        send_command(ep, flit, 0);
+      end else if (request.req == REQ_WRITEBACK || request.req == REQ_EVICT) begin
+        timed_t entry;
+        entry.flit =
+            new_flit(CLASS_RSP, LOCATOR_EP, ep_core(cm_core_t'(far.core)), OP_RSP_ACK, far.addr);
+        entry.flit.hdr.txn = cm_txn_t'(far.txn);
+        entry.flit.hdr.core = cm_core_t'(far.core);
+        entry.flit.hdr.state = MESI_I;
+        entry.due = cycle + delay();
+        locator_to_core[far.core].push_back(entry);
+      end else begin
+        transient[far.addr] = TRANSIENT_MISS;
+        miss_queue.push_back(far);
+      end
+    endfunction
+
+    function void replay(input cm_laddr_t addr);
+      far_t pending[$];
+      for (int index = 0; index < conflicts.size(); index++) begin
+        if (conflicts[index].addr == addr) begin
+          pending.push_back(conflicts[index]);
+          conflicts.delete(index);
+          index--;
+        end
+      end
+      foreach (pending[index]) begin
+        if (transient.exists(addr)) begin
+          conflicts.push_back(pending[index]);
+        end else begin
+          handle_far(pending[index]);
+        end
+      end
+    endfunction
+
+    function bit try_allocate(input far_t far);
+      int ep;
+      int fill;
+      int mshr;
+      int set;
+      cm_flit_t flit;
+      ep  = (force_bank >= 0) ? bank_ep(force_bank, far.addr) : bank_ep(pick(0, 1) * HUB, far.addr);
+      set = set_of(far.addr);
+      if (victim_pending[ep][set]) begin
+        return 1'b0;
+      end
+      fill = -1;
+      for (int index = 0; index < FILL_BUFFERS; index++) begin
+        if (fill_free[ep][index] && fill < 0) begin
+          fill = index;
+        end
+      end
+      mshr = -1;
+      for (int index = 0; index < MSHRS; index++) begin
+        if (!mshrs[index].active && mshr < 0) begin
+          mshr = index;
+        end
+      end
+      if (fill < 0 || mshr < 0) begin
+        return 1'b0;
+      end
+      fill_free[ep][fill] = 1'b0;
+      victim_pending[ep][set] = 1'b1;
+      mshrs[mshr] = '{default: '0};
+      mshrs[mshr].active = 1'b1;
+      mshrs[mshr].addr = far.addr;
+      mshrs[mshr].ep = ep;
+      mshrs[mshr].fill = fill;
+      mshrs[mshr].core = far.core;
+      mshrs[mshr].txn = far.txn;
+      mshrs[mshr].way = -1;
+      mshrs[mshr].fill_at = cycle + memory_latency + pick(0, memory_latency);
+      requests[far.core][far.txn].allocated = 1'b1;
+      flit = new_flit(CLASS_REQ, LOCATOR_EP, endpoint_id(ep), OP_ALLOCATE, far.addr);
+      flit.hdr.req = requests[far.core][far.txn].req;
+      flit.hdr.core = cm_core_t'(far.core);
+      flit.hdr.txn = cm_txn_t'(far.txn);
+      flit.hdr.mshr = cm_mshr_t'(mshr);
+      flit.hdr.fill = cm_fill_t'(fill);
+      send_command(ep, flit, allocate_delay);
+      return 1'b1;
+    endfunction
+
+    function void try_free(input int mshr);
+      cm_laddr_t addr;
+      int set;
+      if (!mshrs[mshr].active || !mshrs[mshr].fill_sent || !mshrs[mshr].victim_done) begin
+        return;
+      end
+      addr = mshrs[mshr].addr;
+      set = set_of(addr);
+      mshrs[mshr].active = 1'b0;
+      resident_ep[addr] = mshrs[mshr].ep;
+      resident_way[addr] = mshrs[mshr].way;
+      way_used[mshrs[mshr].ep][set][mshrs[mshr].way] = 1'b1;
+      way_reserved[mshrs[mshr].ep][set][mshrs[mshr].way] = 1'b0;
+      way_line[mshrs[mshr].ep][set][mshrs[mshr].way] = addr;
+      transient.delete(addr);
+      replay(addr);
+    endfunction
+
+    function void victim_report(input int ep, input cm_flit_t flit);
+      int mshr;
+      int set;
+      int way;
+      bit empty_way;
+      mshr = int'(flit.hdr.mshr);
+      if (!mshrs[mshr].active || mshrs[mshr].ep != ep || mshrs[mshr].way >= 0) begin
+        fail("victim report for an unknown allocation");
+        return;
+      end
+      set = set_of(mshrs[mshr].addr);
+      way = int'(flit.hdr.way);
+      victim_pending[ep][set] = 1'b0;
+      mshrs[mshr].way = way;
+      mshrs[mshr].victim_valid = flit.hdr.valid_line;
+      if (way_reserved[ep][set][way]) begin
+        fail("victim way already being filled");
+      end
+      empty_way = 1'b0;
+      for (int index = 0; index < WAYS; index++) begin
+        if (!way_used[ep][set][index] && !way_reserved[ep][set][index]) begin
+          empty_way = 1'b1;
+        end
+      end
+      if (flit.hdr.valid_line) begin
+        if (!way_used[ep][set][way] || way_line[ep][set][way] != flit.hdr.addr) begin
+          fail($sformatf("victim %h does not match the way held", flit.hdr.addr));
+        end
+        if (empty_way) begin
+          fail("valid victim chosen while an invalid way was free");
+        end
+        // copies only shrink while the victim is locked, so every holder must be in the report
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (state_of(core, flit.hdr.addr) != MESI_I && !flit.hdr.sharers[core]) begin
+            fail($sformatf("victim %h held by core %0d without its sharer bit", flit.hdr.addr, core
+                 ));
+          end
+        end
+        mshrs[mshr].victim = flit.hdr.addr;
+        resident_ep.delete(flit.hdr.addr);
+        resident_way.delete(flit.hdr.addr);
+        way_used[ep][set][way]   = 1'b0;
+        transient[flit.hdr.addr] = TRANSIENT_VICTIM;
+      end else begin
+        if (way_used[ep][set][way]) begin
+          fail("invalid victim reported for a used way");
+        end
+        mshrs[mshr].victim_done = 1'b1;
+      end
+      way_reserved[ep][set][way] = 1'b1;
+      try_free(mshr);
+    endfunction
+
+    function void victim_done(input cm_flit_t flit);
+      int mshr;
+      mshr = int'(flit.hdr.mshr);
+      if (!mshrs[mshr].active || !mshrs[mshr].victim_valid || mshrs[mshr].victim_done ||
+        mshrs[mshr].victim != flit.hdr.addr) begin
+        fail("unexpected VictimDone");
+        return;
+      end
+      // write-backs are consumed by the report that follows them
+      if (flit.hdr.dirty != (written_back.exists(
+              flit.hdr.addr
+          ) && written_back[flit.hdr.addr])) begin
+        fail($sformatf("VictimDone dirty %0b without a matching write-back", flit.hdr.dirty));
+      end
+      written_back[flit.hdr.addr] = 1'b0;
+      mshrs[mshr].victim_done = 1'b1;
+      transient.delete(flit.hdr.addr);
+      replay(flit.hdr.addr);
+      try_free(mshr);
+    endfunction
+
+    function void locator_receive(input int ep, input cm_flit_t flit);
+      int mshr;
+      int target;
+      cm_laddr_t line;
+      case (flit.hdr.op)
+        OP_VICTIM: begin
+          snoop_t report;
+          report.ep   = ep;
+          report.flit = flit;
+          victim_reports.push_back(report);
+          victim_report_due.push_back(cycle + victim_delay);
+        end
+        OP_VICTIM_DONE: begin
+          snoop_t report;
+          report.ep   = ep;
+          report.flit = flit;
+          victim_reports.push_back(report);
+          victim_report_due.push_back(cycle + victim_delay);
+        end
+        OP_CREDIT: begin
+          if (flit.hdr.credit == CREDIT_FILL) begin
+            if (fill_free[ep][flit.hdr.fill]) begin
+              fail("fill credit returned twice");
+            end
+            fill_free[ep][flit.hdr.fill] = 1'b1;
+          end else if (flit.hdr.credit == CREDIT_BANK_CMD) begin
+            target = (ep == 0) ? 0 : hub_ep(flit.hdr.addr);
+            if (target != ep) begin
+              fail("command credit from the wrong sub-bank");
+            end
+            command_credits[target]++;
+            if (command_credits[target] > BANK_CMD_CREDITS) begin
+              fail("command credit overflow");
+            end
+          end else begin
+            fail("unexpected credit kind");
+          end
+        end
+        OP_PARITY_ERR: begin
+          int set;
+          parity_reports++;
+          set = set_of(flit.hdr.addr);
+          if (flit.hdr.bank != ((ep == 0) ? cm_bank_t'(0) : cm_bank_t'(HUB))) begin
+            fail("parity report names the wrong bank");
+          end
+          if (way_used[ep][set][flit.hdr.way]) begin
+            line = way_line[ep][set][flit.hdr.way];
+            if (!transient.exists(line)) begin
+              cm_flit_t command;
+              transient[line] = TRANSIENT_PARITY;
+              command = new_flit(CLASS_REQ, LOCATOR_EP, endpoint_id(ep), OP_PARITY_EVICT, line);
+              command.hdr.way = flit.hdr.way;
+              send_command(ep, command, 0);
+            end
+          end
+        end
+        OP_CMD_DONE: begin
+          int set;
+          line = flit.hdr.addr;
+          set  = set_of(line);
+          if (!transient.exists(
+                  line
+              ) ||
+                  (transient[line] != TRANSIENT_PARITY && transient[line] != TRANSIENT_MAINT)) begin
+            fail($sformatf("command done for %h with nothing pending", line));
+            return;
+          end
+          if (transient[line] == TRANSIENT_PARITY || maint_kind[line] != int'(MAINT_CLEAN)) begin
+            if (transient[line] == TRANSIENT_PARITY) begin
+              if (!(written_back.exists(line) && written_back[line])) begin
+                fail("parity eviction finished without a write-back");
+              end
+              written_back[line] = 1'b0;
+            end
+            resident_ep.delete(line);
+            resident_way.delete(line);
+            way_used[ep][set][flit.hdr.way] = 1'b0;
+          end
+          transient.delete(line);
+          replay(line);
+        end
+        default: fail($sformatf("unexpected op %0d to the locator", flit.hdr.op));
+      endcase
+    endfunction
+
+    function void locator_step();
+      far_t far;
+      while (victim_reports.size() != 0 && victim_report_due[0] <= cycle) begin
+        snoop_t report;
+        report = victim_reports.pop_front();
+        void'(victim_report_due.pop_front());
+        if (report.flit.hdr.op == OP_VICTIM) begin
+          victim_report(report.ep, report.flit);
+        end else begin
+          victim_done(report.flit);
+        end
+      end
+      while (far_queue.size() != 0) begin
+        handle_far(far_queue.pop_front());
+      end
+      for (int index = 0; index < miss_queue.size(); index++) begin
+        if (try_allocate(miss_queue[index])) begin
+          miss_queue.delete(index);
+          index--;
+        end
+      end
+      for (int ep = 0; ep < EPS; ep++) begin
+        if (commands[ep].size() != 0 && command_credits[ep] > 0 &&
+          commands[ep][0].not_before <= cycle) begin
+          command_credits[ep]--;
+          send_to_bank(ep, LOCATOR, commands[ep].pop_front().flit, delay());
+        end
+      end
+    endfunction
+
+    // memory model
+
+    function void memory_step();
+      cm_flit_t head;
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (mshrs[mshr].active && !mshrs[mshr].fill_sent && mshrs[mshr].fill_at <= cycle) begin
+          ensure_line(mshrs[mshr].addr);
+          head = new_flit(CLASS_RSP, MEMORY_EP, endpoint_id(mshrs[mshr].ep), OP_FILL,
+                          mshrs[mshr].addr);
+          head.hdr.mshr = cm_mshr_t'(mshr);
+          head.hdr.fill = cm_fill_t'(mshrs[mshr].fill);
+          send_line(mshrs[mshr].ep, MEMORY, head, memory_data[mshrs[mshr].addr],
+                    memory_poison[mshrs[mshr].addr], delay());
+          mshrs[mshr].fill_sent = 1'b1;
+          try_free(mshr);
+        end
+      end
+    endfunction
+
+    function bit modified_anywhere(input cm_laddr_t addr);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (mesi_owned(state_of(core, addr))) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void memory_receive(input int ep, input cm_flit_t flit);
+      cm_laddr_t addr;
+      cm_line_t  data;
+      cm_beats_t poison;
+      cm_flit_t  ack;
+      if (flit.hdr.op != OP_MEM_WRITE) begin
+        fail("unexpected request to memory");
+        return;
+      end
+      if (!flit.hdr.beat) begin
+        if (write_open[ep]) begin
+          fail("write-back beat 0 twice");
+        end
+        write_beat0[ep] = flit;
+        write_open[ep]  = 1'b1;
+        return;
+      end
+      if (!write_open[ep] || flit.hdr.last != 1'b1) begin
+        fail("write-back beat 1 out of order");
+      end
+      write_open[ep] = 1'b0;
+      addr = flit.hdr.addr;
+      if (write_beat0[ep].hdr.addr != addr) begin
+        fail("write-back beats of different lines");
+      end
+      data   = {flit.data, write_beat0[ep].data};
+      poison = {flit.hdr.poison, write_beat0[ep].hdr.poison};
+      ensure_line(addr);
+      if (transient.exists(addr) && transient[addr] == TRANSIENT_PARITY) begin
+        // a parity eviction writes poison unless an L1 returned the line
+        if (poison != '1) begin
+          check_line("parity write-back", addr, data, poison);
+        end
+        golden_poison[addr] = golden_poison[addr] | poison;
+      end else if (!modified_anywhere(addr)) begin
+        check_line("write-back", addr, data, poison);
+      end
+      memory_data[addr] = data;
+      memory_poison[addr] = poison;
+      written_back[addr] = 1'b1;
+      write_count[addr] = write_count.exists(addr) ? write_count[addr] + 1 : 1;
+      ack = new_flit(CLASS_RSP, MEMORY_EP, flit.hdr.src, OP_WB_ACK, addr);
+      send_to_bank(ep, MEMORY, ack, delay() + pick(0, memory_latency));
+    endfunction
+
+    // bank outputs
+
+    function void sample_outputs();
+      timed_t entry;
+      int agent;
+      int key;
+      cm_flit_t flit;
+      for (int ep = 0; ep < EPS; ep++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (!tx_valid[ep][cls]) begin
+            continue;
+          end
+          flit = tx_flit[ep][cls];
+          if (cls == CLASS_RSP && flit.hdr.op == OP_RSP_DATA && !flit.hdr.beat &&
+            near_seen[ep][flit.hdr.core][flit.hdr.txn] > 0 &&
+            !latency_seen[ep][flit.hdr.core][flit.hdr.txn]) begin
+            int latency;
+            latency = cycle - near_seen[ep][flit.hdr.core][flit.hdr.txn];
+            latency_seen[ep][flit.hdr.core][flit.hdr.txn] = 1'b1;
+            latency_samples++;
+            if (ep == 0) begin
+              yard_latency_min = (latency < yard_latency_min) ? latency : yard_latency_min;
+              yard_latency_max = (latency > yard_latency_max) ? latency : yard_latency_max;
+            end else begin
+              hub_latency_min = (latency < hub_latency_min) ? latency : hub_latency_min;
+              hub_latency_max = (latency > hub_latency_max) ? latency : hub_latency_max;
+            end
+          end
+          if (!tx_ready[ep][cls]) begin
+            continue;
+          end
+          trace(flit.hdr.addr, $sformatf(
+                "ep%0d tx op %0d dst %0d core %0d txn %0d state %0d beat %0d keep %0b dirty %0b owner %0b",
+                ep,
+                flit.hdr.op,
+                flit.hdr.dst,
+                flit.hdr.core,
+                flit.hdr.txn,
+                flit.hdr.state,
+                flit.hdr.beat,
+                flit.hdr.keep,
+                flit.hdr.dirty,
+                flit.hdr.owner
+                ));
+          if (flit.hdr.cls != cm_class_e'(cls) || flit.hdr.src != endpoint_id(ep)) begin
+            fail("flit on the wrong class or with the wrong source");
+          end
+          if (op_class(flit.hdr.op) != cm_class_e'(cls)) begin
+            fail($sformatf("op %0d sent on class %0d", flit.hdr.op, cls));
+          end
+          if (ep_is_core(flit.hdr.dst)) begin
+            agent = int'(flit.hdr.dst);
+            if (agent >= NUM_CORES) begin
+              fail("flit to an absent core");
+              continue;
+            end
+          end else if (flit.hdr.dst == LOCATOR_EP) begin
+            agent = LOCATOR;
+          end else if (flit.hdr.dst == MEMORY_EP) begin
+            agent = MEMORY;
+          end else begin
+            fail($sformatf("flit to unknown endpoint %0d", flit.hdr.dst));
+            continue;
+          end
+          key = agent * NUM_CLASSES + cls;
+          entry.flit = flit;
+          entry.due = cycle + delay();
+          if (entry.due < from_bank_last[ep][key]) begin
+            entry.due = from_bank_last[ep][key];
+          end
+          from_bank_last[ep][key] = entry.due;
+          from_bank[ep][key].push_back(entry);
+        end
+      end
+      for (int bank = 0; bank < 2; bank++) begin
+        if (ecc_valid[bank]) begin
+          ecc_events++;
+          ecc_uncorrectable_events += int'(ecc_uncorrectable[bank]);
+          last_ecc_addr = ecc_addr[bank];
+        end
+        parity_events += int'(parity_valid[bank]);
+      end
+    endfunction
+
+    function void deliver();
+      cm_flit_t flit;
+      int agent;
+      for (int ep = 0; ep < EPS; ep++) begin
+        for (int key = 0; key < KEYS; key++) begin
+          while (from_bank[ep][key].size() != 0 && from_bank[ep][key][0].due <= cycle) begin
+            flit  = from_bank[ep][key].pop_front().flit;
+            agent = key / NUM_CLASSES;
+            if (agent == LOCATOR) begin
+              locator_receive(ep, flit);
+            end else if (agent == MEMORY) begin
+              memory_receive(ep, flit);
+            end else if (flit.hdr.cls == CLASS_SNP) begin
+              core_snoop(agent, ep, flit);
+            end else begin
+              core_response(agent, ep, flit);
+            end
+          end
+        end
+      end
+    endfunction
+
+    // one flit per endpoint per cycle, only in a class the bank is ready for
+    function void choose_inputs();
+      int candidates[$];
+      int key;
+      for (int ep = 0; ep < EPS; ep++) begin
+        candidates.delete();
+        presenting[ep] = 1'b0;
+        for (key = 0; key < KEYS; key++) begin
+          if (to_bank[ep][key].size() != 0 && to_bank[ep][key][0].due <= cycle &&
+            rx_ready[ep][key%NUM_CLASSES]) begin
+            candidates.push_back(key);
+          end
+        end
+        if (candidates.size() != 0) begin
+          key = candidates[pick(0, candidates.size()-1)];
+          presented[ep] = to_bank[ep][key].pop_front().flit;
+          presenting[ep] = 1'b1;
+          trace(presented[ep].hdr.addr, $sformatf(
+                "ep%0d rx op %0d src %0d req %0d core %0d txn %0d way %0d keep %0b dirty %0b beat %0d",
+                ep,
+                presented[ep].hdr.op,
+                presented[ep].hdr.src,
+                presented[ep].hdr.req,
+                presented[ep].hdr.core,
+                presented[ep].hdr.txn,
+                presented[ep].hdr.way,
+                presented[ep].hdr.keep,
+                presented[ep].hdr.dirty,
+                presented[ep].hdr.beat
+                ));
+          if (presented[ep].hdr.op == OP_REQ_NEAR) begin
+            near_seen[ep][presented[ep].hdr.core][presented[ep].hdr.txn] = cycle + 1;
+            latency_seen[ep][presented[ep].hdr.core][presented[ep].hdr.txn] = 1'b0;
+          end
+        end
+      end
+    endfunction
+
+    bit busy_flag;
+
+    function bit quiet();
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (outstanding(
+                core
+            ) != 0 || directed_queue[core].size() != 0 || held_snoops[core].size() != 0 ||
+                fences[core].size() != 0 || locator_to_core[core].size() != 0) begin
+          return 1'b0;
+        end
+      end
+      for (int ep = 0; ep < EPS; ep++) begin
+        if (commands[ep].size() != 0 || tx_valid[ep] != '0 || presenting[ep]) begin
+          return 1'b0;
+        end
+        for (int key = 0; key < KEYS; key++) begin
+          if (to_bank[ep][key].size() != 0 || from_bank[ep][key].size() != 0) begin
+            return 1'b0;
+          end
+        end
+      end
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (mshrs[mshr].active) begin
+          return 1'b0;
+        end
+      end
+      return far_queue.size() == 0 && miss_queue.size() == 0 && conflicts.size() == 0 &&
+        victim_reports.size() == 0 && transient.size() == 0;
+    endfunction
+
+    // directed sequences
+
+    task wait_cycles(input int count);
+      repeat (count) @(tick);
+    endtask
+
+    task wait_quiet();
+      int start;
+      start = cycle;
+      wait_cycles(3);
+      while (busy_flag) begin
+        @(tick);
+        if (cycle - start > 50000) begin
+          $fatal(1, "traffic did not drain");
+        end
+      end
+      wait_cycles(2);
+    endtask
+
+    task request(input int core, input cm_req_e req, input cm_laddr_t addr, input bit raw = 1'b0);
+      directed_t item;
+      item.core = core;
+      item.req  = req;
+      item.addr = addr;
+      item.raw  = raw;
+      directed_queue[core].push_back(item);
+    endtask
+
+    task run(input int core, input cm_req_e req, input cm_laddr_t addr, input bit raw = 1'b0);
+      request(core, req, addr, raw);
+      wait_quiet();
+    endtask
+
+    task expect_answer(input string what, input int core, input cm_op_e op, input cm_mesi_e state,
+                       input bit pulled = 1'b0);
+      if (last_op[core] != op || last_state[core] != state || last_pulled[core] != pulled) begin
+        fail($sformatf(
+             "%s: core %0d got op %0d state %0d pull %0b, expected op %0d state %0d pull %0b",
+             what,
+             core,
+             last_op[core],
+             last_state[core],
+             last_pulled[core],
+             op,
+             state,
+             pulled
+             ));
+      end
+    endtask
+
+    task expect_state(input string what, input int core, input cm_laddr_t addr,
+                      input cm_mesi_e state);
+      if (state_of(core, addr) != state) begin
+        fail($sformatf(
+             "%s: core %0d holds %0d, expected %0d", what, core, state_of(core, addr), state));
+      end
+    endtask
+
+    // a line made resident in the chosen bank with no L1 copy
+    task make_resident(input int bank, input cm_laddr_t addr);
+      int saved;
+      saved = force_bank;
+      force_bank = bank;
+      run(1, REQ_READ_SHARED, addr);
+      force_bank = saved;
+      run(1, REQ_EVICT, addr);
+      if (!resident_ep.exists(addr) || (bank == 0) != (resident_ep[addr] == 0)) begin
+        fail($sformatf("line %h not resident where placed", addr));
+      end
+    endtask
+
+    // every request type against every directory state
+    task directed_states(input int bank, input int set);
+      cm_laddr_t addr;
+      int tag;
+      string where;
+      where = (bank == 0) ? "yard" : "hub";
+      tag   = 100;
+
+      // ReadShared: no copy -> E, sharers -> S, owner -> downgrade and S
+      addr  = make_addr(set, tag++);
+      make_resident(bank, addr);
+      run(2, REQ_READ_SHARED, addr);
+      expect_answer({where, " ReadShared from I"}, 2, OP_RSP_DATA, MESI_E);
+      run(3, REQ_READ_SHARED, addr);
+      expect_answer({where, " ReadShared from E"}, 3, OP_RSP_DATA, MESI_S);
+      expect_state("owner downgraded", 2, addr, MESI_S);
+      run(1, REQ_READ_SHARED, addr);
+      expect_answer({where, " ReadShared from S"}, 1, OP_RSP_DATA, MESI_S);
+
+      // Upgrade with the requester bit set
+      run(1, REQ_UPGRADE, addr);
+      expect_answer({where, " Upgrade from S"}, 1, OP_RSP_ACK, MESI_M);
+      expect_state("sharer invalidated", 2, addr, MESI_I);
+      expect_state("sharer invalidated", 3, addr, MESI_I);
+      store(1, addr);
+
+      // ReadShared against a modified owner
+      run(2, REQ_READ_SHARED, addr);
+      expect_answer({where, " ReadShared from M"}, 2, OP_RSP_DATA, MESI_S);
+      expect_state("modified owner downgraded", 1, addr, MESI_S);
+
+      // ReadUnique against sharers, then against a modified owner
+      run(3, REQ_READ_UNIQUE, addr);
+      expect_answer({where, " ReadUnique from S"}, 3, OP_RSP_DATA, MESI_M);
+      expect_state("sharer invalidated", 1, addr, MESI_I);
+      expect_state("sharer invalidated", 2, addr, MESI_I);
+      store(3, addr);
+      run(2, REQ_READ_UNIQUE, addr);
+      expect_answer({where, " ReadUnique from M"}, 2, OP_RSP_DATA, MESI_M);
+      expect_state("owner invalidated", 3, addr, MESI_I);
+      store(2, addr);
+
+      // Upgrade whose requester bit is clear is served as ReadUnique
+      run(1, REQ_UPGRADE, addr, 1'b1);
+      expect_answer({where, " Upgrade without the bit"}, 1, OP_RSP_DATA, MESI_M);
+      expect_state("previous owner invalidated", 2, addr, MESI_I);
+      store(1, addr);
+
+      // WriteBack from the owner, then stale ones
+      run(1, REQ_WRITEBACK, addr);
+      expect_answer({where, " WriteBack from M"}, 1, OP_RSP_ACK, MESI_I, 1'b1);
+      run(3, REQ_WRITEBACK, addr, 1'b1);
+      expect_answer({where, " stale WriteBack"}, 3, OP_RSP_ACK, MESI_I);
+      run(3, REQ_EVICT, addr, 1'b1);
+      expect_answer({where, " stale Evict"}, 3, OP_RSP_ACK, MESI_I);
+
+      // ReadUnique from I, Evict from E and from S
+      run(2, REQ_READ_UNIQUE, addr);
+      expect_answer({where, " ReadUnique from I"}, 2, OP_RSP_DATA, MESI_M);
+      run(2, REQ_WRITEBACK, addr);
+      expect_answer({where, " WriteBack after ReadUnique"}, 2, OP_RSP_ACK, MESI_I, 1'b1);
+      run(3, REQ_READ_SHARED, addr);
+      expect_answer({where, " ReadShared after write-back"}, 3, OP_RSP_DATA, MESI_E);
+      run(3, REQ_EVICT, addr);
+      expect_answer({where, " Evict from E"}, 3, OP_RSP_ACK, MESI_I);
+      run(3, REQ_READ_SHARED, addr);
+      run(1, REQ_READ_SHARED, addr);
+      run(1, REQ_EVICT, addr);
+      expect_answer({where, " Evict from S"}, 1, OP_RSP_ACK, MESI_I);
+      run(2, REQ_READ_UNIQUE, addr);
+      expect_answer({where, " ReadUnique after Evict"}, 2, OP_RSP_DATA, MESI_M);
+      expect_state("last sharer invalidated", 3, addr, MESI_I);
+      run(2, REQ_WRITEBACK, addr);
+
+      // E silently written and then read by another core
+      run(1, REQ_READ_SHARED, addr);
+      expect_answer({where, " ReadShared after owner Evict"}, 1, OP_RSP_DATA, MESI_E);
+      store(1, addr);
+      run(3, REQ_READ_SHARED, addr);
+      expect_answer({where, " ReadShared from silent M"}, 3, OP_RSP_DATA, MESI_S);
+      run(1, REQ_EVICT, addr);
+      run(3, REQ_EVICT, addr);
+    endtask
+
+    // fills one set of a bank so that every later allocation there needs a victim
+    task fill_set(input int bank, input int set, input int first_tag, input int lines,
+                  input bit far_only = 1'b0);
+      int saved;
+      saved = force_bank;
+      force_bank = bank;
+      for (int index = 0; index < lines; index++) begin
+        request(far_only ? 1 + index % 3 : index % NUM_CORES, REQ_READ_SHARED, make_addr(
+                set, first_tag + index));
+        if (index % 4 == 3) begin
+          wait_quiet();
+        end
+      end
+      wait_quiet();
+      force_bank = saved;
+    endtask
+
+    task directed_victims();
+      cm_laddr_t hot;
+      int previous;
+      int saved;
+
+      // a victim held E and silently written by its L1
+      hot = make_addr(3, 300);
+      saved = force_bank;
+      force_bank = 0;
+      run(1, REQ_READ_SHARED, hot);
+      expect_answer("victim setup", 1, OP_RSP_DATA, MESI_E);
+      store(1, hot);
+      force_bank = saved;
+      previous   = writebacks;
+      fill_set(0, 3, 301, 32);
+      if (state_of(1, hot) != MESI_I) begin
+        fail("silently written victim still held by its L1");
+      end
+      if (!write_count.exists(hot)) begin
+        fail("dirty data of the silently written victim was not written back");
+      end
+      run(2, REQ_READ_SHARED, hot);
+      expect_answer("reread of the evicted line", 2, OP_RSP_DATA, MESI_E);
+
+      // the same in the hub, where the fence goes to every core
+      hot = make_addr(6, 300);
+      force_bank = HUB;
+      run(3, REQ_READ_UNIQUE, hot);
+      store(3, hot);
+      force_bank = saved;
+      fill_set(HUB, 6, 301, 32);
+      if (state_of(3, hot) != MESI_I) begin
+        fail("hub victim still held by its L1");
+      end
+      run(0, REQ_READ_SHARED, hot);
+      expect_answer("reread of the hub victim", 0, OP_RSP_DATA, MESI_E);
+    endtask
+
+    task directed_fill_first();
+      int saved_delay;
+      saved_delay = allocate_delay;
+      allocate_delay = 60;
+      memory_latency = 0;
+      force_bank = HUB;
+      run(2, REQ_READ_SHARED, make_addr(9, 400));
+      expect_answer("fill before Allocate", 2, OP_RSP_DATA, MESI_E);
+      force_bank = 0;
+      run(0, REQ_READ_UNIQUE, make_addr(9, 401));
+      expect_answer("fill before Allocate in the yard", 0, OP_RSP_DATA, MESI_M);
+      allocate_delay = saved_delay;
+      memory_latency = 8;
+      force_bank = -1;
+    endtask
+
+    // forwarded requests that meet the victim choice in the yard command queue
+    task directed_retry();
+      int previous;
+      previous = retry_count;
+      fill_set(0, 12, 500, 16);
+      victim_delay = 80;
+      force_bank   = 0;
+      request(1, REQ_READ_SHARED, make_addr(12, 520));
+      wait_cycles(2);
+      for (int index = 0; index < 16; index++) begin
+        // a core that near-probes only the hub and does not hold the line
+        request((index % 4 == 0) ? 1 : ((index % 4 == 1) ? 2 : ((index % 4 == 2) ? 3 : 1)),
+                REQ_READ_SHARED, make_addr(12, 500 + index));
+      end
+      wait_quiet();
+      victim_delay = 0;
+      force_bank   = -1;
+      if (retry_count == previous) begin
+        fail("no forwarded request met the victim choice");
+      end
+    endtask
+
+    // two sharers upgrade in the same cycle
+    task directed_upgrades();
+      cm_laddr_t addr;
+      addr = make_addr(14, 600);
+      make_resident(HUB, addr);
+      run(1, REQ_READ_SHARED, addr);
+      run(2, REQ_READ_SHARED, addr);
+      request(1, REQ_UPGRADE, addr);
+      request(2, REQ_UPGRADE, addr);
+      wait_quiet();
+      if (!((last_op[1] == OP_RSP_ACK && last_op[2] == OP_RSP_DATA) ||
+          (last_op[2] == OP_RSP_ACK && last_op[1] == OP_RSP_DATA))) begin
+        fail("two Upgrades: expected one acknowledge and one data grant");
+      end
+      if (last_state[1] != MESI_M || last_state[2] != MESI_M) begin
+        fail("two Upgrades: both must end in M");
+      end
+      if (!((state_of(1, addr) == MESI_M) ^ (state_of(2, addr) == MESI_M))) begin
+        fail("two Upgrades: exactly one core must hold M");
+      end
+    endtask
+
+    // owners that answer snoops late fill the transaction table with waiters
+    task directed_table_full(input int bank, input int owner);
+      cm_laddr_t lines[4];
+      int previous;
+      int saved;
+      previous = rejects;
+      saved = force_bank;
+      for (int index = 0; index < 4; index++) begin
+        lines[index] = make_addr(4 * index + 1 + ((bank == 0) ? 1 : 0), 1100);
+        force_bank   = bank;
+        run(owner, REQ_READ_UNIQUE, lines[index]);
+        store(owner, lines[index]);
+      end
+      slow_core = owner;
+      slow_cycles = 300;
+
+      // allocations that wait for slow fills hold entries too
+      memory_latency = 250;
+      for (int index = 0; index < 4; index++) begin
+        request(owner, REQ_READ_SHARED, make_addr(4 * index + 17 + ((bank == 0) ? 1 : 0), 1100));
+      end
+      wait_cycles(20);
+      for (int index = 0; index < 4; index++) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (core != owner) begin
+            request(core, REQ_READ_SHARED, lines[index]);
+          end
+        end
+      end
+      wait_quiet();
+      slow_core = -1;
+      memory_latency = 8;
+      force_bank = saved;
+      if (rejects == previous) begin
+        fail("the transaction table never filled");
+      end
+      for (int index = 0; index < 4; index++) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (state_of(core, lines[index]) != MESI_S) begin
+            fail("every core should share the line after the waiters drain");
+          end
+          request(core, REQ_EVICT, lines[index]);
+        end
+        wait_quiet();
+      end
+    endtask
+
+    // the stored codeword must differ from the written data in exactly the injected bits
+    task check_flip(input cm_laddr_t addr, input int bank, input int bit_index, input bit double);
+      cm_data_t expected;
+      int set;
+      set = set_of(addr);
+      probe_ep = bank_ep(bank, addr);
+      probe_beat = bit_index / DATA_W;
+      probe_index = ((bank == 0) ? set : set / HUB_SUBBANKS) * WAYS + resident_way[addr];
+      probe_request = 1'b1;
+      wait_cycles(2);
+      expected = golden_data[addr][probe_beat];
+      expected[bit_index%DATA_W] = !expected[bit_index%DATA_W];
+      if (double) begin
+        expected[(bit_index%DATA_W)^1] = !expected[(bit_index%DATA_W)^1];
+      end
+      if (probe_request) begin
+        fail("stored line not read");
+      end
+      if (probe_word[DATA_W-1:0] !== expected) begin
+        fail($sformatf("injected flip of bit %0d not found in the stored line", bit_index));
+      end
+    endtask
+
+    // a correctable and an uncorrectable data error
+    task directed_ecc();
+      cm_laddr_t addr;
+      int previous;
+      int previous_bad;
+
+      addr = make_addr(17, 700);
+      previous = ecc_events;
+      inject_pending[1] = '{valid: 1'b1, kind: INJECT_DATA_SINGLE, bit_index: 9'd165};
+      wait_cycles(2);
+      make_resident(HUB, addr);
+      check_flip(addr, HUB, 165, 1'b0);
+      run(2, REQ_READ_SHARED, addr);
+      expect_answer("read after a single-bit error", 2, OP_RSP_DATA, MESI_E);
+      if (ecc_events == previous || last_ecc_addr != addr) begin
+        fail("correctable error not reported");
+      end
+      run(2, REQ_EVICT, addr);
+
+      addr = make_addr(18, 700);
+      previous = ecc_events;
+      previous_bad = ecc_uncorrectable_events;
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_DATA_DOUBLE, bit_index: 9'd428};
+      wait_cycles(2);
+      make_resident(0, addr);
+      check_flip(addr, 0, 428, 1'b1);
+      golden_poison[addr][1] = 1'b1;
+      run(3, REQ_READ_SHARED, addr);
+      expect_answer("read after a double-bit error", 3, OP_RSP_DATA, MESI_E);
+      if (ecc_uncorrectable_events == previous_bad || last_ecc_addr != addr) begin
+        fail("uncorrectable error not reported");
+      end
+      store(3, addr);
+      run(3, REQ_WRITEBACK, addr);
+      run(1, REQ_READ_SHARED, addr);
+      expect_answer("poison kept through a write-back", 1, OP_RSP_DATA, MESI_E);
+      run(1, REQ_EVICT, addr);
+    endtask
+
+    // a tag parity error on a forwarded hit and on a victim
+    task directed_parity();
+      cm_laddr_t addr;
+      int previous;
+      int saved;
+
+      // forwarded hit: the line lives in the yard, core 1 reaches it through the locator
+      addr = make_addr(20, 800);
+      previous = parity_reports;
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_TAG_PARITY, bit_index: 9'd0};
+      wait_cycles(2);
+      saved = force_bank;
+      force_bank = 0;
+      run(2, REQ_READ_SHARED, addr);
+      force_bank = saved;
+      store(2, addr);
+      run(1, REQ_READ_SHARED, addr);
+      if (parity_reports == previous) begin
+        fail("parity error on a forwarded hit not reported");
+      end
+      expect_answer("read after the parity eviction", 1, OP_RSP_DATA, MESI_E);
+      expect_state("parity eviction invalidated the writer", 2, addr, MESI_I);
+
+      // same, with a clean L1 copy: the line comes back poisoned
+      addr = make_addr(21, 800);
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_TAG_PARITY, bit_index: 9'd0};
+      wait_cycles(2);
+      force_bank = 0;
+      run(2, REQ_READ_SHARED, addr);
+      force_bank = saved;
+      previous   = parity_reports;
+      run(3, REQ_READ_SHARED, addr);
+      if (parity_reports == previous || golden_poison[addr] != '1) begin
+        fail("parity eviction of a clean line did not poison it");
+      end
+      expect_state("parity eviction invalidated the reader", 2, addr, MESI_I);
+
+      // victim choice: only cores without a near probe to the yard fill the set, so the
+      // allocation is the first access that sees the error
+      addr = make_addr(22, 800);
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_TAG_PARITY, bit_index: 9'd0};
+      wait_cycles(2);
+      force_bank = 0;
+      run(1, REQ_READ_SHARED, addr);
+      force_bank = saved;
+      previous   = parity_reports;
+      fill_set(0, 22, 801, 18, 1'b1);
+      if (parity_reports == previous) begin
+        fail("parity error on a victim candidate not reported");
+      end
+      expect_state("parity eviction invalidated the holder", 1, addr, MESI_I);
+    endtask
+
+    // maintenance on a way
+    task maintain(input cm_laddr_t addr, input cm_maint_e kind);
+      cm_flit_t command;
+      int ep;
+      ep = resident_ep[addr];
+      transient[addr] = TRANSIENT_MAINT;
+      maint_kind[addr] = int'(kind);
+      written_back[addr] = 1'b0;
+      command = new_flit(CLASS_REQ, LOCATOR_EP, endpoint_id(ep), OP_MAINT_WAY, addr);
+      command.hdr.way = cm_way_t'(resident_way[addr]);
+      command.hdr.maint = kind;
+      send_command(ep, command, 0);
+      wait_quiet();
+    endtask
+
+    task directed_maintenance();
+      cm_laddr_t addr;
+      addr = make_addr(25, 900);
+      make_resident(HUB, addr);
+      run(1, REQ_READ_UNIQUE, addr);
+      store(1, addr);
+      run(1, REQ_WRITEBACK, addr);
+      maintain(addr, MAINT_CLEAN);
+      if (!written_back[addr]) begin
+        fail("clean did not write the dirty line back");
+      end
+      maintain(addr, MAINT_CLEAN);
+      if (written_back[addr]) begin
+        fail("clean wrote back a line that is no longer dirty");
+      end
+      run(2, REQ_READ_SHARED, addr);
+      run(3, REQ_READ_SHARED, addr);
+      maintain(addr, MAINT_INVALIDATE);
+      expect_state("invalidate reached the L1", 2, addr, MESI_I);
+      expect_state("invalidate reached the L1", 3, addr, MESI_I);
+      if (resident_ep.exists(addr)) begin
+        fail("invalidated line still resident");
+      end
+      addr = make_addr(26, 900);
+      make_resident(0, addr);
+      run(2, REQ_READ_UNIQUE, addr);
+      store(2, addr);
+      maintain(addr, MAINT_CLEAN_INVALIDATE);
+      if (!written_back[addr] || state_of(2, addr) != MESI_I) begin
+        fail("clean and invalidate lost the L1 data");
+      end
+      run(3, REQ_READ_SHARED, addr);
+    endtask
+
+    // hub hits back to back on one sub-bank, and the hit latency
+    bit hub_issue;
+    int rejects;
+    int waits;
+    int issue_run;
+    int issue_run_best;
+
+    task directed_throughput();
+      cm_laddr_t lines[NUM_CORES];
+      int saved_ready;
+      int saved_delay;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        lines[core] = make_addr(4 * (core + 2) + 1, 950);
+        make_resident(HUB, lines[core]);
+      end
+      saved_ready = ready_percent;
+      saved_delay = max_delay;
+      ready_percent = 100;
+      max_delay = 0;
+      issue_run_best = 0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        request(core, REQ_READ_SHARED, lines[core]);
+      end
+      wait_quiet();
+      if (issue_run_best < NUM_CORES) begin
+        fail($sformatf(
+             "hub sub-bank took %0d hits back to back, expected %0d", issue_run_best, NUM_CORES));
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        expect_answer("back-to-back hub hit", core, OP_RSP_DATA, MESI_E);
+        run(core, REQ_EVICT, lines[core]);
+      end
+
+      // uncontended yard and hub hits
+      lines[0] = make_addr(28, 960);
+      make_resident(0, lines[0]);
+      lines[1] = make_addr(29, 960);
+      make_resident(HUB, lines[1]);
+      run(0, REQ_READ_SHARED, lines[0]);
+      run(0, REQ_EVICT, lines[0]);
+      run(2, REQ_READ_SHARED, lines[1]);
+      run(2, REQ_EVICT, lines[1]);
+      ready_percent = saved_ready;
+      max_delay = saved_delay;
+    endtask
+
+    task random_phase(input int cycles, input int lines, input int sets);
+      pool.delete();
+      for (int index = 0; index < lines; index++) begin
+        pool.push_back(make_addr(pick(0, sets - 1) * 4 + 2 + (index % 2), 2000 + pick(0, 40)));
+      end
+      random_traffic = 1'b1;
+      wait_cycles(cycles);
+      random_traffic = 1'b0;
+      wait_quiet();
+    endtask
+
+    // final checks: every line reads back its golden copy and every credit is home
+    task final_checks();
+      cm_laddr_t lines[$];
+      foreach (golden_data[addr]) begin
+        lines.push_back(addr);
+      end
+      foreach (lines[index]) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (state_of(core, lines[index]) == MESI_M) begin
+            request(core, REQ_WRITEBACK, lines[index]);
+          end else if (state_of(core, lines[index]) != MESI_I) begin
+            request(core, REQ_EVICT, lines[index]);
+          end
+        end
+        if (index % 8 == 7) begin
+          wait_quiet();
+        end
+      end
+      wait_quiet();
+      foreach (lines[index]) begin
+        request(index % NUM_CORES, REQ_READ_SHARED, lines[index]);
+        if (index % 8 == 7) begin
+          wait_quiet();
+        end
+      end
+      wait_quiet();
+      if (yard_credits != YARD_REQ_CREDITS) begin
+        fail("yard near-probe credits not all returned");
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        for (int sub = 0; sub < HUB_SUBBANKS; sub++) begin
+          if (hub_credits[core][sub] != HUB_REQ_CREDITS) begin
+            fail("hub near-probe credits not all returned");
+          end
+        end
+      end
+      for (int ep = 0; ep < EPS; ep++) begin
+        if (command_credits[ep] != BANK_CMD_CREDITS) begin
+          fail($sformatf("command credits of endpoint %0d not all returned", ep));
+        end
+        for (int fill = 0; fill < FILL_BUFFERS; fill++) begin
+          if (!fill_free[ep][fill]) begin
+            fail($sformatf("fill id %0d of endpoint %0d not returned", fill, ep));
+          end
+        end
+      end
+    endtask
+
+    // one clock edge: sample the banks, run every model, choose the next inputs
+    function void step();
+      if (hub_issue) begin
+        issue_run++;
+        if (issue_run > issue_run_best) begin
+          issue_run_best = issue_run;
+        end
+      end else begin
+        issue_run = 0;
+      end
+      cycle++;
+      sample_outputs();
+      deliver();
+      for (int core = 0; core < NUM_CORES; core++) begin
+        while (directed_queue[core].size() != 0) begin
+          if (try_issue(
+                  core,
+                  directed_queue[core][0].req,
+                  directed_queue[core][0].addr,
+                  directed_queue[core][0].raw
+              )) begin
+            void'(directed_queue[core].pop_front());
+          end else begin
+            break;
+          end
+        end
+        if (random_traffic) begin
+          random_core(core);
+        end
+        adapter_step(core);
+      end
+      // correctable errors sprinkled over random traffic must never change data
+      if (random_traffic && chance(1)) begin
+        inject_pending[pick(
+            0, 1
+        )] =
+        '{
+            valid: 1'b1,
+            kind: INJECT_DATA_SINGLE,
+            bit_index: INJECT_BIT_W'(pick(0, 2 * DATA_W - 1))
+        };
+      end
+      locator_step();
+      memory_step();
+      choose_inputs();
+      busy_flag = !quiet();
+      if (cycle > WATCHDOG * stretch) begin
+        $fatal(1, "watchdog expired at cycle %0d", cycle);
+      end
+      for (int ep = 0; ep < EPS; ep++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          tx_ready[ep][cls] = chance(ready_percent);
+        end
+      end
+      for (int bank = 0; bank < 2; bank++) begin
+        inject_out[bank] = inject_pending[bank];
+        inject_pending[bank].valid = 1'b0;
+      end
+    endfunction
+
+    function new();
+      tracing = $value$plusargs("trace=%h", trace_addr);
+      // +stretch=N lengthens the random phases for soak runs
+      if (!$value$plusargs("stretch=%d", stretch)) begin
+        stretch = 1;
+      end
+      if (!$value$plusargs("seed=%d", seed)) begin
+        seed = 1;
+      end
+      void'($urandom(seed));
+      cycle = 0;
+      errors = 0;
+      yard_credits = YARD_REQ_CREDITS;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        for (int sub = 0; sub < HUB_SUBBANKS; sub++) begin
+          hub_credits[core][sub] = HUB_REQ_CREDITS;
+        end
+        for (int txn = 0; txn < TXNS; txn++) begin
+          requests[core][txn] = '{
+              default: '0,
+              req: REQ_READ_SHARED,
+              final_op: OP_RSP_ACK,
+              final_state: MESI_I
+          };
+        end
+      end
+      for (int ep = 0; ep < EPS; ep++) begin
+        command_credits[ep] = BANK_CMD_CREDITS;
+        presenting[ep] = 1'b0;
+        presented[ep] = '0;
+        tx_ready[ep] = '1;
+        for (int fill = 0; fill < FILL_BUFFERS; fill++) begin
+          fill_free[ep][fill] = 1'b1;
+        end
+        for (int key = 0; key < KEYS; key++) begin
+          to_bank_last[ep][key]   = 0;
+          from_bank_last[ep][key] = 0;
+        end
+      end
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        mshrs[mshr] = '{default: '0};
+      end
+      inject_pending[0] = '0;
+      inject_pending[1] = '0;
+      inject_out[0] = '0;
+      inject_out[1] = '0;
+      probe_request = 1'b0;
+      issue_run = 0;
+      rejects = 0;
+      waits = 0;
+      issue_run_best = 0;
+      force_bank = -1;
+      ready_percent = 100;
+      max_delay = 0;
+      memory_latency = 8;
+      allocate_delay = 0;
+      slow_core = -1;
+      slow_cycles = 0;
+      victim_delay = 0;
+      random_traffic = 1'b0;
+      random_percent = 20;
+      yard_latency_min = 1000;
+      yard_latency_max = 0;
+      hub_latency_min = 1000;
+      hub_latency_max = 0;
+    endfunction
+
+    task main();
+      @(tick);
+      if (rx_ready[0][CLASS_REQ] || !rx_ready[0][CLASS_RSP]) begin
+        fail("request intake open during the tag sweep");
+      end
+      while (!(init_done[0] && init_done[1])) begin
+        @(tick);
+        if (cycle > 1000) begin
+          $fatal(1, "init sweep did not end");
+        end
+      end
+
+      directed_throughput();
+      $display("hit latency from rx to the first data flit: yard %0d, hub %0d cycles",
+               yard_latency_min, hub_latency_min);
+      $display(
+          "end to end with the adapter and mesh budget: yard %0d (target 10), hub %0d (target 14)",
+          yard_latency_min + 2, hub_latency_min + 9);
+      if (yard_latency_min != 4 || hub_latency_min != 4) begin
+        fail("uncontended hit latency is not 4 cycles at the bank");
+      end
+
+      ready_percent = 100;
+      max_delay = 0;
+      directed_states(HUB, 5);
+      directed_states(0, 7);
+      ready_percent = 60;
+      max_delay = 4;
+      directed_states(HUB, 10);
+      directed_upgrades();
+      directed_table_full(HUB, 1);
+      directed_table_full(0, 0);
+      directed_victims();
+      directed_fill_first();
+      directed_retry();
+      directed_ecc();
+      directed_parity();
+      directed_maintenance();
+      $display("directed cases done at cycle %0d", cycle);
+
+      ready_percent = 70;
+      max_delay = 6;
+      random_percent = 25;
+      random_phase(6000 * stretch, 48, 3);
+      ready_percent = 40;
+      max_delay = 12;
+      random_phase(4000 * stretch, 80, 2);
+      final_checks();
+
+      $display("requests %0d, write-backs %0d, stale acks %0d, retries %0d, downgrades %0d",
+               completed, writebacks, stale_acks, retry_count, downgrades);
+      $display("fences %0d, parity reports %0d, ecc events %0d (%0d uncorrectable)",
+               fences_answered, parity_reports, ecc_events, ecc_uncorrectable_events);
+      $display("same-line waits %0d, heads held for a full table %0d", waits, rejects);
+      if (errors != 0) begin
+        $fatal(1, "%0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    endtask
+
+  endclass
+
+  bank_env env;
+  logic    hub_issue;
+
+  // internal events counted for the coverage summary
+  logic [EPS-1:0] rejected;
+  logic [EPS-1:0] waited;
+
+  assign rejected = {
+    u_hub.g_subbank[3].u_subbank.reject,
+    u_hub.g_subbank[2].u_subbank.reject,
+    u_hub.g_subbank[1].u_subbank.reject,
+    u_hub.g_subbank[0].u_subbank.reject,
+    u_yard.g_subbank[0].u_subbank.reject
+  };
+  assign waited = {
+    u_hub.g_subbank[3].u_subbank.table_attach,
+    u_hub.g_subbank[2].u_subbank.table_attach,
+    u_hub.g_subbank[1].u_subbank.table_attach,
+    u_hub.g_subbank[0].u_subbank.table_attach,
+    u_yard.g_subbank[0].u_subbank.table_attach
+  };
+
+  assign hub_issue = u_hub.g_subbank[1].u_subbank.u_issue.pass_s1.valid &&
+      u_hub.g_subbank[1].u_subbank.u_issue.pass_s1.source == SOURCE_NEAR;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      env.tx_valid = tx_valid;
+      env.tx_flit = tx_flit;
+      env.rx_ready = rx_ready;
+      env.init_done = init_done;
+      env.ecc_valid = ecc_valid;
+      env.ecc_uncorrectable = ecc_uncorrectable;
+      env.ecc_addr = ecc_addr;
+      env.parity_valid = parity_valid;
+      env.hub_issue = hub_issue;
+      env.rejects += $countones(rejected);
+      env.waits += $countones(waited);
+      env.step();
+      ->env.tick;
+    end
+    for (int ep = 0; ep < EPS; ep++) begin
+      rx_valid[ep] <= rst_n && env.presenting[ep];
+      rx_flit[ep]  <= env.presented[ep];
+      tx_ready[ep] <= env.tx_ready[ep];
+    end
+    inject[0] <= env.inject_out[0];
+    inject[1] <= env.inject_out[1];
+  end
+
+  // stored codewords, read for the injection checks
+  always @(posedge clk) begin
+    if (env != null && env.probe_request) begin
+      case (env.probe_ep * 2 + env.probe_beat)
+        0:
+        env.probe_word = u_yard.g_subbank[0].u_subbank.u_data.g_beat[0].u_column.g_flop.memory_q[env.probe_index];
+        1:
+        env.probe_word = u_yard.g_subbank[0].u_subbank.u_data.g_beat[1].u_column.g_flop.memory_q[env.probe_index];
+        2:
+        env.probe_word = u_hub.g_subbank[0].u_subbank.u_data.g_beat[0].u_column.g_flop.memory_q[env.probe_index];
+        3:
+        env.probe_word = u_hub.g_subbank[0].u_subbank.u_data.g_beat[1].u_column.g_flop.memory_q[env.probe_index];
+        4:
+        env.probe_word = u_hub.g_subbank[1].u_subbank.u_data.g_beat[0].u_column.g_flop.memory_q[env.probe_index];
+        5:
+        env.probe_word = u_hub.g_subbank[1].u_subbank.u_data.g_beat[1].u_column.g_flop.memory_q[env.probe_index];
+        6:
+        env.probe_word = u_hub.g_subbank[2].u_subbank.u_data.g_beat[0].u_column.g_flop.memory_q[env.probe_index];
+        7:
+        env.probe_word = u_hub.g_subbank[2].u_subbank.u_data.g_beat[1].u_column.g_flop.memory_q[env.probe_index];
+        8:
+        env.probe_word = u_hub.g_subbank[3].u_subbank.u_data.g_beat[0].u_column.g_flop.memory_q[env.probe_index];
+        default:
+        env.probe_word = u_hub.g_subbank[3].u_subbank.u_data.g_beat[1].u_column.g_flop.memory_q[env.probe_index];
+      endcase
+      env.probe_request = 1'b0;
+    end
+  end
+
+  initial begin
+    env = new();
+    for (int ep = 0; ep < EPS; ep++) begin
+      rx_valid[ep] = 1'b0;
+      rx_flit[ep]  = '0;
+      tx_ready[ep] = '0;
+    end
+    inject[0] = '0;
+    inject[1] = '0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    env.main();
+  end
+
+endmodule

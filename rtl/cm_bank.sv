@@ -1,0 +1,174 @@
+`include "cm_assert.svh"
+
+module cm_bank
+  import cm_pkg::*;
+  import cm_bank_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 8,
+    parameter int unsigned NUM_BANKSETS = 4,
+    parameter int unsigned BANK_KB = 256,
+    parameter int unsigned BANKSET = 0,
+    parameter int unsigned BANK = 0,
+    localparam int unsigned SUBBANKS = (BANK == NUM_CORES) ? HUB_SUBBANKS : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic [NUM_CLASSES-1:0] ep_tx_valid_o[SUBBANKS],
+    output cm_flit_t ep_tx_flit_o[SUBBANKS][NUM_CLASSES],
+    input logic [NUM_CLASSES-1:0] ep_tx_ready_i[SUBBANKS],
+    input logic ep_rx_valid_i[SUBBANKS],
+    input cm_flit_t ep_rx_flit_i[SUBBANKS],
+    output logic [NUM_CLASSES-1:0] ep_rx_ready_o[SUBBANKS],
+
+    output logic init_done_o,
+
+    output logic ecc_valid_o,
+    output logic ecc_uncorrectable_o,
+    output cm_laddr_t ecc_addr_o,
+    output logic parity_valid_o,
+    output cm_laddr_t parity_addr_o,
+
+    input cm_inject_t inject_i
+);
+
+  localparam int unsigned ECC_W = LADDR_W + 1;
+
+  // sub-banks
+  logic       sub_init_done        [SUBBANKS];
+  logic       sub_ecc_valid        [SUBBANKS];
+  logic       sub_ecc_uncorrectable[SUBBANKS];
+  cm_laddr_t  sub_ecc_addr         [SUBBANKS];
+  logic       sub_parity_valid     [SUBBANKS];
+  cm_laddr_t  sub_parity_addr      [SUBBANKS];
+  logic       sub_tag_write        [SUBBANKS];
+  logic       sub_data_write       [SUBBANKS];
+  logic       sub_tag_flip         [SUBBANKS];
+  logic       sub_data_flip        [SUBBANKS];
+
+  // injection, spent on the first matching write of any sub-bank
+  cm_inject_t armed_q;
+  logic       armed_tag;
+  logic       armed_data;
+  logic       spent;
+
+  assign armed_tag  = armed_q.valid && armed_q.kind == INJECT_TAG_PARITY;
+  assign armed_data = armed_q.valid && armed_q.kind != INJECT_TAG_PARITY;
+
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int unsigned subbank = 0; subbank < SUBBANKS; subbank++) begin
+      sub_tag_flip[subbank] = armed_tag && sub_tag_write[subbank] && !taken;
+      sub_data_flip[subbank] = armed_data && sub_data_write[subbank] && !taken;
+      taken = taken || sub_tag_flip[subbank] || sub_data_flip[subbank];
+    end
+    spent = taken;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= '0;
+    end else if (inject_i.valid) begin
+      armed_q <= inject_i;
+    end else if (spent) begin
+      armed_q.valid <= 1'b0;
+    end
+  end
+
+  for (genvar subbank = 0; subbank < SUBBANKS; subbank++) begin : g_subbank
+    cm_bank_subbank #(
+        .NUM_CORES   (NUM_CORES),
+        .NUM_BANKSETS(NUM_BANKSETS),
+        .BANK_KB     (BANK_KB),
+        .BANKSET     (BANKSET),
+        .BANK        (BANK),
+        .SUBBANKS    (SUBBANKS),
+        .SUBBANK     (subbank)
+    ) u_subbank (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .tx_valid_o         (ep_tx_valid_o[subbank]),
+        .tx_flit_o          (ep_tx_flit_o[subbank]),
+        .tx_ready_i         (ep_tx_ready_i[subbank]),
+        .rx_valid_i         (ep_rx_valid_i[subbank]),
+        .rx_flit_i          (ep_rx_flit_i[subbank]),
+        .rx_ready_o         (ep_rx_ready_o[subbank]),
+        .init_done_o        (sub_init_done[subbank]),
+        .ecc_valid_o        (sub_ecc_valid[subbank]),
+        .ecc_uncorrectable_o(sub_ecc_uncorrectable[subbank]),
+        .ecc_addr_o         (sub_ecc_addr[subbank]),
+        .parity_valid_o     (sub_parity_valid[subbank]),
+        .parity_addr_o      (sub_parity_addr[subbank]),
+        .tag_write_o        (sub_tag_write[subbank]),
+        .data_write_o       (sub_data_write[subbank]),
+        .tag_flip_i         (sub_tag_flip[subbank]),
+        .data_flip_i        (sub_data_flip[subbank]),
+        .data_flip_double_i (armed_q.kind == INJECT_DATA_DOUBLE),
+        .flip_bit_i         (armed_q.bit_index)
+    );
+  end
+
+  // init done once every sub-bank has swept its tags
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+      for (int unsigned subbank = 0; subbank < SUBBANKS; subbank++) begin
+        if (!sub_init_done[subbank]) begin
+          init_done_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // error events, one per cycle per kind
+  logic [ECC_W-1:0] ecc_payload[SUBBANKS];
+  logic [ECC_W-1:0] ecc_out;
+  logic [LADDR_W-1:0] parity_payload[SUBBANKS];
+
+  always_comb begin
+    for (int unsigned subbank = 0; subbank < SUBBANKS; subbank++) begin
+      ecc_payload[subbank] = {sub_ecc_uncorrectable[subbank], sub_ecc_addr[subbank]};
+      parity_payload[subbank] = sub_parity_addr[subbank];
+    end
+  end
+
+  cm_bank_event #(
+      .SOURCES(SUBBANKS),
+      .WIDTH  (ECC_W)
+  ) u_ecc_event (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(sub_ecc_valid),
+      .data_i (ecc_payload),
+      .valid_o(ecc_valid_o),
+      .data_o (ecc_out)
+  );
+
+  assign ecc_uncorrectable_o = ecc_out[LADDR_W];
+  assign ecc_addr_o = ecc_out[LADDR_W-1:0];
+
+  cm_bank_event #(
+      .SOURCES(SUBBANKS),
+      .WIDTH  (LADDR_W)
+  ) u_parity_event (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(sub_parity_valid),
+      .data_i (parity_payload),
+      .valid_o(parity_valid_o),
+      .data_o (parity_addr_o)
+  );
+
+  `CM_ASSERT_INIT(bank_number_valid, BANK <= NUM_CORES && NUM_CORES <= MAX_CORES)
+  `CM_ASSERT_INIT(bank_size_valid, BANK_KB >= 32 && (BANK_KB & (BANK_KB - 1)) == 0)
+  `CM_ASSERT_KNOWN(bank_inject_known, inject_i.valid)
+  `CM_ASSERT(bank_inject_idle_when_spent, spent |-> armed_q.valid)
+
+endmodule

@@ -1,0 +1,598 @@
+`include "cm_assert.svh"
+
+module cm_bank_decide
+  import cm_pkg::*;
+  import cm_bank_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 8,
+    parameter int unsigned NUM_BANKSETS = 4,
+    parameter int unsigned BANK_KB = 256,
+    parameter int unsigned BANKSET = 0,
+    parameter int unsigned BANK = 0,
+    parameter int unsigned SUBBANKS = 1,
+    parameter int unsigned SUBBANK = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input cm_bank_pass_t pass_i,
+    input cm_set_t       set_i,
+
+    input cm_ways_t    way_valid_i,
+    input cm_tag_t     way_tag_i         [WAYS],
+    input cm_ways_t    way_parity_error_i,
+    input cm_dir_row_t dir_row_i,
+
+    input logic                                   line_match_i,
+    input cm_entry_t                              line_tail_i,
+    input cm_ways_t                               locked_i,
+    input cm_ways_t                               busy_i,
+    input logic           [$clog2(ENTRIES+1)-1:0] free_count_i,
+    input cm_entry_t                              free_index_i,
+    input cm_bank_entry_t                         self_i,
+
+    output cm_ways_t plru_candidates_o,
+    input  cm_way_t  plru_victim_i,
+
+    output cm_bank_action_t action_o,
+    output logic            accept_o,
+    output logic            reject_o,
+
+    output logic           write_o,
+    output cm_entry_t      write_index_o,
+    output cm_bank_entry_t write_entry_o,
+    output logic           release_o,
+    output logic           attach_o,
+
+    output logic      job_start_o,
+    output cm_entry_t job_index_o,
+    output cm_job_t   job_o,
+
+    output logic    touch_o,
+    output cm_way_t touch_way_o,
+    output logic    parity_detect_o,
+    output cm_way_t parity_way_o,
+    output logic    parity_clear_o,
+    output logic    fill_release_o
+);
+
+  localparam int unsigned SET_SHIFT = (SUBBANKS > 1) ? SUBBANK_W : 0;
+  localparam int unsigned TAG_W = tag_w(NUM_BANKSETS, BANK_KB);
+  localparam int unsigned FREE_W = $clog2(ENTRIES + 1);
+  localparam cm_sharers_t ALL_CORES = cm_sharers_t'((1 << NUM_CORES) - 1);
+  localparam cm_sharers_t FENCE_TARGETS = (BANK == NUM_CORES) ? ALL_CORES : core_bit(
+      cm_core_t'(BANK)
+  );
+
+  function automatic cm_dir_t dir_value(input cm_mesi_e state, input cm_sharers_t sharers,
+                                        input logic dirty, input logic sticky,
+                                        input logic [1:0] migration);
+    cm_dir_t value;
+    value.state = state;
+    value.sharers = sharers;
+    value.dirty = dirty;
+    value.sticky = sticky;
+    value.migration = migration;
+    return value;
+  endfunction
+
+  function automatic cm_way_t first_way(input cm_ways_t ways);
+    cm_way_t found;
+    found = '0;
+    for (int index = WAYS - 1; index >= 0; index--) begin
+      if (ways[index]) begin
+        found = cm_way_t'(index);
+      end
+    end
+    return found;
+  endfunction
+
+  cm_bank_req_t request;
+  logic         from_queue;
+  logic         room;
+  cm_tag_t      tag;
+  cm_set_t      full_set;
+  cm_sharers_t  self;
+  cm_ways_t     tag_match;
+  cm_ways_t     hit;
+  cm_way_t      hit_way;
+  logic         near_hit;
+  logic         forward_hit;
+
+  assign request = pass_i.req;
+  assign from_queue = (pass_i.source != SOURCE_TABLE);
+  assign room = (pass_i.source == SOURCE_NEAR) ? (free_count_i != '0) :
+      (free_count_i >= FREE_W'(2));
+  assign tag = addr_tag(request.addr, NUM_BANKSETS, BANK_KB);
+  assign full_set = (set_i << SET_SHIFT) | cm_set_t'(SUBBANK);
+  assign self = core_bit(request.core);
+
+  always_comb begin
+    for (int unsigned index = 0; index < WAYS; index++) begin
+      tag_match[index] = way_valid_i[index] && way_tag_i[index][TAG_W-1:0] == tag[TAG_W-1:0];
+    end
+  end
+
+  assign hit = tag_match & ~way_parity_error_i;
+  assign hit_way = first_way(hit);
+  assign near_hit = (hit != '0) && !locked_i[hit_way];
+  assign forward_hit = hit[request.way] && !locked_i[request.way];
+
+  // victim choice: an invalid way first, then pseudo-LRU, never a locked or busy way
+  cm_ways_t candidates;
+  cm_ways_t invalid_candidates;
+  cm_way_t  victim_way;
+
+  assign candidates = ~locked_i & ~busy_i & ~way_parity_error_i;
+  assign invalid_candidates = candidates & ~way_valid_i;
+  assign plru_candidates_o = candidates;
+  assign victim_way = (invalid_candidates != '0) ? first_way(invalid_candidates) : plru_victim_i;
+
+  // the way this pass works on and its directory fields
+  cm_way_t     way;
+  cm_dir_t     current;
+  cm_sharers_t others;
+  cm_sharers_t survivors;
+  logic        own;
+
+  always_comb begin
+    way = (pass_i.step == STEP_REQUEST) ? hit_way : self_i.req.way;
+    if (pass_i.step == STEP_REQUEST && request.op != OP_REQ_NEAR) begin
+      way = request.way;
+    end
+  end
+
+  assign current = dir_row_i[way];
+  assign own = current.sharers[request.core];
+  assign others = current.sharers & ~self;
+  assign survivors = others & self_i.keep;
+
+  always_comb begin
+    cm_dir_t        dir;
+    cm_sharers_t    remaining;
+    logic           open_entry;
+    cm_bank_entry_t entry;
+    cm_mesi_e       grant;
+    cm_laddr_t      victim_addr;
+
+    action_o = '0;
+    action_o.set = set_i;
+    action_o.dir_row = dir_row_i;
+    action_o.core_hdr.op = OP_RSP_ACK;
+    action_o.core_hdr.req = request.req;
+    action_o.core_hdr.addr = request.addr;
+    action_o.core_hdr.core = request.core;
+    action_o.core_hdr.txn = request.txn;
+    action_o.loc_msg.addr = request.addr;
+    action_o.loc_msg.mshr = request.mshr;
+    action_o.loc_msg.fill = request.fill;
+    action_o.mem_addr = request.addr;
+    accept_o = pass_i.valid;
+    reject_o = 1'b0;
+    write_o = 1'b0;
+    write_index_o = from_queue ? free_index_i : pass_i.entry;
+    release_o = 1'b0;
+    attach_o = 1'b0;
+    job_start_o = 1'b0;
+    job_index_o = write_index_o;
+    job_o = '0;
+    touch_o = 1'b0;
+    touch_way_o = '0;
+    parity_detect_o = 1'b0;
+    parity_way_o = first_way(way_parity_error_i);
+    parity_clear_o = 1'b0;
+    fill_release_o = 1'b0;
+
+    // entry written when the pass opens or continues a transaction
+    entry = from_queue ? '0 : self_i;
+    entry.valid = 1'b1;
+    entry.req = from_queue ? request : self_i.req;
+    if (from_queue) begin
+      entry.victim_addr = request.addr;
+    end
+    open_entry = 1'b0;
+
+    dir = current;
+    remaining = '0;
+    grant = MESI_I;
+    victim_addr =
+        addr_join(way_tag_i[victim_way], full_set, cm_bankset_t'(BANKSET), NUM_BANKSETS, BANK_KB);
+
+    case (pass_i.step)
+      STEP_REQUEST: begin
+        case (request.op)
+          OP_REQ_NEAR, OP_REQ_FWD: begin
+            if (request.op == OP_REQ_NEAR && way_parity_error_i != '0) begin
+              parity_detect_o = 1'b1;
+            end
+            if (request.op == OP_REQ_FWD && way_parity_error_i[request.way] && !forward_hit) begin
+              parity_detect_o = 1'b1;
+              parity_way_o = request.way;
+            end
+
+            if ((request.op == OP_REQ_NEAR && !near_hit) ||
+                (request.op == OP_REQ_FWD && !forward_hit && !(from_queue && line_match_i))) begin
+              action_o.core_push = 1'b1;
+              action_o.core_hdr.op = (request.op == OP_REQ_NEAR) ? OP_RSP_MISS : OP_RSP_RETRY;
+              release_o = !from_queue;
+            end else if (from_queue && line_match_i) begin
+              // same line as an open transaction: queue behind the youngest one
+              entry.state = ENTRY_WAIT;
+              entry.wait_on = line_tail_i;
+              entry.pinned = 1'b0;
+              open_entry = 1'b1;
+              attach_o = 1'b1;
+            end else begin
+              action_o.way = way;
+              touch_o = (request.req != REQ_WRITEBACK && request.req != REQ_EVICT);
+              touch_way_o = way;
+              entry.pinned = 1'b1;
+              entry.req.way = way;
+              case (request.req)
+                REQ_READ_SHARED: begin
+                  if (others != '0 && mesi_owned(dir.state)) begin
+                    entry.state = ENTRY_SNOOP;
+                    entry.step = STEP_GRANT;
+                    open_entry = 1'b1;
+                    job_start_o = 1'b1;
+                    job_o.snoop = others;
+                    job_o.downgrade = 1'b1;
+                    job_o.owner = 1'b1;
+                  end else begin
+                    grant = (others == '0) ? MESI_E : MESI_S;
+                    action_o.dir_row[way] = dir_value(grant, others | self, dir.dirty,
+                                                      dir.sticky || others != '0, dir.migration);
+                    action_o.core_push = 1'b1;
+                    action_o.core_hdr.op = OP_RSP_DATA;
+                    action_o.core_hdr.state = grant;
+                    action_o.data_op = DATA_READ;
+                    action_o.payload = PAYLOAD_RAM;
+                  end
+                end
+                REQ_READ_UNIQUE, REQ_UPGRADE: begin
+                  if (others != '0) begin
+                    entry.state = ENTRY_SNOOP;
+                    entry.step  = STEP_GRANT;
+                    open_entry  = 1'b1;
+                    job_start_o = 1'b1;
+                    job_o.snoop = others;
+                    job_o.owner = mesi_owned(dir.state);
+                  end else begin
+                    action_o.dir_row[way] =
+                        dir_value(MESI_M, self, dir.dirty, dir.sticky, dir.migration);
+                    action_o.core_push = 1'b1;
+                    action_o.core_hdr.state = MESI_M;
+                    if (request.req == REQ_READ_UNIQUE || !own) begin
+                      action_o.core_hdr.op = OP_RSP_DATA;
+                      action_o.data_op = DATA_READ;
+                      action_o.payload = PAYLOAD_RAM;
+                    end
+                  end
+                end
+                REQ_WRITEBACK: begin
+                  action_o.core_push = 1'b1;
+                  if (own) begin
+                    action_o.core_hdr.op = OP_RSP_PULL;
+                    entry.state = ENTRY_PULL;
+                    entry.step = STEP_PULL_WRITE;
+                    open_entry = 1'b1;
+                  end
+                end
+                default: begin
+                  // evict; a stale one changes nothing
+                  remaining = dir.sharers & ~self;
+                  action_o.core_push = 1'b1;
+                  if (own) begin
+                    action_o.dir_row[way] = dir_value(
+                      (dir.state == MESI_S && remaining != '0) ? MESI_S : MESI_I,
+                      remaining,
+                      dir.dirty,
+                      dir.sticky,
+                      dir.migration
+                    );
+                  end
+                end
+              endcase
+              action_o.dir_write = (action_o.dir_row != dir_row_i);
+              release_o = !from_queue && !open_entry;
+            end
+          end
+
+          OP_ALLOCATE: begin
+            parity_detect_o = (way_parity_error_i != '0);
+            if (candidates == '0) begin
+              reject_o = 1'b1;
+            end else begin
+              dir = dir_row_i[victim_way];
+              entry.req.way = victim_way;
+              entry.pinned = 1'b1;
+              entry.victim_valid = way_valid_i[victim_way];
+              entry.victim_addr = way_valid_i[victim_way] ? victim_addr : request.addr;
+              open_entry = 1'b1;
+              action_o.loc_push = 1'b1;
+              action_o.loc_msg.op = OP_VICTIM;
+              action_o.loc_msg.addr = entry.victim_addr;
+              action_o.loc_msg.way = victim_way;
+              action_o.loc_msg.valid_line = way_valid_i[victim_way];
+              action_o.loc_msg.state = way_valid_i[victim_way] ? dir.state : MESI_I;
+              action_o.loc_msg.dirty = way_valid_i[victim_way] && dir.dirty;
+              action_o.loc_msg.sharers = way_valid_i[victim_way] ? dir.sharers : '0;
+              if (way_valid_i[victim_way]) begin
+                // fence the near probers, then take the line back from every L1
+                entry.state = ENTRY_SNOOP;
+                entry.step  = STEP_WRITEBACK;
+                job_start_o = 1'b1;
+                job_o.fence = FENCE_TARGETS;
+                job_o.snoop = (dir.state == MESI_I) ? '0 : dir.sharers;
+                job_o.owner = mesi_owned(dir.state);
+              end else begin
+                entry.state = ENTRY_FILL;
+                entry.step  = STEP_INSTALL;
+              end
+            end
+          end
+
+          OP_PARITY_EVICT: begin
+            if (from_queue && line_match_i) begin
+              entry.state = ENTRY_WAIT;
+              entry.wait_on = line_tail_i;
+              open_entry = 1'b1;
+              attach_o = 1'b1;
+            end else begin
+              // the sharer vector cannot be trusted, so every core is invalidated in order
+              entry.state = ENTRY_SNOOP;
+              entry.step = STEP_WRITEBACK;
+              entry.pinned = 1'b1;
+              open_entry = 1'b1;
+              job_start_o = 1'b1;
+              job_o.ordered = ALL_CORES;
+              action_o.core_push = 1'b1;
+              action_o.core_hdr.op = OP_INV_ORDERED;
+              action_o.core_hdr.targets = ALL_CORES;
+            end
+          end
+
+          OP_MAINT_WAY: begin
+            if (from_queue && line_match_i) begin
+              entry.state = ENTRY_WAIT;
+              entry.wait_on = line_tail_i;
+              open_entry = 1'b1;
+              attach_o = 1'b1;
+            end else begin
+              entry.pinned = 1'b1;
+              remaining = (dir.state == MESI_I) ? '0 : dir.sharers;
+              if (!hit[request.way] || locked_i[request.way] ||
+                  (request.maint == MAINT_CLEAN && !dir.dirty) ||
+                  (request.maint != MAINT_CLEAN && !dir.dirty && remaining == '0)) begin
+                action_o.way = request.way;
+                action_o.tag_write = hit[request.way] && !locked_i[request.way] &&
+                    request.maint != MAINT_CLEAN;
+                action_o.loc_push = 1'b1;
+                action_o.loc_msg.op = OP_CMD_DONE;
+                action_o.loc_msg.way = request.way;
+                release_o = !from_queue;
+              end else if (request.maint != MAINT_CLEAN && remaining != '0) begin
+                entry.state = ENTRY_SNOOP;
+                entry.step  = STEP_WRITEBACK;
+                open_entry  = 1'b1;
+                job_start_o = 1'b1;
+                job_o.snoop = remaining;
+                job_o.owner = mesi_owned(dir.state);
+              end else begin
+                entry.state = ENTRY_READY;
+                entry.step  = STEP_WRITEBACK;
+                open_entry  = 1'b1;
+              end
+            end
+          end
+
+          default: begin
+            // migration commands are not served by this release
+          end
+        endcase
+      end
+
+      STEP_GRANT: begin
+        // the snoop answers decided which other copies survive
+        action_o.way = way;
+        action_o.core_push = 1'b1;
+        release_o = 1'b1;
+        if (request.req == REQ_READ_SHARED) begin
+          grant = MESI_S;
+          action_o.dir_row[way] = dir_value(MESI_S, survivors | self,
+                                            dir.dirty || self_i.data_returned, 1'b1, dir.migration);
+        end else begin
+          grant = MESI_M;
+          action_o.dir_row[way] =
+              dir_value(MESI_M, self, dir.dirty || self_i.data_returned, 1'b1, dir.migration);
+        end
+        action_o.dir_write = 1'b1;
+        action_o.core_hdr.state = grant;
+        if (request.req == REQ_UPGRADE && own) begin
+          action_o.core_hdr.op = OP_RSP_ACK;
+        end else begin
+          action_o.core_hdr.op = OP_RSP_DATA;
+        end
+        if (self_i.data_returned) begin
+          action_o.data_op = DATA_WRITE;
+          action_o.payload = PAYLOAD_LINE;
+        end else if (action_o.core_hdr.op == OP_RSP_DATA) begin
+          action_o.data_op = DATA_READ;
+          action_o.payload = PAYLOAD_RAM;
+        end
+      end
+
+      STEP_PULL_WRITE: begin
+        remaining = dir.sharers & ~self;
+        action_o.way = way;
+        action_o.dir_row[way] = dir_value(
+          (dir.state == MESI_S && remaining != '0) ? MESI_S : MESI_I,
+          remaining,
+          1'b1,
+          dir.sticky,
+          dir.migration
+        );
+        action_o.dir_write = 1'b1;
+        action_o.data_op = DATA_WRITE;
+        action_o.payload = PAYLOAD_LINE;
+        action_o.core_push = 1'b1;
+        release_o = 1'b1;
+      end
+
+      STEP_WRITEBACK: begin
+        action_o.way = way;
+        action_o.mem_addr = self_i.victim_addr;
+        if (self_i.data_returned) begin
+          action_o.mem_push = 1'b1;
+          action_o.payload  = PAYLOAD_LINE;
+        end else if (request.op == OP_PARITY_EVICT) begin
+          action_o.mem_push = 1'b1;
+          action_o.payload  = PAYLOAD_POISON;
+        end else if (dir.dirty) begin
+          action_o.mem_push = 1'b1;
+          action_o.data_op  = DATA_READ;
+          action_o.payload  = PAYLOAD_RAM;
+        end
+
+        if (action_o.mem_push) begin
+          entry.state = ENTRY_WBACK;
+          entry.step  = (request.op == OP_ALLOCATE) ? STEP_VICTIM_DONE : STEP_CMD_DONE;
+          open_entry  = 1'b1;
+        end else if (request.op == OP_ALLOCATE) begin
+          action_o.loc_push = 1'b1;
+          action_o.loc_msg.op = OP_VICTIM_DONE;
+          action_o.loc_msg.addr = self_i.victim_addr;
+          action_o.loc_msg.way = way;
+          entry.state = ENTRY_FILL;
+          entry.step = STEP_INSTALL;
+          open_entry = 1'b1;
+        end else begin
+          // maintenance with nothing to write
+          action_o.tag_write = (request.maint != MAINT_CLEAN);
+          action_o.loc_push = 1'b1;
+          action_o.loc_msg.op = OP_CMD_DONE;
+          action_o.loc_msg.way = way;
+          release_o = 1'b1;
+        end
+      end
+
+      STEP_VICTIM_DONE: begin
+        action_o.loc_push = 1'b1;
+        action_o.loc_msg.op = OP_VICTIM_DONE;
+        action_o.loc_msg.addr = self_i.victim_addr;
+        action_o.loc_msg.way = way;
+        action_o.loc_msg.dirty = 1'b1;
+        entry.state = ENTRY_FILL;
+        entry.step = STEP_INSTALL;
+        open_entry = 1'b1;
+      end
+
+      STEP_INSTALL: begin
+        grant = (request.req == REQ_READ_SHARED) ? MESI_E : MESI_M;
+        action_o.way = way;
+        action_o.tag_write = 1'b1;
+        action_o.tag_valid = 1'b1;
+        action_o.tag = tag;
+        action_o.dir_row[way] = dir_value(grant, self, 1'b0, 1'b0, 2'd0);
+        action_o.dir_write = 1'b1;
+        action_o.data_op = DATA_WRITE;
+        action_o.payload = PAYLOAD_FILL;
+        action_o.core_push = 1'b1;
+        action_o.core_hdr.op = OP_RSP_DATA;
+        action_o.core_hdr.state = grant;
+        action_o.core_hdr.miss = 1'b1;
+        action_o.loc_push = 1'b1;
+        action_o.loc_msg.op = OP_CREDIT;
+        action_o.loc_msg.credit = CREDIT_FILL;
+        touch_o = 1'b1;
+        touch_way_o = way;
+        fill_release_o = 1'b1;
+        release_o = 1'b1;
+      end
+
+      default: begin
+        // parity eviction or maintenance after its write-back
+        action_o.way = way;
+        action_o.loc_push = 1'b1;
+        action_o.loc_msg.op = OP_CMD_DONE;
+        action_o.loc_msg.way = way;
+        if (request.op == OP_MAINT_WAY && request.maint == MAINT_CLEAN) begin
+          action_o.dir_row[way].dirty = 1'b0;
+          action_o.dir_write = 1'b1;
+        end else begin
+          action_o.tag_write = 1'b1;
+        end
+        parity_clear_o = (request.op == OP_PARITY_EVICT);
+        release_o = 1'b1;
+      end
+    endcase
+
+    // a new transaction needs a free entry, and the last one is kept for near probes
+    if (open_entry && from_queue && !room) begin
+      reject_o = 1'b1;
+    end
+
+    if (reject_o) begin
+      accept_o = 1'b0;
+      attach_o = 1'b0;
+      job_start_o = 1'b0;
+      touch_o = 1'b0;
+      open_entry = 1'b0;
+      action_o.core_push = 1'b0;
+      action_o.loc_push = 1'b0;
+      action_o.dir_write = 1'b0;
+      action_o.data_op = DATA_NONE;
+    end
+
+    job_o.addr = entry.victim_addr;
+    if (job_start_o) begin
+      entry.keep = '0;
+      entry.data_returned = 1'b0;
+    end
+
+    write_o = pass_i.valid && open_entry;
+    write_entry_o = entry;
+    release_o = pass_i.valid && release_o;
+    action_o.valid = pass_i.valid && accept_o;
+    accept_o = pass_i.valid && accept_o;
+    job_start_o = pass_i.valid && job_start_o;
+    touch_o = pass_i.valid && touch_o;
+    attach_o = pass_i.valid && attach_o;
+    parity_detect_o = pass_i.valid && parity_detect_o;
+    parity_clear_o = pass_i.valid && parity_clear_o;
+    fill_release_o = pass_i.valid && fill_release_o;
+    reject_o = pass_i.valid && reject_o;
+  end
+
+  // invariants
+  cm_mesi_e    written_state;
+  cm_sharers_t written_sharers;
+  logic        owner_written;
+  logic        m_granted;
+  logic        allocating;
+  logic        granting_unique;
+  logic        migration_command;
+
+  assign written_state = action_o.dir_row[action_o.way].state;
+  assign written_sharers = action_o.dir_row[action_o.way].sharers;
+  assign owner_written = action_o.valid && action_o.dir_write && mesi_owned(written_state);
+  assign m_granted = action_o.valid && action_o.core_push && action_o.core_hdr.state == MESI_M;
+  assign allocating = pass_i.valid && pass_i.step == STEP_REQUEST && request.op == OP_ALLOCATE;
+  assign granting_unique = pass_i.valid && pass_i.step == STEP_GRANT &&
+      request.req != REQ_READ_SHARED;
+  assign migration_command = pass_i.valid && pass_i.step == STEP_REQUEST &&
+      (request.op == OP_LOCK || request.op == OP_LOCK_VICTIM || request.op == OP_INSTALL ||
+       request.op == OP_RELEASE || request.op == OP_UNLOCK);
+
+  `CM_ASSERT_INIT(decide_fence_targets, FENCE_TARGETS != '0)
+  `CM_ASSERT(decide_one_copy_per_set, pass_i.valid |-> $onehot0(tag_match))
+  `CM_ASSERT(decide_single_owner, owner_written |-> $onehot(written_sharers))
+  `CM_ASSERT(decide_no_m_with_sharers, m_granted |-> written_sharers == self)
+  `CM_ASSERT(decide_victim_unlocked,
+             allocating && accept_o |-> !locked_i[victim_way] && !busy_i[victim_way])
+  `CM_ASSERT(decide_allocate_absent, allocating |-> hit == '0)
+  `CM_ASSERT(decide_grant_no_survivor, granting_unique |-> survivors == '0)
+  `CM_ASSERT_NEVER(decide_migration_command, migration_command)
+  `CM_ASSERT_NEVER(decide_reject_from_table, reject_o && !from_queue)
+
+endmodule

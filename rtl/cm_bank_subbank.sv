@@ -1,0 +1,555 @@
+`include "cm_assert.svh"
+
+module cm_bank_subbank
+  import cm_pkg::*;
+  import cm_bank_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 8,
+    parameter int unsigned NUM_BANKSETS = 4,
+    parameter int unsigned BANK_KB = 256,
+    parameter int unsigned BANKSET = 0,
+    parameter int unsigned BANK = 0,
+    parameter int unsigned SUBBANKS = 1,
+    parameter int unsigned SUBBANK = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic     [NUM_CLASSES-1:0] tx_valid_o,
+    output cm_flit_t                   tx_flit_o [NUM_CLASSES],
+    input  logic     [NUM_CLASSES-1:0] tx_ready_i,
+    input  logic                       rx_valid_i,
+    input  cm_flit_t                   rx_flit_i,
+    output logic     [NUM_CLASSES-1:0] rx_ready_o,
+
+    output logic init_done_o,
+
+    output logic      ecc_valid_o,
+    output logic      ecc_uncorrectable_o,
+    output cm_laddr_t ecc_addr_o,
+    output logic      parity_valid_o,
+    output cm_laddr_t parity_addr_o,
+
+    output logic                    tag_write_o,
+    output logic                    data_write_o,
+    input  logic                    tag_flip_i,
+    input  logic                    data_flip_i,
+    input  logic                    data_flip_double_i,
+    input  logic [INJECT_BIT_W-1:0] flip_bit_i
+);
+
+  localparam int unsigned SET_SHIFT = (SUBBANKS > 1) ? SUBBANK_W : 0;
+  localparam int unsigned SETS = BANK_KB >> SET_SHIFT;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned TAG_W = tag_w(NUM_BANKSETS, BANK_KB);
+  localparam int unsigned NEAR_DEPTH = (BANK == NUM_CORES) ? HUB_REQ_CREDITS * NUM_CORES :
+      YARD_REQ_CREDITS;
+
+  typedef logic [SET_W-1:0] set_t;
+
+  function automatic set_t local_set(input cm_laddr_t addr);
+    return set_t'(addr_set(addr, NUM_BANKSETS, BANK_KB) >> SET_SHIFT);
+  endfunction
+
+  logic init_done;
+
+  // intake
+  cm_bank_req_t rx_fields;
+  logic    rx_request;
+  logic    rx_response;
+  logic    near_push;
+  logic    cmd_push;
+  logic    answer_valid;
+  logic    pull_valid;
+  logic    fill_valid;
+  logic    ack_valid;
+
+  always_comb begin
+    rx_fields.op = rx_flit_i.hdr.op;
+    rx_fields.req = rx_flit_i.hdr.req;
+    rx_fields.addr = rx_flit_i.hdr.addr;
+    rx_fields.core = rx_flit_i.hdr.core;
+    rx_fields.txn = rx_flit_i.hdr.txn;
+    rx_fields.way = rx_flit_i.hdr.way;
+    rx_fields.mshr = rx_flit_i.hdr.mshr;
+    rx_fields.fill = rx_flit_i.hdr.fill;
+    rx_fields.maint = rx_flit_i.hdr.maint;
+  end
+
+  assign rx_request = rx_valid_i && rx_flit_i.hdr.cls == CLASS_REQ;
+  assign rx_response = rx_valid_i && rx_flit_i.hdr.cls == CLASS_RSP;
+  assign near_push = rx_request && rx_flit_i.hdr.op == OP_REQ_NEAR;
+  assign cmd_push = rx_request && rx_flit_i.hdr.op != OP_REQ_NEAR;
+  assign answer_valid = rx_response && (rx_flit_i.hdr.op == OP_SNP_RSP || rx_flit_i.hdr.op == OP_FENCE_ACK);
+  assign pull_valid = rx_response && rx_flit_i.hdr.op == OP_WB_DATA;
+  assign fill_valid = rx_response && rx_flit_i.hdr.op == OP_FILL;
+  assign ack_valid = rx_response && rx_flit_i.hdr.op == OP_WB_ACK;
+
+  // responses always land in reserved storage
+  always_comb begin
+    rx_ready_o = '0;
+    rx_ready_o[CLASS_REQ] = init_done;
+    rx_ready_o[CLASS_SNP] = init_done;
+    rx_ready_o[CLASS_RSP] = 1'b1;
+  end
+
+  // pipeline registers
+  cm_bank_action_t                                  action_s2;
+  cm_bank_action_t                                  action_s3_q;
+  cm_bank_send_t                                    send_s3;
+  cm_bank_send_t                                    send_s4_q;
+  cm_line_t                                         buffer_data_s4_q;
+  cm_beats_t                                        buffer_poison_s4_q;
+
+  // decision stage signals
+  logic                                             accept;
+  logic                                             reject;
+  logic                                             table_write;
+  cm_entry_t                                        table_write_index;
+  cm_bank_entry_t                                   table_write_entry;
+  logic                                             table_release;
+  logic                                             table_attach;
+  logic                                             job_start;
+  cm_entry_t                                        job_index;
+  cm_job_t                                          job;
+  logic                                             touch;
+  cm_way_t                                          touch_way;
+  logic                                             parity_detect;
+  cm_way_t                                          parity_way;
+  logic                                             parity_clear;
+  logic                                             fill_release;
+
+  // issue
+  logic                                             read;
+  cm_laddr_t                                        read_addr;
+  cm_bank_pass_t                                    pass_s2_q;
+  logic                                             cmd_commit;
+  logic                                             table_ready;
+  cm_entry_t                                        table_ready_index;
+  cm_bank_step_e                                    table_ready_step;
+  cm_bank_req_t                                     table_ready_req;
+  logic                                             take_table;
+  logic            [$clog2(CORE_QUEUE_DEPTH+1)-1:0] core_count;
+  logic            [ $clog2(LOC_QUEUE_DEPTH+1)-1:0] loc_count;
+  logic            [ $clog2(MEM_QUEUE_DEPTH+1)-1:0] mem_count;
+
+  cm_bank_issue #(
+      .NEAR_DEPTH(NEAR_DEPTH)
+  ) u_issue (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .init_done_i           (init_done),
+      .near_push_i           (near_push),
+      .cmd_push_i            (cmd_push),
+      .push_data_i           (rx_fields),
+      .table_ready_i         (table_ready),
+      .table_ready_index_i   (table_ready_index),
+      .table_ready_step_i    (table_ready_step),
+      .table_ready_req_i     (table_ready_req),
+      .table_issue_o         (take_table),
+      .core_count_i          (core_count),
+      .loc_count_i           (loc_count),
+      .mem_count_i           (mem_count),
+      .data_stage_valid_i    (action_s3_q.valid),
+      .data_stage_tag_write_i(action_s3_q.tag_write),
+      .send_stage_valid_i    (send_s4_q.valid),
+      .accept_i              (accept),
+      .reject_i              (reject),
+      .release_i             (table_release),
+      .read_o                (read),
+      .read_addr_o           (read_addr),
+      .pass_s2_o             (pass_s2_q),
+      .cmd_commit_o          (cmd_commit)
+  );
+
+  // tag and directory
+  cm_ways_t    way_valid;
+  cm_tag_t     way_tag          [WAYS];
+  cm_ways_t    way_parity_error;
+  cm_dir_row_t dir_row;
+  logic        tag_write;
+  logic        dir_write;
+
+  assign tag_write = action_s3_q.valid && action_s3_q.tag_write;
+  assign dir_write = action_s3_q.valid && action_s3_q.dir_write;
+
+  cm_bank_tag_path #(
+      .SETS (SETS),
+      .TAG_W(TAG_W)
+  ) u_tag_path (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (init_done),
+      .read_i            (read),
+      .read_set_i        (local_set(read_addr)),
+      .way_valid_o       (way_valid),
+      .way_tag_o         (way_tag),
+      .way_parity_error_o(way_parity_error),
+      .dir_row_o         (dir_row),
+      .tag_write_i       (tag_write),
+      .tag_set_i         (set_t'(action_s3_q.set)),
+      .tag_way_i         (action_s3_q.way),
+      .tag_valid_i       (action_s3_q.tag_valid),
+      .tag_i             (action_s3_q.tag[TAG_W-1:0]),
+      .tag_flip_i        (tag_flip_i),
+      .dir_write_i       (dir_write),
+      .dir_set_i         (set_t'(action_s3_q.set)),
+      .dir_row_i         (action_s3_q.dir_row)
+  );
+
+  assign init_done_o = init_done;
+
+  // transaction table
+  logic                                   line_match;
+  cm_entry_t                              line_tail;
+  cm_ways_t                               locked;
+  cm_ways_t                               busy;
+  logic           [$clog2(ENTRIES+1)-1:0] free_count;
+  cm_entry_t                              free_index;
+  cm_bank_entry_t                         self_entry;
+  logic                                   done;
+  cm_entry_t                              done_job;
+  cm_sharers_t                            done_keep;
+  logic                                   done_data;
+  logic                                   pull_match;
+  cm_entry_t                              pull_index;
+  logic           [     FILL_BUFFERS-1:0] fill_ready;
+
+  cm_bank_txn_table #(
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .SUBBANKS    (SUBBANKS)
+  ) u_txn_table (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .query_addr_i      (pass_s2_q.req.addr),
+      .query_self_valid_i(pass_s2_q.source == SOURCE_TABLE),
+      .query_self_i      (pass_s2_q.entry),
+      .line_match_o      (line_match),
+      .line_tail_o       (line_tail),
+      .locked_o          (locked),
+      .busy_o            (busy),
+      .free_count_o      (free_count),
+      .free_index_o      (free_index),
+      .self_o            (self_entry),
+      .write_i           (table_write),
+      .write_index_i     (table_write_index),
+      .write_entry_i     (table_write_entry),
+      .release_i         (table_release),
+      .release_index_i   (pass_s2_q.entry),
+      .attach_i          (table_attach),
+      .attach_index_i    (line_tail),
+      .ready_valid_o     (table_ready),
+      .ready_index_o     (table_ready_index),
+      .ready_step_o      (table_ready_step),
+      .ready_req_o       (table_ready_req),
+      .issue_i           (take_table),
+      .issue_index_i     (table_ready_index),
+      .done_i            (done),
+      .done_index_i      (done_job),
+      .done_keep_i       (done_keep),
+      .done_data_i       (done_data),
+      .pull_addr_i       (rx_flit_i.hdr.addr),
+      .pull_match_o      (pull_match),
+      .pull_index_o      (pull_index),
+      .pull_last_i       (pull_valid && rx_flit_i.hdr.last),
+      .ack_i             (ack_valid),
+      .ack_addr_i        (rx_flit_i.hdr.addr),
+      .fill_ready_i      (fill_ready)
+  );
+
+  // pseudo-LRU
+  cm_ways_t plru_candidates;
+  cm_way_t  plru_victim;
+
+  cm_bank_plru #(
+      .SETS(SETS)
+  ) u_plru (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .set_i       (local_set(pass_s2_q.req.addr)),
+      .candidates_i(plru_candidates),
+      .victim_o    (plru_victim),
+      .touch_i     (touch),
+      .touch_set_i (local_set(pass_s2_q.req.addr)),
+      .touch_way_i (touch_way)
+  );
+
+  // decision
+  cm_bank_decide #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .BANKSET     (BANKSET),
+      .BANK        (BANK),
+      .SUBBANKS    (SUBBANKS),
+      .SUBBANK     (SUBBANK)
+  ) u_decide (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pass_i            (pass_s2_q),
+      .set_i             (cm_set_t'(local_set(pass_s2_q.req.addr))),
+      .way_valid_i       (way_valid),
+      .way_tag_i         (way_tag),
+      .way_parity_error_i(way_parity_error),
+      .dir_row_i         (dir_row),
+      .line_match_i      (line_match),
+      .line_tail_i       (line_tail),
+      .locked_i          (locked),
+      .busy_i            (busy),
+      .free_count_i      (free_count),
+      .free_index_i      (free_index),
+      .self_i            (self_entry),
+      .plru_candidates_o (plru_candidates),
+      .plru_victim_i     (plru_victim),
+      .action_o          (action_s2),
+      .accept_o          (accept),
+      .reject_o          (reject),
+      .write_o           (table_write),
+      .write_index_o     (table_write_index),
+      .write_entry_o     (table_write_entry),
+      .release_o         (table_release),
+      .attach_o          (table_attach),
+      .job_start_o       (job_start),
+      .job_index_o       (job_index),
+      .job_o             (job),
+      .touch_o           (touch),
+      .touch_way_o       (touch_way),
+      .parity_detect_o   (parity_detect),
+      .parity_way_o      (parity_way),
+      .parity_clear_o    (parity_clear),
+      .fill_release_o    (fill_release)
+  );
+
+  // line buffers for snoop and Pull data, one per entry, and the fill buffers
+  cm_entry_t answer_job;
+  logic      line_write;
+  cm_entry_t line_write_index;
+  cm_line_t  line_data;
+  cm_beats_t line_poison;
+  cm_line_t  fill_data;
+  cm_beats_t fill_poison;
+
+  assign line_write = pull_valid || (answer_valid && rx_flit_i.hdr.op == OP_SNP_RSP && rx_flit_i.hdr.dirty);
+  assign line_write_index = pull_valid ? pull_index : answer_job;
+
+  cm_bank_buffer #(
+      .DEPTH(ENTRIES)
+  ) u_line_buffer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (line_write),
+      .write_index_i (line_write_index),
+      .write_beat_i  (rx_flit_i.hdr.beat),
+      .write_data_i  (rx_flit_i.data),
+      .write_poison_i(rx_flit_i.hdr.poison),
+      .read_i        (pass_s2_q.valid && pass_s2_q.source == SOURCE_TABLE),
+      .read_index_i  (pass_s2_q.entry),
+      .read_data_o   (line_data),
+      .read_poison_o (line_poison)
+  );
+
+  cm_bank_fill_buffer u_fill_buffer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (fill_valid),
+      .write_fill_i  (rx_flit_i.hdr.fill),
+      .write_beat_i  (rx_flit_i.hdr.beat),
+      .write_data_i  (rx_flit_i.data),
+      .write_poison_i(rx_flit_i.hdr.poison),
+      .ready_o       (fill_ready),
+      .read_i        (pass_s2_q.valid && pass_s2_q.step == STEP_INSTALL),
+      .read_fill_i   (pass_s2_q.req.fill),
+      .read_data_o   (fill_data),
+      .read_poison_o (fill_poison),
+      .release_i     (fill_release),
+      .release_fill_i(pass_s2_q.req.fill)
+  );
+
+  // coherence engine
+  cm_coherence_engine #(
+      .NUM_CORES(NUM_CORES),
+      .BANKSET  (BANKSET),
+      .BANK     (BANK)
+  ) u_engine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (job_start),
+      .start_job_i   (job_index),
+      .start_data_i  (job),
+      .answer_valid_i(answer_valid),
+      .answer_flit_i (rx_flit_i),
+      .answer_job_o  (answer_job),
+      .done_o        (done),
+      .done_job_o    (done_job),
+      .done_keep_o   (done_keep),
+      .done_data_o   (done_data),
+      .snp_valid_o   (tx_valid_o[CLASS_SNP]),
+      .snp_flit_o    (tx_flit_o[CLASS_SNP]),
+      .snp_ready_i   (tx_ready_i[CLASS_SNP])
+  );
+
+  // data stage
+  cm_line_t  buffer_data_s3;
+  cm_beats_t buffer_poison_s3;
+  cm_line_t  ram_data;
+  cm_beats_t ram_poison;
+  logic      correctable;
+  logic      uncorrectable;
+  logic      data_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      action_s3_q <= '0;
+      send_s4_q   <= '0;
+    end else begin
+      action_s3_q <= action_s2;
+      send_s4_q   <= send_s3;
+    end
+  end
+
+  always_comb begin
+    send_s3.valid = action_s3_q.valid;
+    send_s3.data_op = action_s3_q.data_op;
+    send_s3.payload = action_s3_q.payload;
+    send_s3.core_push = action_s3_q.core_push;
+    send_s3.core_hdr = action_s3_q.core_hdr;
+    send_s3.loc_push = action_s3_q.loc_push;
+    send_s3.loc_msg = action_s3_q.loc_msg;
+    send_s3.mem_push = action_s3_q.mem_push;
+    send_s3.mem_addr = action_s3_q.mem_addr;
+  end
+
+  assign buffer_data_s3 = (action_s3_q.payload == PAYLOAD_FILL) ? fill_data : line_data;
+  assign buffer_poison_s3 = (action_s3_q.payload == PAYLOAD_FILL) ? fill_poison : line_poison;
+  assign data_write = action_s3_q.valid && action_s3_q.data_op == DATA_WRITE;
+
+  cm_bank_data #(
+      .SETS(SETS)
+  ) u_data (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .op_i           (action_s3_q.valid ? action_s3_q.data_op : DATA_NONE),
+      .set_i          (set_t'(action_s3_q.set)),
+      .way_i          (action_s3_q.way),
+      .wdata_i        (buffer_data_s3),
+      .wpoison_i      (buffer_poison_s3),
+      .flip_i         (data_flip_i),
+      .flip_double_i  (data_flip_double_i),
+      .flip_bit_i     (flip_bit_i),
+      .rdata_o        (ram_data),
+      .rpoison_o      (ram_poison),
+      .correctable_o  (correctable),
+      .uncorrectable_o(uncorrectable)
+  );
+
+  assign tag_write_o  = tag_write && action_s3_q.tag_valid;
+  assign data_write_o = data_write;
+
+  always_ff @(posedge clk_i) begin
+    buffer_data_s4_q   <= buffer_data_s3;
+    buffer_poison_s4_q <= buffer_poison_s3;
+  end
+
+  // messages leave from the last stage in pipeline order
+  cm_line_t     payload_data;
+  cm_beats_t    payload_poison;
+  logic         ram_read_s4;
+  cm_core_msg_t core_msg;
+  cm_mem_msg_t  mem_msg;
+
+  assign ram_read_s4 = send_s4_q.valid && send_s4_q.data_op == DATA_READ;
+
+  always_comb begin
+    case (send_s4_q.payload)
+      PAYLOAD_RAM: begin
+        payload_data   = ram_data;
+        payload_poison = ram_poison;
+      end
+      PAYLOAD_POISON: begin
+        payload_data   = '0;
+        payload_poison = '1;
+      end
+      default: begin
+        payload_data   = buffer_data_s4_q;
+        payload_poison = buffer_poison_s4_q;
+      end
+    endcase
+  end
+
+  always_comb begin
+    core_msg.hdr = send_s4_q.core_hdr;
+    core_msg.data = payload_data;
+    core_msg.poison = payload_poison;
+    mem_msg.addr = send_s4_q.mem_addr;
+    mem_msg.data = payload_data;
+    mem_msg.poison = payload_poison;
+  end
+
+  assign ecc_valid_o = ram_read_s4 && (correctable || uncorrectable);
+  assign ecc_uncorrectable_o = uncorrectable;
+  assign ecc_addr_o = send_s4_q.mem_push ? send_s4_q.mem_addr : send_s4_q.core_hdr.addr;
+
+  // output queues
+  cm_bank_tx #(
+      .NUM_CORES(NUM_CORES),
+      .BANKSET  (BANKSET),
+      .BANK     (BANK)
+  ) u_tx (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .core_push_i        (send_s4_q.valid && send_s4_q.core_push),
+      .core_msg_i         (core_msg),
+      .loc_push_i         (send_s4_q.valid && send_s4_q.loc_push),
+      .loc_msg_i          (send_s4_q.loc_msg),
+      .mem_push_i         (send_s4_q.valid && send_s4_q.mem_push),
+      .mem_msg_i          (mem_msg),
+      .core_count_o       (core_count),
+      .loc_count_o        (loc_count),
+      .mem_count_o        (mem_count),
+      .credit_i           (cmd_commit),
+      .credit_addr_i      (pass_s2_q.req.addr),
+      .parity_detect_i    (parity_detect),
+      .parity_addr_i      (pass_s2_q.req.addr),
+      .parity_set_i       (cm_set_t'(local_set(pass_s2_q.req.addr))),
+      .parity_way_i       (parity_way),
+      .parity_clear_i     (parity_clear),
+      .parity_clear_set_i (cm_set_t'(local_set(pass_s2_q.req.addr))),
+      .parity_clear_way_i (self_entry.req.way),
+      .parity_event_o     (parity_valid_o),
+      .parity_event_addr_o(parity_addr_o),
+      .req_valid_o        (tx_valid_o[CLASS_REQ]),
+      .req_flit_o         (tx_flit_o[CLASS_REQ]),
+      .req_ready_i        (tx_ready_i[CLASS_REQ]),
+      .rsp_valid_o        (tx_valid_o[CLASS_RSP]),
+      .rsp_flit_o         (tx_flit_o[CLASS_RSP]),
+      .rsp_ready_i        (tx_ready_i[CLASS_RSP])
+  );
+
+  // checks
+  logic rx_subbank_ok;
+  logic migration_command;
+  logic request_known;
+
+  assign migration_command = rx_flit_i.hdr.op inside {OP_LOCK, OP_LOCK_VICTIM, OP_INSTALL,
+                                                      OP_RELEASE, OP_UNLOCK};
+  assign request_known = rx_flit_i.hdr.op inside {OP_REQ_NEAR, OP_REQ_FWD, OP_ALLOCATE,
+                                                  OP_PARITY_EVICT, OP_MAINT_WAY};
+
+  assign rx_subbank_ok = (SUBBANKS == 1) || (addr_subbank(
+      rx_flit_i.hdr.addr, NUM_BANKSETS, BANK_KB
+  ) == cm_subbank_t'(SUBBANK));
+
+  `CM_ASSERT_INIT(subbank_sets_valid, SETS >= 2)
+  `CM_ASSERT(subbank_response_ready, rx_ready_o[CLASS_RSP])
+  `CM_ASSERT(subbank_rx_class_ready, rx_valid_i |-> rx_ready_o[rx_flit_i.hdr.cls])
+  `CM_ASSERT_NEVER(subbank_rx_snoop_class, rx_valid_i && rx_flit_i.hdr.cls == CLASS_SNP)
+  `CM_ASSERT(subbank_rx_address, rx_valid_i |-> rx_subbank_ok)
+  `CM_ASSERT(subbank_rx_response_known,
+             rx_response |-> (answer_valid || pull_valid || fill_valid || ack_valid))
+  `CM_ASSERT(subbank_pull_matched, pull_valid |-> pull_match)
+  `CM_ASSERT_NEVER(subbank_migration_command, rx_request && migration_command)
+  `CM_ASSERT(subbank_request_op, rx_request |-> request_known)
+  `CM_ASSERT_NEVER(subbank_reject_and_release, reject && table_release)
+
+endmodule

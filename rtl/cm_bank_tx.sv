@@ -1,0 +1,405 @@
+`include "cm_assert.svh"
+
+module cm_bank_tx
+  import cm_pkg::*;
+  import cm_bank_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 8,
+    parameter int unsigned BANKSET = 0,
+    parameter int unsigned BANK = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                                          core_push_i,
+    input  cm_core_msg_t                                  core_msg_i,
+    input  logic                                          loc_push_i,
+    input  cm_loc_msg_t                                   loc_msg_i,
+    input  logic                                          mem_push_i,
+    input  cm_mem_msg_t                                   mem_msg_i,
+    output logic         [$clog2(CORE_QUEUE_DEPTH+1)-1:0] core_count_o,
+    output logic         [ $clog2(LOC_QUEUE_DEPTH+1)-1:0] loc_count_o,
+    output logic         [ $clog2(MEM_QUEUE_DEPTH+1)-1:0] mem_count_o,
+
+    input logic      credit_i,
+    input cm_laddr_t credit_addr_i,
+
+    input  logic      parity_detect_i,
+    input  cm_laddr_t parity_addr_i,
+    input  cm_set_t   parity_set_i,
+    input  cm_way_t   parity_way_i,
+    input  logic      parity_clear_i,
+    input  cm_set_t   parity_clear_set_i,
+    input  cm_way_t   parity_clear_way_i,
+    output logic      parity_event_o,
+    output cm_laddr_t parity_event_addr_o,
+
+    output logic     req_valid_o,
+    output cm_flit_t req_flit_o,
+    input  logic     req_ready_i,
+    output logic     rsp_valid_o,
+    output cm_flit_t rsp_flit_o,
+    input  logic     rsp_ready_i
+);
+
+  localparam cm_ep_t SOURCE = ep_bank(cm_bank_t'(BANK), cm_bankset_t'(BANKSET), NUM_CORES);
+  localparam cm_ep_t LOCATOR = ep_locator(cm_bankset_t'(BANKSET));
+  localparam cm_ep_t MEMORY = ep_mem(bankset_mem_port(cm_bankset_t'(BANKSET)));
+  localparam int unsigned CREDIT_COUNT_W = $clog2(BANK_CMD_CREDITS + 1);
+
+  typedef enum logic [1:0] {
+    RSP_CORE = 2'd0,
+    RSP_LOCATOR = 2'd1,
+    RSP_CREDIT = 2'd2,
+    RSP_PARITY = 2'd3
+  } rsp_source_e;
+
+  localparam int unsigned RSP_SOURCES = 4;
+
+  // message queues
+  logic         core_valid;
+  logic         core_pop;
+  cm_core_msg_t core_head;
+  logic         loc_valid;
+  logic         loc_pop;
+  cm_loc_msg_t  loc_head;
+  logic         mem_valid;
+  logic         mem_pop;
+  cm_mem_msg_t  mem_head;
+  logic         core_space;
+  logic         loc_space;
+  logic         mem_space;
+
+  cm_fifo #(
+      .T    (cm_core_msg_t),
+      .DEPTH(CORE_QUEUE_DEPTH)
+  ) u_core_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (core_push_i),
+      .in_ready_o (core_space),
+      .in_data_i  (core_msg_i),
+      .out_valid_o(core_valid),
+      .out_ready_i(core_pop),
+      .out_data_o (core_head),
+      .count_o    (core_count_o)
+  );
+
+  cm_fifo #(
+      .T    (cm_loc_msg_t),
+      .DEPTH(LOC_QUEUE_DEPTH)
+  ) u_loc_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (loc_push_i),
+      .in_ready_o (loc_space),
+      .in_data_i  (loc_msg_i),
+      .out_valid_o(loc_valid),
+      .out_ready_i(loc_pop),
+      .out_data_o (loc_head),
+      .count_o    (loc_count_o)
+  );
+
+  cm_fifo #(
+      .T    (cm_mem_msg_t),
+      .DEPTH(MEM_QUEUE_DEPTH)
+  ) u_mem_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mem_push_i),
+      .in_ready_o (mem_space),
+      .in_data_i  (mem_msg_i),
+      .out_valid_o(mem_valid),
+      .out_ready_i(mem_pop),
+      .out_data_o (mem_head),
+      .count_o    (mem_count_o)
+  );
+
+  // command credits wait in a counter
+  logic      [CREDIT_COUNT_W-1:0] credit_q;
+  cm_laddr_t                      credit_addr_q;
+  logic                           credit_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else if (credit_i && !credit_pop) begin
+      credit_q <= credit_q + CREDIT_COUNT_W'(1);
+    end else if (credit_pop && !credit_i) begin
+      credit_q <= credit_q - CREDIT_COUNT_W'(1);
+    end
+  end
+
+  // any command address of this sub-bank will do, and it must hold while a credit is offered
+  always_ff @(posedge clk_i) begin
+    if (credit_i && credit_q == '0) begin
+      credit_addr_q <= credit_addr_i;
+    end
+  end
+
+  // one parity report outstanding; the reported way is not reported again until its eviction
+  logic      pending_q;
+  cm_laddr_t pending_addr_q;
+  cm_set_t   pending_set_q;
+  cm_way_t   pending_way_q;
+  logic      reported_q;
+  cm_set_t   reported_set_q;
+  cm_way_t   reported_way_q;
+  logic      parity_pop;
+  logic      repeat_detect;
+  logic      parity_capture;
+  logic      parity_release;
+
+  assign repeat_detect =
+      (pending_q && parity_set_i == pending_set_q && parity_way_i == pending_way_q) ||
+      (reported_q && parity_set_i == reported_set_q && parity_way_i == reported_way_q);
+  assign parity_capture = parity_detect_i && !pending_q && !repeat_detect;
+  assign parity_release = parity_clear_i && reported_q && parity_clear_set_i == reported_set_q &&
+      parity_clear_way_i == reported_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q  <= 1'b0;
+      reported_q <= 1'b0;
+    end else begin
+      if (parity_pop) begin
+        pending_q  <= 1'b0;
+        reported_q <= 1'b1;
+      end else begin
+        if (parity_capture) begin
+          pending_q <= 1'b1;
+        end
+        if (parity_release) begin
+          reported_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (parity_pop) begin
+      reported_set_q <= pending_set_q;
+      reported_way_q <= pending_way_q;
+    end
+    if (parity_capture) begin
+      pending_addr_q <= parity_addr_i;
+      pending_set_q  <= parity_set_i;
+      pending_way_q  <= parity_way_i;
+    end
+  end
+
+  assign parity_event_o = parity_pop;
+  assign parity_event_addr_o = pending_addr_q;
+
+  // response class: whole messages, round robin between sources
+  logic        [RSP_SOURCES-1:0] rsp_request;
+  logic        [RSP_SOURCES-1:0] rsp_grant;
+  logic                          lock_q;
+  rsp_source_e                   lock_source_q;
+  rsp_source_e                   source;
+  logic                          rsp_last;
+  logic                          rsp_take;
+  logic                          beat_q;
+  cm_sharers_t                   sent_q;
+  cm_sharers_t                   remaining;
+  cm_core_t                      target;
+  logic                          core_last;
+  cm_flit_t                      core_flit;
+  cm_flit_t                      loc_flit;
+  cm_flit_t                      credit_flit;
+  cm_flit_t                      parity_flit;
+
+  assign rsp_request = {pending_q, credit_q != '0, loc_valid, core_valid};
+
+  cm_rr_arbiter #(
+      .N(RSP_SOURCES)
+  ) u_rsp_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(rsp_request),
+      .grant_o  (rsp_grant),
+      .advance_i(rsp_valid_o && !lock_q)
+  );
+
+  always_comb begin
+    source = lock_source_q;
+    if (!lock_q) begin
+      source = RSP_CORE;
+      for (int unsigned index = 0; index < RSP_SOURCES; index++) begin
+        if (rsp_grant[index]) begin
+          source = rsp_source_e'(index);
+        end
+      end
+    end
+  end
+
+  // an ordered invalidate goes to each target in turn
+  always_comb begin
+    remaining = core_head.hdr.targets & ~sent_q;
+    target = core_head.hdr.core;
+    if (core_head.hdr.op == OP_INV_ORDERED) begin
+      for (int core = MAX_CORES - 1; core >= 0; core--) begin
+        if (remaining[core]) begin
+          target = cm_core_t'(core);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    core_flit = '0;
+    core_flit.hdr.cls = CLASS_RSP;
+    core_flit.hdr.dst = ep_core(target);
+    core_flit.hdr.src = SOURCE;
+    core_flit.hdr.op = core_head.hdr.op;
+    core_flit.hdr.addr = core_head.hdr.addr;
+    core_flit.hdr.req = core_head.hdr.req;
+    core_flit.hdr.core = target;
+    core_flit.hdr.txn = core_head.hdr.txn;
+    core_flit.hdr.state = core_head.hdr.state;
+    core_flit.hdr.miss = core_head.hdr.miss;
+    core_flit.hdr.bank = cm_bank_t'(BANK);
+    core_flit.hdr.beat = beat_q;
+    core_flit.hdr.last = 1'b1;
+    if (core_head.hdr.op == OP_RSP_DATA) begin
+      core_flit.hdr.last = beat_q;
+      core_flit.hdr.poison = core_head.poison[beat_q];
+      core_flit.data = core_head.data[beat_q];
+    end
+    core_last = core_flit.hdr.last;
+    if (core_head.hdr.op == OP_INV_ORDERED) begin
+      core_last = ((remaining & ~core_bit(target)) == '0);
+    end
+  end
+
+  always_comb begin
+    loc_flit = '0;
+    loc_flit.hdr.cls = CLASS_RSP;
+    loc_flit.hdr.dst = LOCATOR;
+    loc_flit.hdr.src = SOURCE;
+    loc_flit.hdr.op = loc_head.op;
+    loc_flit.hdr.addr = loc_head.addr;
+    loc_flit.hdr.way = loc_head.way;
+    loc_flit.hdr.mshr = loc_head.mshr;
+    loc_flit.hdr.fill = loc_head.fill;
+    loc_flit.hdr.bank = cm_bank_t'(BANK);
+    loc_flit.hdr.valid_line = loc_head.valid_line;
+    loc_flit.hdr.state = loc_head.state;
+    loc_flit.hdr.dirty = loc_head.dirty;
+    loc_flit.hdr.sharers = loc_head.sharers;
+    loc_flit.hdr.credit = loc_head.credit;
+    loc_flit.hdr.last = 1'b1;
+
+    credit_flit = '0;
+    credit_flit.hdr.cls = CLASS_RSP;
+    credit_flit.hdr.dst = LOCATOR;
+    credit_flit.hdr.src = SOURCE;
+    credit_flit.hdr.op = OP_CREDIT;
+    credit_flit.hdr.addr = credit_addr_q;
+    credit_flit.hdr.bank = cm_bank_t'(BANK);
+    credit_flit.hdr.credit = CREDIT_BANK_CMD;
+    credit_flit.hdr.last = 1'b1;
+
+    parity_flit = '0;
+    parity_flit.hdr.cls = CLASS_RSP;
+    parity_flit.hdr.dst = LOCATOR;
+    parity_flit.hdr.src = SOURCE;
+    parity_flit.hdr.op = OP_PARITY_ERR;
+    parity_flit.hdr.addr = pending_addr_q;
+    parity_flit.hdr.way = pending_way_q;
+    parity_flit.hdr.bank = cm_bank_t'(BANK);
+    parity_flit.hdr.last = 1'b1;
+  end
+
+  always_comb begin
+    case (source)
+      RSP_LOCATOR: begin
+        rsp_valid_o = loc_valid;
+        rsp_flit_o  = loc_flit;
+        rsp_last    = 1'b1;
+      end
+      RSP_CREDIT: begin
+        rsp_valid_o = (credit_q != '0);
+        rsp_flit_o  = credit_flit;
+        rsp_last    = 1'b1;
+      end
+      RSP_PARITY: begin
+        rsp_valid_o = pending_q;
+        rsp_flit_o  = parity_flit;
+        rsp_last    = 1'b1;
+      end
+      default: begin
+        rsp_valid_o = core_valid;
+        rsp_flit_o  = core_flit;
+        rsp_last    = core_last;
+      end
+    endcase
+  end
+
+  assign rsp_take = rsp_valid_o && rsp_ready_i;
+  assign core_pop = rsp_take && rsp_last && source == RSP_CORE;
+  assign loc_pop = rsp_take && source == RSP_LOCATOR;
+  assign credit_pop = rsp_take && source == RSP_CREDIT;
+  assign parity_pop = rsp_take && source == RSP_PARITY;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q        <= 1'b0;
+      lock_source_q <= RSP_CORE;
+      beat_q        <= 1'b0;
+      sent_q        <= '0;
+    end else begin
+      lock_q        <= rsp_valid_o && !(rsp_ready_i && rsp_last);
+      lock_source_q <= source;
+      if (rsp_take && source == RSP_CORE) begin
+        if (rsp_last) begin
+          beat_q <= 1'b0;
+          sent_q <= '0;
+        end else if (core_head.hdr.op == OP_INV_ORDERED) begin
+          sent_q <= sent_q | core_bit(target);
+        end else begin
+          beat_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // request class carries write-backs only
+  logic mem_beat_q;
+
+  always_comb begin
+    req_flit_o = '0;
+    req_flit_o.hdr.cls = CLASS_REQ;
+    req_flit_o.hdr.dst = MEMORY;
+    req_flit_o.hdr.src = SOURCE;
+    req_flit_o.hdr.op = OP_MEM_WRITE;
+    req_flit_o.hdr.addr = mem_head.addr;
+    req_flit_o.hdr.bank = cm_bank_t'(BANK);
+    req_flit_o.hdr.beat = mem_beat_q;
+    req_flit_o.hdr.last = mem_beat_q;
+    req_flit_o.hdr.poison = mem_head.poison[mem_beat_q];
+    req_flit_o.data = mem_head.data[mem_beat_q];
+  end
+
+  assign req_valid_o = mem_valid;
+  assign mem_pop = req_valid_o && req_ready_i && mem_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_beat_q <= 1'b0;
+    end else if (req_valid_o && req_ready_i) begin
+      mem_beat_q <= !mem_beat_q;
+    end
+  end
+
+  `CM_ASSERT_NEVER(tx_core_overflow, core_push_i && !core_space)
+  `CM_ASSERT_NEVER(tx_loc_overflow, loc_push_i && !loc_space)
+  `CM_ASSERT_NEVER(tx_mem_overflow, mem_push_i && !mem_space)
+  `CM_ASSERT_NEVER(tx_credit_overflow,
+                   credit_i && !credit_pop && credit_q == CREDIT_COUNT_W'(BANK_CMD_CREDITS))
+  `CM_ASSERT_NEVER(tx_ordered_without_targets,
+                   core_valid && core_head.hdr.op == OP_INV_ORDERED && core_head.hdr.targets == '0)
+  `CM_ASSERT_HANDSHAKE(tx_rsp, rsp_valid_o, rsp_ready_i, rsp_flit_o)
+  `CM_ASSERT_HANDSHAKE(tx_req, req_valid_o, req_ready_i, req_flit_o)
+
+endmodule
