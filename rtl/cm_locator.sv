@@ -535,6 +535,7 @@ module cm_locator
       .owed_core_i      (owed_core),
       .owed_sent_o      (owed_sent),
       .cmd_available_i  (cmd_available),
+      .wb_available_i   (wb_available),
       .cmd_take_o       (cmd_take),
       .cmd_take_target_o(cmd_take_target),
       .fill_take_o      (fill_take),

@@ -39,6 +39,7 @@ module cm_locator_cmd
 
     // credit pools
     input  logic           [TARGETS-1:0] cmd_available_i,
+    input  logic                         wb_available_i,
     output logic                         cmd_take_o,
     output cm_loc_target_t               cmd_take_target_o,
     output logic                         fill_take_o,
@@ -70,6 +71,8 @@ module cm_locator_cmd
   cm_hdr_t response_out_hdr;
 
   logic    lookup_want;
+
+  logic    lookup_evict;
   logic    issue_win;
   logic    pending_q;
   logic    pending_d;
@@ -124,8 +127,11 @@ module cm_locator_cmd
 
   // A miss takes two consecutive slots of the request queue, and the lookup then gets the next
   // turn.
-  assign lookup_want = lookup_valid_i && cmd_available_i[target_index_t'(lookup_target_i)];
-  assign issue_win   = issue_valid_i && !(lookup_want && prefer_lookup_q);
+  // a parity eviction always writes the line back, so it holds a write-back credit
+  assign lookup_evict = lookup_hdr_i.op == OP_PARITY_EVICT;
+  assign lookup_want = lookup_valid_i && cmd_available_i[target_index_t'(lookup_target_i)] &&
+      (!lookup_evict || wb_available_i);
+  assign issue_win = issue_valid_i && !(lookup_want && prefer_lookup_q);
 
   always_comb begin
     request_in_valid = 1'b0;
@@ -172,7 +178,7 @@ module cm_locator_cmd
   assign cmd_take_o = issue_ready_o || lookup_ready_o;
   assign cmd_take_target_o = issue_ready_o ? issue_target_i : lookup_target_i;
   assign fill_take_o = issue_ready_o;
-  assign wb_take_o = issue_ready_o;
+  assign wb_take_o = issue_ready_o || (lookup_ready_o && lookup_evict);
 
   cm_fifo #(
       .T    (cm_hdr_t),

@@ -352,6 +352,9 @@ class loc_env;
           commands[target].push_back(message);
         end
         scoreboard.parity_evictions++;
+        // the bank writes the evicted line back, poisoned, on the credit the eviction holds
+        scoreboard.wb_outstanding++;
+        if (scoreboard.wb_outstanding > int'(cfg.wb_share)) fail("write-back share overrun");
       end
       OP_RSP_ACK: begin
         request = scoreboard.find(int'(hdr.core), hdr.txn);
@@ -626,6 +629,8 @@ class loc_env;
           slot.corrupt = 1'b0;
           corrupt_ways--;
           go_absent(slot.line);
+          hdr.dirty = 1'b1;
+          wb_return_due.push_back(now + longint'(random(2, 40)));
           void'(push_response(cfg.target_of(bank, slot.line), hdr, random(1, 3)));
         end
         default: begin
