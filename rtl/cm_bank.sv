@@ -7,12 +7,14 @@ module cm_bank
     parameter int unsigned NUM_CORES = 8,
     parameter int unsigned NUM_BANKSETS = 4,
     parameter int unsigned BANK_KB = 256,
-    parameter int unsigned BANKSET = 0,
-    parameter int unsigned BANK = 0,
-    localparam int unsigned SUBBANKS = (BANK == NUM_CORES) ? HUB_SUBBANKS : 1
+    parameter bit HUB = 1'b0,
+    localparam int unsigned SUBBANKS = HUB ? HUB_SUBBANKS : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input cm_bankset_t bankset_i,
+    input cm_bank_t    bank_i,
 
     output logic [NUM_CLASSES-1:0] ep_tx_valid_o[SUBBANKS],
     output cm_flit_t ep_tx_flit_o[SUBBANKS][NUM_CLASSES],
@@ -81,13 +83,13 @@ module cm_bank
         .NUM_CORES   (NUM_CORES),
         .NUM_BANKSETS(NUM_BANKSETS),
         .BANK_KB     (BANK_KB),
-        .BANKSET     (BANKSET),
-        .BANK        (BANK),
-        .SUBBANKS    (SUBBANKS),
-        .SUBBANK     (subbank)
+        .HUB         (HUB)
     ) u_subbank (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
+        .bankset_i          (bankset_i),
+        .bank_i             (bank_i),
+        .subbank_i          (cm_subbank_t'(subbank)),
         .tx_valid_o         (ep_tx_valid_o[subbank]),
         .tx_flit_o          (ep_tx_flit_o[subbank]),
         .tx_ready_i         (ep_tx_ready_i[subbank]),
@@ -130,12 +132,13 @@ module cm_bank
   // error events, one per cycle per kind
   logic [ECC_W-1:0] ecc_payload[SUBBANKS];
   logic [ECC_W-1:0] ecc_out;
-  logic [LADDR_W-1:0] parity_payload[SUBBANKS];
+  logic [ECC_W-1:0] parity_payload[SUBBANKS];
+  logic [ECC_W-1:0] parity_out;
 
   always_comb begin
     for (int unsigned subbank = 0; subbank < SUBBANKS; subbank++) begin
       ecc_payload[subbank] = {sub_ecc_uncorrectable[subbank], sub_ecc_addr[subbank]};
-      parity_payload[subbank] = sub_parity_addr[subbank];
+      parity_payload[subbank] = {1'b0, sub_parity_addr[subbank]};
     end
   end
 
@@ -156,17 +159,25 @@ module cm_bank
 
   cm_bank_event #(
       .SOURCES(SUBBANKS),
-      .WIDTH  (LADDR_W)
+      .WIDTH  (ECC_W)
   ) u_parity_event (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(sub_parity_valid),
       .data_i (parity_payload),
       .valid_o(parity_valid_o),
-      .data_o (parity_addr_o)
+      .data_o (parity_out)
   );
 
-  `CM_ASSERT_INIT(bank_number_valid, BANK <= NUM_CORES && NUM_CORES <= MAX_CORES)
+  assign parity_addr_o = parity_out[LADDR_W-1:0];
+
+  // shared event width
+  logic unused_parity;
+  assign unused_parity = parity_out[LADDR_W];
+
+  `CM_ASSERT_INIT(bank_cores_valid, NUM_CORES <= MAX_CORES)
+  `CM_ASSERT(bank_number_valid,
+             HUB ? bank_i == cm_bank_t'(NUM_CORES) : bank_i < cm_bank_t'(NUM_CORES))
   `CM_ASSERT_INIT(bank_size_valid, BANK_KB >= 32 && (BANK_KB & (BANK_KB - 1)) == 0)
   `CM_ASSERT_KNOWN(bank_inject_known, inject_i.valid)
   `CM_ASSERT(bank_inject_idle_when_spent, spent |-> armed_q.valid)

@@ -7,13 +7,14 @@ module cm_bank_decide
     parameter int unsigned NUM_CORES = 8,
     parameter int unsigned NUM_BANKSETS = 4,
     parameter int unsigned BANK_KB = 256,
-    parameter int unsigned BANKSET = 0,
-    parameter int unsigned BANK = 0,
-    parameter int unsigned SUBBANKS = 1,
-    parameter int unsigned SUBBANK = 0
+    parameter int unsigned SUBBANKS = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input cm_bankset_t bankset_i,
+    input cm_bank_t    bank_i,
+    input cm_subbank_t subbank_i,
 
     input cm_bank_pass_t pass_i,
     input cm_set_t       set_i,
@@ -60,8 +61,12 @@ module cm_bank_decide
   localparam int unsigned TAG_W = tag_w(NUM_BANKSETS, BANK_KB);
   localparam int unsigned FREE_W = $clog2(ENTRIES + 1);
   localparam cm_sharers_t ALL_CORES = cm_sharers_t'((1 << NUM_CORES) - 1);
-  localparam cm_sharers_t FENCE_TARGETS = (BANK == NUM_CORES) ? ALL_CORES : core_bit(
-      cm_core_t'(BANK)
+
+  // fenced cores
+  cm_sharers_t fence_targets;
+
+  assign fence_targets = (bank_i == cm_bank_t'(NUM_CORES)) ? ALL_CORES : core_bit(
+      cm_core_t'(bank_i)
   );
 
   function automatic cm_dir_t dir_value(input cm_mesi_e state, input cm_sharers_t sharers,
@@ -104,12 +109,15 @@ module cm_bank_decide
   assign room = (pass_i.source == SOURCE_NEAR) ? (free_count_i != '0) :
       (free_count_i >= FREE_W'(2));
   assign tag = addr_tag(request.addr, NUM_BANKSETS, BANK_KB);
-  assign full_set = (set_i << SET_SHIFT) | cm_set_t'(SUBBANK);
+  assign full_set = (set_i << SET_SHIFT) | cm_set_t'(subbank_i);
   assign self = core_bit(request.core);
 
   always_comb begin
     for (int unsigned index = 0; index < WAYS; index++) begin
-      tag_match[index] = way_valid_i[index] && way_tag_i[index][TAG_W-1:0] == tag[TAG_W-1:0];
+      // A locked way may still hold the tag of a victim whose line is being refilled elsewhere,
+      // so it never matches.
+      tag_match[index] = way_valid_i[index] && !locked_i[index] &&
+          way_tag_i[index][TAG_W-1:0] == tag[TAG_W-1:0];
     end
   end
 
@@ -195,8 +203,7 @@ module cm_bank_decide
     dir = current;
     remaining = '0;
     grant = MESI_I;
-    victim_addr =
-        addr_join(way_tag_i[victim_way], full_set, cm_bankset_t'(BANKSET), NUM_BANKSETS, BANK_KB);
+    victim_addr = addr_join(way_tag_i[victim_way], full_set, bankset_i, NUM_BANKSETS, BANK_KB);
 
     case (pass_i.step)
       STEP_REQUEST: begin
@@ -322,7 +329,7 @@ module cm_bank_decide
                 entry.state = ENTRY_SNOOP;
                 entry.step  = STEP_WRITEBACK;
                 job_start_o = 1'b1;
-                job_o.fence = FENCE_TARGETS;
+                job_o.fence = fence_targets;
                 job_o.snoop = (dir.state == MESI_I) ? '0 : dir.sharers;
                 job_o.owner = mesi_owned(dir.state);
               end else begin
@@ -584,7 +591,7 @@ module cm_bank_decide
       (request.op == OP_LOCK || request.op == OP_LOCK_VICTIM || request.op == OP_INSTALL ||
        request.op == OP_RELEASE || request.op == OP_UNLOCK);
 
-  `CM_ASSERT_INIT(decide_fence_targets, FENCE_TARGETS != '0)
+  `CM_ASSERT(decide_fence_targets, fence_targets != '0)
   `CM_ASSERT(decide_one_copy_per_set, pass_i.valid |-> $onehot0(tag_match))
   `CM_ASSERT(decide_single_owner, owner_written |-> $onehot(written_sharers))
   `CM_ASSERT(decide_no_m_with_sharers, m_granted |-> written_sharers == self)

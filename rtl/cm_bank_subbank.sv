@@ -7,13 +7,14 @@ module cm_bank_subbank
     parameter int unsigned NUM_CORES = 8,
     parameter int unsigned NUM_BANKSETS = 4,
     parameter int unsigned BANK_KB = 256,
-    parameter int unsigned BANKSET = 0,
-    parameter int unsigned BANK = 0,
-    parameter int unsigned SUBBANKS = 1,
-    parameter int unsigned SUBBANK = 0
+    parameter bit HUB = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input cm_bankset_t bankset_i,
+    input cm_bank_t    bank_i,
+    input cm_subbank_t subbank_i,
 
     output logic     [NUM_CLASSES-1:0] tx_valid_o,
     output cm_flit_t                   tx_flit_o [NUM_CLASSES],
@@ -38,12 +39,12 @@ module cm_bank_subbank
     input  logic [INJECT_BIT_W-1:0] flip_bit_i
 );
 
+  localparam int unsigned SUBBANKS = HUB ? HUB_SUBBANKS : 1;
   localparam int unsigned SET_SHIFT = (SUBBANKS > 1) ? SUBBANK_W : 0;
   localparam int unsigned SETS = BANK_KB >> SET_SHIFT;
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned TAG_W = tag_w(NUM_BANKSETS, BANK_KB);
-  localparam int unsigned NEAR_DEPTH = (BANK == NUM_CORES) ? HUB_REQ_CREDITS * NUM_CORES :
-      YARD_REQ_CREDITS;
+  localparam int unsigned NEAR_DEPTH = HUB ? HUB_REQ_CREDITS * NUM_CORES : YARD_REQ_CREDITS;
 
   typedef logic [SET_W-1:0] set_t;
 
@@ -280,13 +281,13 @@ module cm_bank_subbank
       .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS),
       .BANK_KB     (BANK_KB),
-      .BANKSET     (BANKSET),
-      .BANK        (BANK),
-      .SUBBANKS    (SUBBANKS),
-      .SUBBANK     (SUBBANK)
+      .SUBBANKS    (SUBBANKS)
   ) u_decide (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .bankset_i         (bankset_i),
+      .bank_i            (bank_i),
+      .subbank_i         (subbank_i),
       .pass_i            (pass_s2_q),
       .set_i             (cm_set_t'(local_set(pass_s2_q.req.addr))),
       .way_valid_i       (way_valid),
@@ -368,12 +369,12 @@ module cm_bank_subbank
 
   // coherence engine
   cm_coherence_engine #(
-      .NUM_CORES(NUM_CORES),
-      .BANKSET  (BANKSET),
-      .BANK     (BANK)
+      .NUM_CORES(NUM_CORES)
   ) u_engine (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .bankset_i     (bankset_i),
+      .bank_i        (bank_i),
       .start_i       (job_start),
       .start_job_i   (job_index),
       .start_data_i  (job),
@@ -492,12 +493,12 @@ module cm_bank_subbank
 
   // output queues
   cm_bank_tx #(
-      .NUM_CORES(NUM_CORES),
-      .BANKSET  (BANKSET),
-      .BANK     (BANK)
+      .NUM_CORES(NUM_CORES)
   ) u_tx (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .bankset_i          (bankset_i),
+      .bank_i             (bank_i),
       .core_push_i        (send_s4_q.valid && send_s4_q.core_push),
       .core_msg_i         (core_msg),
       .loc_push_i         (send_s4_q.valid && send_s4_q.loc_push),
@@ -538,7 +539,7 @@ module cm_bank_subbank
 
   assign rx_subbank_ok = (SUBBANKS == 1) || (addr_subbank(
       rx_flit_i.hdr.addr, NUM_BANKSETS, BANK_KB
-  ) == cm_subbank_t'(SUBBANK));
+  ) == subbank_i);
 
   `CM_ASSERT_INIT(subbank_sets_valid, SETS >= 2)
   `CM_ASSERT(subbank_response_ready, rx_ready_o[CLASS_RSP])

@@ -4,12 +4,13 @@ module cm_bank_tx
   import cm_pkg::*;
   import cm_bank_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 8,
-    parameter int unsigned BANKSET = 0,
-    parameter int unsigned BANK = 0
+    parameter int unsigned NUM_CORES = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input cm_bankset_t bankset_i,
+    input cm_bank_t    bank_i,
 
     input  logic                                          core_push_i,
     input  cm_core_msg_t                                  core_msg_i,
@@ -42,9 +43,6 @@ module cm_bank_tx
     input  logic     rsp_ready_i
 );
 
-  localparam cm_ep_t SOURCE = ep_bank(cm_bank_t'(BANK), cm_bankset_t'(BANKSET), NUM_CORES);
-  localparam cm_ep_t LOCATOR = ep_locator(cm_bankset_t'(BANKSET));
-  localparam cm_ep_t MEMORY = ep_mem(bankset_mem_port(cm_bankset_t'(BANKSET)));
   localparam int unsigned CREDIT_COUNT_W = $clog2(BANK_CMD_CREDITS + 1);
 
   typedef enum logic [1:0] {
@@ -55,6 +53,15 @@ module cm_bank_tx
   } rsp_source_e;
 
   localparam int unsigned RSP_SOURCES = 4;
+
+  // endpoint ids
+  cm_ep_t self_ep;
+  cm_ep_t locator_ep;
+  cm_ep_t memory_ep;
+
+  assign self_ep = ep_bank(bank_i, bankset_i, NUM_CORES);
+  assign locator_ep = ep_locator(bankset_i);
+  assign memory_ep = ep_mem(bankset_mem_port(bankset_i));
 
   // message queues
   logic         core_valid;
@@ -250,7 +257,7 @@ module cm_bank_tx
     core_flit = '0;
     core_flit.hdr.cls = CLASS_RSP;
     core_flit.hdr.dst = ep_core(target);
-    core_flit.hdr.src = SOURCE;
+    core_flit.hdr.src = self_ep;
     core_flit.hdr.op = core_head.hdr.op;
     core_flit.hdr.addr = core_head.hdr.addr;
     core_flit.hdr.req = core_head.hdr.req;
@@ -258,7 +265,7 @@ module cm_bank_tx
     core_flit.hdr.txn = core_head.hdr.txn;
     core_flit.hdr.state = core_head.hdr.state;
     core_flit.hdr.miss = core_head.hdr.miss;
-    core_flit.hdr.bank = cm_bank_t'(BANK);
+    core_flit.hdr.bank = bank_i;
     core_flit.hdr.beat = beat_q;
     core_flit.hdr.last = 1'b1;
     if (core_head.hdr.op == OP_RSP_DATA) begin
@@ -275,14 +282,14 @@ module cm_bank_tx
   always_comb begin
     loc_flit = '0;
     loc_flit.hdr.cls = CLASS_RSP;
-    loc_flit.hdr.dst = LOCATOR;
-    loc_flit.hdr.src = SOURCE;
+    loc_flit.hdr.dst = locator_ep;
+    loc_flit.hdr.src = self_ep;
     loc_flit.hdr.op = loc_head.op;
     loc_flit.hdr.addr = loc_head.addr;
     loc_flit.hdr.way = loc_head.way;
     loc_flit.hdr.mshr = loc_head.mshr;
     loc_flit.hdr.fill = loc_head.fill;
-    loc_flit.hdr.bank = cm_bank_t'(BANK);
+    loc_flit.hdr.bank = bank_i;
     loc_flit.hdr.valid_line = loc_head.valid_line;
     loc_flit.hdr.state = loc_head.state;
     loc_flit.hdr.dirty = loc_head.dirty;
@@ -292,22 +299,22 @@ module cm_bank_tx
 
     credit_flit = '0;
     credit_flit.hdr.cls = CLASS_RSP;
-    credit_flit.hdr.dst = LOCATOR;
-    credit_flit.hdr.src = SOURCE;
+    credit_flit.hdr.dst = locator_ep;
+    credit_flit.hdr.src = self_ep;
     credit_flit.hdr.op = OP_CREDIT;
     credit_flit.hdr.addr = credit_addr_q;
-    credit_flit.hdr.bank = cm_bank_t'(BANK);
+    credit_flit.hdr.bank = bank_i;
     credit_flit.hdr.credit = CREDIT_BANK_CMD;
     credit_flit.hdr.last = 1'b1;
 
     parity_flit = '0;
     parity_flit.hdr.cls = CLASS_RSP;
-    parity_flit.hdr.dst = LOCATOR;
-    parity_flit.hdr.src = SOURCE;
+    parity_flit.hdr.dst = locator_ep;
+    parity_flit.hdr.src = self_ep;
     parity_flit.hdr.op = OP_PARITY_ERR;
     parity_flit.hdr.addr = pending_addr_q;
     parity_flit.hdr.way = pending_way_q;
-    parity_flit.hdr.bank = cm_bank_t'(BANK);
+    parity_flit.hdr.bank = bank_i;
     parity_flit.hdr.last = 1'b1;
   end
 
@@ -370,11 +377,11 @@ module cm_bank_tx
   always_comb begin
     req_flit_o = '0;
     req_flit_o.hdr.cls = CLASS_REQ;
-    req_flit_o.hdr.dst = MEMORY;
-    req_flit_o.hdr.src = SOURCE;
+    req_flit_o.hdr.dst = memory_ep;
+    req_flit_o.hdr.src = self_ep;
     req_flit_o.hdr.op = OP_MEM_WRITE;
     req_flit_o.hdr.addr = mem_head.addr;
-    req_flit_o.hdr.bank = cm_bank_t'(BANK);
+    req_flit_o.hdr.bank = bank_i;
     req_flit_o.hdr.beat = mem_beat_q;
     req_flit_o.hdr.last = mem_beat_q;
     req_flit_o.hdr.poison = mem_head.poison[mem_beat_q];

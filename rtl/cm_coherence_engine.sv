@@ -4,12 +4,13 @@ module cm_coherence_engine
   import cm_pkg::*;
   import cm_bank_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 8,
-    parameter int unsigned BANKSET = 0,
-    parameter int unsigned BANK = 0
+    parameter int unsigned NUM_CORES = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input cm_bankset_t bankset_i,
+    input cm_bank_t    bank_i,
 
     input logic      start_i,
     input cm_entry_t start_job_i,
@@ -30,13 +31,16 @@ module cm_coherence_engine
 );
 
   localparam int unsigned COUNT_W = $clog2(3 * MAX_CORES + 1);
-  localparam cm_ep_t SOURCE = ep_bank(cm_bank_t'(BANK), cm_bankset_t'(BANKSET), NUM_CORES);
 
   typedef logic [COUNT_W-1:0] count_t;
 
   function automatic count_t targets(input cm_sharers_t vector);
     return count_t'($countones(vector));
   endfunction
+
+  cm_ep_t self_ep;
+
+  assign self_ep = ep_bank(bank_i, bankset_i, NUM_CORES);
 
   logic        [ENTRIES-1:0] busy_q;
   cm_laddr_t                 addr_q        [ENTRIES];
@@ -118,7 +122,7 @@ module cm_coherence_engine
     flit_d = '0;
     flit_d.hdr.cls = CLASS_SNP;
     flit_d.hdr.dst = ep_core(send_core);
-    flit_d.hdr.src = SOURCE;
+    flit_d.hdr.src = self_ep;
     flit_d.hdr.addr = addr_q[grant_job];
     flit_d.hdr.core = send_core;
     flit_d.hdr.last = 1'b1;

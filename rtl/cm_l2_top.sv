@@ -282,11 +282,12 @@ module cm_l2_top
             .NUM_CORES   (NUM_CORES),
             .NUM_BANKSETS(NUM_BANKSETS),
             .BANK_KB     (BANK_KB),
-            .BANKSET     (bankset),
-            .BANK        (core)
+            .HUB         (1'b0)
         ) u_bank (
             .clk_i              (clk_i),
             .rst_ni             (rst_n),
+            .bankset_i          (cm_bankset_t'(bankset)),
+            .bank_i             (cm_bank_t'(core)),
             .ep_tx_valid_o      (tx_valid),
             .ep_tx_flit_o       (tx_flit),
             .ep_tx_ready_i      (tx_ready),
@@ -327,11 +328,12 @@ module cm_l2_top
           .NUM_CORES   (NUM_CORES),
           .NUM_BANKSETS(NUM_BANKSETS),
           .BANK_KB     (BANK_KB),
-          .BANKSET     (bankset),
-          .BANK        (NUM_CORES)
+          .HUB         (1'b1)
       ) u_hub (
           .clk_i              (clk_i),
           .rst_ni             (rst_n),
+          .bankset_i          (cm_bankset_t'(bankset)),
+          .bank_i             (cm_bank_t'(NUM_CORES)),
           .ep_tx_valid_o      (hub_tx_valid[bankset]),
           .ep_tx_flit_o       (hub_tx_flit[bankset]),
           .ep_tx_ready_i      (hub_tx_ready[bankset]),

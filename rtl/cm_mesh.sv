@@ -130,6 +130,16 @@ module cm_mesh
       assign port_out_credit[port] = out_credit[router][port];
     end
 
+    // slots of the router arrays beyond this router's ports
+    for (genvar port = PORTS; port < MAX_PORTS; port++) begin : g_unused
+      assign in_valid[router][port] = 1'b0;
+      assign in_flit[router][port] = '0;
+      assign in_credit[router][port] = '0;
+      assign out_valid[router][port] = 1'b0;
+      assign out_flit[router][port] = '0;
+      assign out_credit[router][port] = '0;
+    end
+
     cm_router #(
         .NUM_LOCAL(LOCALS),
         .LOCAL_BYPASS(is_center(cm_router_t'(router)))

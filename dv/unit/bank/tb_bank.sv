@@ -65,11 +65,12 @@ module tb_bank;
       .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS),
       .BANK_KB     (BANK_KB),
-      .BANKSET     (BANKSET),
-      .BANK        (0)
+      .HUB         (1'b0)
   ) u_yard (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .bankset_i          (cm_bankset_t'(BANKSET)),
+      .bank_i             (cm_bank_t'(0)),
       .ep_tx_valid_o      (yard_tx_valid),
       .ep_tx_flit_o       (yard_tx_flit),
       .ep_tx_ready_i      (yard_tx_ready),
@@ -89,11 +90,12 @@ module tb_bank;
       .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS),
       .BANK_KB     (BANK_KB),
-      .BANKSET     (BANKSET),
-      .BANK        (HUB)
+      .HUB         (1'b1)
   ) u_hub (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .bankset_i          (cm_bankset_t'(BANKSET)),
+      .bank_i             (cm_bank_t'(HUB)),
       .ep_tx_valid_o      (hub_tx_valid),
       .ep_tx_flit_o       (hub_tx_flit),
       .ep_tx_ready_i      (hub_tx_ready),
