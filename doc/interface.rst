@@ -467,7 +467,9 @@ Write responses can also return in any order. The memory must store the WUSER bi
 return it as RUSER when the beat is read.
 
 A read with SLVERR or DECERR on either beat fills the line with both beats poisoned and is
-logged. A write with SLVERR or DECERR is logged and raises the interrupt, and the written data is
+logged. Memory still holds the line, so a clean line filled this way is not written back when it
+is evicted, and a later fill reads memory again. Data that a core returns dirty is written back
+with its poison bits. A write with SLVERR or DECERR is logged and raises the interrupt, and the written data is
 lost. EXOKAY cannot occur, because no exclusive access is issued.
 
 The block never issues any of the following.

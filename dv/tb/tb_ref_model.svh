@@ -1,0 +1,280 @@
+typedef struct {
+  longint unsigned cycle;
+  tb_line_t value;
+} tb_version_t;
+
+class tb_ref_model;
+  tb_config cfg;
+  tb_memory memory;
+
+  // current value of every line touched since the last reset, and its recent versions
+  tb_line_t shadow[tb_addr_t];
+  tb_version_t history[tb_addr_t][$];
+  int unsigned history_depth = 64;
+
+  // lines that an injected error or an AXI read error may poison
+  bit poison_allowed[tb_addr_t];
+  // lines whose write-back failed on AXI and whose next refill brings the old memory data
+  bit write_lost[tb_addr_t];
+  bit touched[tb_addr_t];
+
+  // L1 holders per line, checked at the end of each cycle
+  bit [MAX_CORES-1:0] holders_s[tb_addr_t];
+  bit [MAX_CORES-1:0] holders_e[tb_addr_t];
+  bit [MAX_CORES-1:0] holders_m[tb_addr_t];
+  bit changed[tb_addr_t];
+
+  longint unsigned data_checks;
+  longint unsigned poison_seen;
+  longint unsigned stores;
+
+  function new(tb_config cfg, tb_memory memory);
+    this.cfg = cfg;
+    this.memory = memory;
+  endfunction
+
+  function tb_line_t current(tb_addr_t addr);
+    if (shadow.exists(addr)) return shadow[addr];
+    return memory.read(addr);
+  endfunction
+
+  local function void open_line(tb_addr_t addr);
+    tb_version_t version;
+    if (shadow.exists(addr)) return;
+    shadow[addr]  = memory.read(addr);
+    version.cycle = 0;
+    version.value = shadow[addr];
+    history[addr].push_back(version);
+  endfunction
+
+  local function void set_value(tb_addr_t addr, tb_line_t value);
+    tb_version_t version;
+    open_line(addr);
+    shadow[addr]  = value;
+    version.cycle = tb_cycle;
+    version.value = value;
+    history[addr].push_back(version);
+    if (history[addr].size() > history_depth) void'(history[addr].pop_front());
+  endfunction
+
+  function void touch(tb_addr_t addr);
+    touched[addr] = 1;
+    open_line(addr);
+  endfunction
+
+  // a store by an L1 that holds the line in M
+  function void store(int unsigned core, tb_addr_t addr, int unsigned word, bit [63:0] value);
+    tb_line_t line;
+    if (!holders_m.exists(addr) || holders_m[addr] != (1 << core)) begin
+      tb_fail($sformatf("core %0d stores line %h without holding it alone in M", core, addr));
+    end
+    line = current(addr);
+    line.data[64*word+:64] = value;
+    set_value(addr, line);
+    stores++;
+  endfunction
+
+  // a beat seen poisoned for the first time is accepted only where an error was injected
+  local function void accept_poison(tb_addr_t addr, tb_line_t seen, string context_text);
+    tb_line_t line;
+    line = current(addr);
+    for (int beat = 0; beat < 2; beat++) begin
+      if (seen.poison[beat] && !line.poison[beat]) begin
+        if (!poison_allowed.exists(addr)) begin
+          tb_fail(
+              $sformatf(
+              "%s: beat %0d of line %h poisoned with no error on the line", context_text, beat, addr
+              ));
+        end
+        line.poison[beat] = 1'b1;
+        set_value(addr, line);
+        poison_seen++;
+      end
+    end
+  endfunction
+
+  // data delivered to a core with a grant of S, E or M is the current value, and with a grant of
+  // I any value the line held since the request was accepted
+  function void check_delivery(int unsigned core, tb_addr_t addr, tb_line_t seen, cm_mesi_e grant,
+                               longint unsigned accept_cycle, string context_text);
+    data_checks++;
+    open_line(addr);
+    accept_poison(addr, seen, context_text);
+    if (grant != MESI_I) begin
+      if (!tb_line_match(shadow[addr], seen)) begin
+        tb_fail($sformatf(
+                "%s: core %0d line %h grant %s data %s expected %s",
+                context_text,
+                core,
+                addr,
+                tb_mesi_name(
+                    grant
+                ),
+                tb_line_str(
+                    seen
+                ),
+                tb_line_str(
+                    shadow[addr]
+                )
+                ));
+      end
+      return;
+    end
+    for (int index = history[addr].size() - 1; index >= 0; index--) begin
+      if (tb_line_match(history[addr][index].value, seen)) return;
+      if (history[addr][index].cycle <= accept_cycle) break;
+    end
+    tb_fail($sformatf(
+            "%s: core %0d line %h grant I data %s matches no value since cycle %0d",
+            context_text,
+            core,
+            addr,
+            tb_line_str(
+                seen
+            ),
+            accept_cycle
+            ));
+  endfunction
+
+  // a valid L1 copy always equals the current value
+  function void check_copy(int unsigned core, tb_addr_t addr, tb_line_t copy, string context_text);
+    data_checks++;
+    if (!tb_line_match(current(addr), copy) || copy.poison != current(addr).poison) begin
+      tb_fail($sformatf(
+              "%s: core %0d copy of line %h is %s, current %s",
+              context_text,
+              core,
+              addr,
+              tb_line_str(
+                  copy
+              ),
+              tb_line_str(
+                  current(addr)
+              )
+              ));
+    end
+  endfunction
+
+  // an AXI read is issued only while no cache level holds the line, so memory is current
+  function void mem_read(tb_addr_t addr, tb_line_t stored, bit error);
+    tb_line_t line;
+    if (write_lost.exists(addr)) begin
+      set_value(addr, stored);
+      write_lost.delete(addr);
+    end else if (!tb_line_match(
+            current(addr), stored
+        ) || stored.poison != current(
+            addr
+        ).poison) begin
+      tb_fail($sformatf(
+              "AXI read of line %h finds %s in memory, current value %s",
+              addr,
+              tb_line_str(
+                  stored
+              ),
+              tb_line_str(
+                  current(addr)
+              )
+              ));
+    end
+    if (error) begin
+      poison_allowed[addr] = 1'b1;
+      line = current(addr);
+      line.poison = 2'b11;
+      set_value(addr, line);
+    end
+  endfunction
+
+  // every write-back carries a value that the line held
+  function void mem_write(tb_addr_t addr, tb_line_t written);
+    tb_line_t line;
+    open_line(addr);
+    if ((written.poison & ~current(addr).poison) != 0) begin
+      if (!poison_allowed.exists(addr)) begin
+        tb_fail($sformatf("AXI write of line %h is poisoned with no error on the line", addr));
+      end
+      line = current(addr);
+      line.poison |= written.poison;
+      set_value(addr, line);
+      return;
+    end
+    foreach (history[addr][index]) begin
+      tb_line_t expected;
+      expected = history[addr][index].value;
+      if (tb_line_match(expected, written) && written.poison == expected.poison) return;
+    end
+    tb_fail($sformatf(
+            "AXI write of line %h carries %s, a value the line never held (current %s)",
+            addr,
+            tb_line_str(
+                written
+            ),
+            tb_line_str(
+                current(addr)
+            )
+            ));
+  endfunction
+
+  function void write_result(tb_addr_t addr, bit okay);
+    if (okay) write_lost.delete(addr);
+    else write_lost[addr] = 1'b1;
+  endfunction
+
+  function void allow_poison(tb_addr_t addr);
+    poison_allowed[addr] = 1'b1;
+  endfunction
+
+  function void l1_state(int unsigned core, tb_addr_t addr, cm_mesi_e state);
+    bit [MAX_CORES-1:0] bit_mask;
+    bit_mask = MAX_CORES'(1) << core;
+    if (!holders_s.exists(addr)) begin
+      holders_s[addr] = '0;
+      holders_e[addr] = '0;
+      holders_m[addr] = '0;
+    end
+    holders_s[addr] &= ~bit_mask;
+    holders_e[addr] &= ~bit_mask;
+    holders_m[addr] &= ~bit_mask;
+    case (state)
+      MESI_S:  holders_s[addr] |= bit_mask;
+      MESI_E:  holders_e[addr] |= bit_mask;
+      MESI_M:  holders_m[addr] |= bit_mask;
+      default: ;
+    endcase
+    changed[addr] = 1'b1;
+  endfunction
+
+  // single writer or many readers
+  function void end_of_cycle();
+    foreach (changed[addr]) begin
+      bit [MAX_CORES-1:0] owners;
+      owners = holders_e[addr] | holders_m[addr];
+      if (!$onehot0(owners) || (owners != 0 && holders_s[addr] != 0)) begin
+        tb_fail($sformatf(
+                "line %h held in S by %b, in E by %b and in M by %b",
+                addr,
+                holders_s[addr],
+                holders_e[addr],
+                holders_m[addr]
+                ));
+      end
+    end
+    changed.delete();
+  endfunction
+
+  function bit [MAX_CORES-1:0] holders(tb_addr_t addr);
+    if (!holders_s.exists(addr)) return '0;
+    return holders_s[addr] | holders_e[addr] | holders_m[addr];
+  endfunction
+
+  // the block loses its contents, and the value of every line restarts from memory
+  function void reset();
+    shadow.delete();
+    history.delete();
+    write_lost.delete();
+    holders_s.delete();
+    holders_e.delete();
+    holders_m.delete();
+    changed.delete();
+  endfunction
+endclass

@@ -1,0 +1,229 @@
+module tb_top;
+  import cm_pkg::*;
+
+  parameter int unsigned NUM_CORES = 8;
+  parameter int unsigned NUM_BANKSETS = 4;
+  parameter int unsigned BANK_KB = 256;
+  parameter int unsigned NUM_MSHRS = 16;
+
+  logic clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  tb_ctrl_if ctrl (.clk_i(clk));
+  tb_core_if core_if[NUM_CORES] (.clk_i(clk));
+  tb_axi_if axi_if[MEM_PORTS] (.clk_i(clk));
+  tb_apb_if apb_if (.clk_i(clk));
+
+  // core ports
+  logic             core_req_valid    [NUM_CORES];
+  logic             core_req_ready    [NUM_CORES];
+  cm_core_req_t     core_req          [NUM_CORES];
+  logic             core_snp_valid    [NUM_CORES];
+  logic             core_snp_ready    [NUM_CORES];
+  cm_core_snp_t     core_snp          [NUM_CORES];
+  logic             core_snp_rsp_valid[NUM_CORES];
+  logic             core_snp_rsp_ready[NUM_CORES];
+  cm_core_snp_rsp_t core_snp_rsp      [NUM_CORES];
+  logic             core_rsp_valid    [NUM_CORES];
+  logic             core_rsp_ready    [NUM_CORES];
+  cm_core_rsp_t     core_rsp          [NUM_CORES];
+  logic             core_wdata_valid  [NUM_CORES];
+  logic             core_wdata_ready  [NUM_CORES];
+  cm_core_wdata_t   core_wdata        [NUM_CORES];
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+    assign core_req_valid[core] = core_if[core].req_valid;
+    assign core_if[core].req_ready = core_req_ready[core];
+    assign core_req[core] = core_if[core].req;
+    assign core_if[core].snp_valid = core_snp_valid[core];
+    assign core_snp_ready[core] = core_if[core].snp_ready;
+    assign core_if[core].snp = core_snp[core];
+    assign core_snp_rsp_valid[core] = core_if[core].snp_rsp_valid;
+    assign core_if[core].snp_rsp_ready = core_snp_rsp_ready[core];
+    assign core_snp_rsp[core] = core_if[core].snp_rsp;
+    assign core_if[core].rsp_valid = core_rsp_valid[core];
+    assign core_rsp_ready[core] = core_if[core].rsp_ready;
+    assign core_if[core].rsp = core_rsp[core];
+    assign core_wdata_valid[core] = core_if[core].wdata_valid;
+    assign core_if[core].wdata_ready = core_wdata_ready[core];
+    assign core_wdata[core] = core_if[core].wdata;
+  end
+
+  // memory ports
+  logic                    m_axi_awvalid[MEM_PORTS];
+  logic                    m_axi_awready[MEM_PORTS];
+  logic [    AXI_ID_W-1:0] m_axi_awid   [MEM_PORTS];
+  logic [  AXI_ADDR_W-1:0] m_axi_awaddr [MEM_PORTS];
+  logic [             7:0] m_axi_awlen  [MEM_PORTS];
+  logic [             2:0] m_axi_awsize [MEM_PORTS];
+  logic [             1:0] m_axi_awburst[MEM_PORTS];
+  logic                    m_axi_awuser [MEM_PORTS];
+  logic                    m_axi_wvalid [MEM_PORTS];
+  logic                    m_axi_wready [MEM_PORTS];
+  logic [  AXI_DATA_W-1:0] m_axi_wdata  [MEM_PORTS];
+  logic [AXI_DATA_W/8-1:0] m_axi_wstrb  [MEM_PORTS];
+  logic                    m_axi_wlast  [MEM_PORTS];
+  logic                    m_axi_wuser  [MEM_PORTS];
+  logic                    m_axi_bvalid [MEM_PORTS];
+  logic                    m_axi_bready [MEM_PORTS];
+  logic [    AXI_ID_W-1:0] m_axi_bid    [MEM_PORTS];
+  logic [             1:0] m_axi_bresp  [MEM_PORTS];
+  logic                    m_axi_arvalid[MEM_PORTS];
+  logic                    m_axi_arready[MEM_PORTS];
+  logic [    AXI_ID_W-1:0] m_axi_arid   [MEM_PORTS];
+  logic [  AXI_ADDR_W-1:0] m_axi_araddr [MEM_PORTS];
+  logic [             7:0] m_axi_arlen  [MEM_PORTS];
+  logic [             2:0] m_axi_arsize [MEM_PORTS];
+  logic [             1:0] m_axi_arburst[MEM_PORTS];
+  logic                    m_axi_rvalid [MEM_PORTS];
+  logic                    m_axi_rready [MEM_PORTS];
+  logic [    AXI_ID_W-1:0] m_axi_rid    [MEM_PORTS];
+  logic [  AXI_DATA_W-1:0] m_axi_rdata  [MEM_PORTS];
+  logic [             1:0] m_axi_rresp  [MEM_PORTS];
+  logic                    m_axi_rlast  [MEM_PORTS];
+  logic                    m_axi_ruser  [MEM_PORTS];
+
+  for (genvar port = 0; port < MEM_PORTS; port++) begin : g_port
+    assign axi_if[port].awvalid = m_axi_awvalid[port];
+    assign m_axi_awready[port] = axi_if[port].awready;
+    assign axi_if[port].awid = m_axi_awid[port];
+    assign axi_if[port].awaddr = m_axi_awaddr[port];
+    assign axi_if[port].awlen = m_axi_awlen[port];
+    assign axi_if[port].awsize = m_axi_awsize[port];
+    assign axi_if[port].awburst = m_axi_awburst[port];
+    assign axi_if[port].awuser = m_axi_awuser[port];
+    assign axi_if[port].wvalid = m_axi_wvalid[port];
+    assign m_axi_wready[port] = axi_if[port].wready;
+    assign axi_if[port].wdata = m_axi_wdata[port];
+    assign axi_if[port].wstrb = m_axi_wstrb[port];
+    assign axi_if[port].wlast = m_axi_wlast[port];
+    assign axi_if[port].wuser = m_axi_wuser[port];
+    assign m_axi_bvalid[port] = axi_if[port].bvalid;
+    assign axi_if[port].bready = m_axi_bready[port];
+    assign m_axi_bid[port] = axi_if[port].bid;
+    assign m_axi_bresp[port] = axi_if[port].bresp;
+    assign axi_if[port].arvalid = m_axi_arvalid[port];
+    assign m_axi_arready[port] = axi_if[port].arready;
+    assign axi_if[port].arid = m_axi_arid[port];
+    assign axi_if[port].araddr = m_axi_araddr[port];
+    assign axi_if[port].arlen = m_axi_arlen[port];
+    assign axi_if[port].arsize = m_axi_arsize[port];
+    assign axi_if[port].arburst = m_axi_arburst[port];
+    assign m_axi_rvalid[port] = axi_if[port].rvalid;
+    assign axi_if[port].rready = m_axi_rready[port];
+    assign m_axi_rid[port] = axi_if[port].rid;
+    assign m_axi_rdata[port] = axi_if[port].rdata;
+    assign m_axi_rresp[port] = axi_if[port].rresp;
+    assign m_axi_rlast[port] = axi_if[port].rlast;
+    assign m_axi_ruser[port] = axi_if[port].ruser;
+  end
+
+  cm_l2_top #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .NUM_MSHRS   (NUM_MSHRS)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (ctrl.rst_n),
+      .core_req_valid_i    (core_req_valid),
+      .core_req_ready_o    (core_req_ready),
+      .core_req_i          (core_req),
+      .core_snp_valid_o    (core_snp_valid),
+      .core_snp_ready_i    (core_snp_ready),
+      .core_snp_o          (core_snp),
+      .core_snp_rsp_valid_i(core_snp_rsp_valid),
+      .core_snp_rsp_ready_o(core_snp_rsp_ready),
+      .core_snp_rsp_i      (core_snp_rsp),
+      .core_rsp_valid_o    (core_rsp_valid),
+      .core_rsp_ready_i    (core_rsp_ready),
+      .core_rsp_o          (core_rsp),
+      .core_wdata_valid_i  (core_wdata_valid),
+      .core_wdata_ready_o  (core_wdata_ready),
+      .core_wdata_i        (core_wdata),
+      .m_axi_awvalid_o     (m_axi_awvalid),
+      .m_axi_awready_i     (m_axi_awready),
+      .m_axi_awid_o        (m_axi_awid),
+      .m_axi_awaddr_o      (m_axi_awaddr),
+      .m_axi_awlen_o       (m_axi_awlen),
+      .m_axi_awsize_o      (m_axi_awsize),
+      .m_axi_awburst_o     (m_axi_awburst),
+      .m_axi_awuser_o      (m_axi_awuser),
+      .m_axi_wvalid_o      (m_axi_wvalid),
+      .m_axi_wready_i      (m_axi_wready),
+      .m_axi_wdata_o       (m_axi_wdata),
+      .m_axi_wstrb_o       (m_axi_wstrb),
+      .m_axi_wlast_o       (m_axi_wlast),
+      .m_axi_wuser_o       (m_axi_wuser),
+      .m_axi_bvalid_i      (m_axi_bvalid),
+      .m_axi_bready_o      (m_axi_bready),
+      .m_axi_bid_i         (m_axi_bid),
+      .m_axi_bresp_i       (m_axi_bresp),
+      .m_axi_arvalid_o     (m_axi_arvalid),
+      .m_axi_arready_i     (m_axi_arready),
+      .m_axi_arid_o        (m_axi_arid),
+      .m_axi_araddr_o      (m_axi_araddr),
+      .m_axi_arlen_o       (m_axi_arlen),
+      .m_axi_arsize_o      (m_axi_arsize),
+      .m_axi_arburst_o     (m_axi_arburst),
+      .m_axi_rvalid_i      (m_axi_rvalid),
+      .m_axi_rready_o      (m_axi_rready),
+      .m_axi_rid_i         (m_axi_rid),
+      .m_axi_rdata_i       (m_axi_rdata),
+      .m_axi_rresp_i       (m_axi_rresp),
+      .m_axi_rlast_i       (m_axi_rlast),
+      .m_axi_ruser_i       (m_axi_ruser),
+      .paddr_i             (apb_if.paddr),
+      .psel_i              (apb_if.psel),
+      .penable_i           (apb_if.penable),
+      .pwrite_i            (apb_if.pwrite),
+      .pwdata_i            (apb_if.pwdata),
+      .pstrb_i             (apb_if.pstrb),
+      .pprot_i             (apb_if.pprot),
+      .prdata_o            (apb_if.prdata),
+      .pready_o            (apb_if.pready),
+      .pslverr_o           (apb_if.pslverr),
+      .irq_o               (ctrl.irq),
+      .init_done_o         (ctrl.init_done)
+  );
+
+  virtual tb_core_if core_vif[NUM_CORES];
+  virtual tb_axi_if  axi_vif [MEM_PORTS];
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_vif
+    initial core_vif[core] = core_if[core];
+  end
+
+  for (genvar port = 0; port < MEM_PORTS; port++) begin : g_axi_vif
+    initial axi_vif[port] = axi_if[port];
+  end
+
+  initial begin
+    tb_pkg::tb_config cfg;
+    tb_pkg::tb_env env;
+    string test_name;
+    longint unsigned seed;
+
+    // a falling edge before the first clock edge resets every flop asynchronously
+    ctrl.rst_n = 1'b1;
+    #1;
+    ctrl.rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("test %s seed %0d cores %0d banksets %0d bank %0d KiB mshrs %0d", test_name, seed,
+             NUM_CORES, NUM_BANKSETS, BANK_KB, NUM_MSHRS);
+    cfg = new(NUM_CORES, NUM_BANKSETS, BANK_KB, NUM_MSHRS, seed);
+    env = new(cfg, apb_if, ctrl);
+    foreach (core_vif[core]) env.attach_core(core_vif[core]);
+    foreach (axi_vif[port]) env.attach_memory(axi_vif[port]);
+    fork
+      env.run();
+    join_none
+    tb_tests_pkg::run_test(test_name, env);
+  end
+
+endmodule

@@ -1,0 +1,202 @@
+// uncontended read hits in the own yard and in the hub, for every core
+class tb_test_latency extends tb_test;
+  localparam int unsigned YARD_TARGET = 10;
+  localparam int unsigned HUB_TARGET = 14;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task measure(int unsigned core, tb_addr_t addr, cm_served_e served, output int unsigned latency);
+    tb_op op;
+    tb_request request;
+    make_resident(addr, core);
+    env.wait_cycles(50);
+    do_load(core, addr, op);
+    request = op.last_request();
+    expect_true(request.served == served, $sformatf(
+                "core %0d line %h served from %s", core, addr, tb_served_name(request.served)));
+    latency = int'(request.first_beat_cycle - request.accept_cycle);
+    do_evict(core, addr, op);
+  endtask
+
+  task body();
+    int unsigned worst_yard;
+    int unsigned worst_hub;
+    disable_migration();
+    worst_yard = 0;
+    worst_hub  = 0;
+    for (int core = 0; core < cfg.num_cores; core++) begin
+      int unsigned yard;
+      int unsigned hub;
+      measure(core, fresh_line(core), SERVED_YARD, yard);
+      measure(core, fresh_line(cfg.num_cores), SERVED_HUB, hub);
+      $display("latency: core %0d yard hit %0d cycles, hub hit %0d cycles", core, yard, hub);
+      if (yard > worst_yard) worst_yard = yard;
+      if (hub > worst_hub) worst_hub = hub;
+    end
+    $display(
+        "latency: worst yard hit %0d cycles (target %0d), worst hub hit %0d cycles (target %0d)",
+        worst_yard, YARD_TARGET, worst_hub, HUB_TARGET);
+    expect_true(worst_yard <= YARD_TARGET, "yard hit latency target missed");
+    expect_true(worst_hub <= HUB_TARGET, "hub hit latency target missed");
+  endtask
+endclass
+
+// every core streams misses over its own aligned region against a fixed 50-cycle memory
+class tb_test_bandwidth extends tb_test;
+  localparam int unsigned TARGET_PERCENT = 85;
+  int unsigned lines_per_core = 1500;
+  int unsigned warmup = 1500;
+  int unsigned window = 6000;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.fixed_latency = 1;
+    cfg.l1_lines = 1 << 30;
+    cfg.max_outstanding = 64;
+  endfunction
+
+  task body();
+    bit missed;
+    for (int core = 0; core < cfg.num_cores; core++) begin
+      for (int unsigned index = 0; index < lines_per_core; index++) begin
+        void'(agent(core).load((tb_addr_t'(core + 1) << 22) + tb_addr_t'(index)));
+      end
+    end
+    env.wait_cycles(warmup);
+    foreach (env.memories[port]) env.memories[port].start_window();
+    env.wait_cycles(window);
+    foreach (env.memories[port]) env.memories[port].stop_window();
+    missed = 0;
+    foreach (env.memories[port]) begin
+      real occupancy;
+      occupancy = 100.0 * real'(env.memories[port].window_beats) /
+          real'(env.memories[port].window_cycles);
+      $display("bandwidth: port %0d read data occupancy %0.1f%% over %0d cycles (target %0d%%)",
+               port, occupancy, env.memories[port].window_cycles, TARGET_PERCENT);
+      if (occupancy < real'(TARGET_PERCENT)) missed = 1;
+    end
+    foreach (env.agents[core]) begin
+      expect_true(env.agents[core].op_queue.size() != 0 || env.agents[core].in_flight() != 0,
+                  $sformatf("core %0d ran out of misses inside the window", core));
+    end
+    env.wait_idle(400000);
+    expect_true(!missed, "memory bandwidth target missed");
+  endtask
+endclass
+
+// all cores send ReadUnique to one line at once
+class tb_test_bounded_wait extends tb_test;
+  localparam int unsigned BOUND = 600;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int unsigned worst;
+    disable_migration();
+    worst = 0;
+    for (int round = 0; round < 3; round++) begin
+      tb_addr_t addr;
+      tb_op ops[$];
+      tb_op op;
+      addr = fresh_line((round * 4) % (cfg.num_cores + 1));
+      if (round == 1) make_resident(addr, 0);
+      if (round == 2) do_store(3, addr, op);
+      for (int core = 0; core < cfg.num_cores; core++) begin
+        ops.push_back(agent(core).store(addr, TB_PREFER_READ_UNIQUE));
+      end
+      foreach (ops[index]) env.wait_op(ops[index]);
+      env.wait_idle();
+      foreach (ops[index]) begin
+        foreach (ops[index].requests[attempt]) begin
+          tb_request   request;
+          int unsigned latency;
+          request = ops[index].requests[attempt];
+          latency = int'(request.done_cycle - request.accept_cycle);
+          if (latency > worst) worst = latency;
+          if (latency > BOUND) begin
+            $display("bounded wait: %s took %0d cycles", request.describe(), latency);
+          end
+        end
+      end
+      env.drain();
+    end
+    $display("bounded wait: worst ReadUnique completion %0d cycles with %0d cores (bound %0d)",
+             worst, cfg.num_cores, BOUND);
+    expect_true(worst <= BOUND, "bounded wait target missed");
+    env.read_back();
+  endtask
+endclass
+
+// back-to-back hits to one hub sub-bank
+class tb_test_hub_throughput extends tb_test;
+  localparam int unsigned LINES_PER_CORE = 16;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.l1_lines = 2 * LINES_PER_CORE;
+  endfunction
+
+  function real steady_rate(tb_op ops[$]);
+    longint unsigned done[$];
+    int unsigned low;
+    int unsigned high;
+    foreach (ops[index]) done.push_back(ops[index].last_request().done_cycle);
+    done.sort();
+    low  = done.size() / 8;
+    high = done.size() - 1 - done.size() / 8;
+    return real'(high - low) / real'(done[high] - done[low]);
+  endfunction
+
+  task body();
+    tb_addr_t lines[MAX_CORES][$];
+    tb_op evicts[$];
+    tb_op loads[$];
+    real evict_rate;
+    real load_rate;
+    disable_migration();
+    for (int core = 0; core < cfg.num_cores; core++) begin
+      while (lines[core].size() < LINES_PER_CORE) begin
+        tb_addr_t addr;
+        addr = fresh_line(cfg.num_cores);
+        if (geometry.bankset(addr) == 1 && geometry.subbank(addr) == 2) begin
+          lines[core].push_back(addr);
+          void'(agent(core).load(addr));
+        end
+      end
+    end
+    env.wait_idle();
+    env.wait_cycles(100);
+    for (int core = 0; core < cfg.num_cores; core++) begin
+      foreach (lines[core][index])
+      evicts.push_back(agent(core).evict(lines[core][index], TB_PREFER_EVICT));
+    end
+    env.wait_idle();
+    foreach (evicts[index]) begin
+      expect_true(evicts[index].requests.size() == 1, $sformatf(
+                  "line %h was not held for its Evict", evicts[index].addr));
+      expect_true(evicts[index].last_request().served == SERVED_HUB, "Evict not served by the hub");
+    end
+    env.wait_cycles(100);
+    for (int core = 0; core < cfg.num_cores; core++) begin
+      foreach (lines[core][index]) loads.push_back(agent(core).load(lines[core][index]));
+    end
+    env.wait_idle();
+    evict_rate = steady_rate(evicts);
+    load_rate  = steady_rate(loads);
+    $display("hub throughput: %0d Evict hits to one sub-bank at %0.2f per cycle (target 0.95)",
+             evicts.size(), evict_rate);
+    $display("hub throughput: %0d ReadShared hits to one sub-bank at %0.2f per cycle",
+             loads.size(), load_rate);
+    expect_true(evict_rate >= 0.95, "hub sub-bank does not accept a request every cycle");
+  endtask
+endclass

@@ -1,0 +1,111 @@
+package tb_tests_pkg;
+  import cm_pkg::*;
+  import cm_reg_pkg::*;
+  import tb_pkg::*;
+
+  `include "tb_test.svh"
+  `include "tb_test_random.svh"
+  `include "tb_test_states.svh"
+  `include "tb_test_races.svh"
+  `include "tb_test_reset.svh"
+  `include "tb_test_alias.svh"
+  `include "tb_test_targets.svh"
+  `include "tb_test_errors.svh"
+  `include "tb_test_regs.svh"
+
+  task automatic run_test(string name, tb_env env);
+    tb_test test;
+    case (name)
+      "smoke": begin
+        tb_test_smoke smoke = new(env);
+        test = smoke;
+      end
+      "random": begin
+        tb_test_random random = new(env);
+        test = random;
+      end
+      "states": begin
+        tb_test_states selected = new(env);
+        test = selected;
+      end
+      "upgrade_race": begin
+        tb_test_upgrade_race selected = new(env);
+        test = selected;
+      end
+      "probe_race": begin
+        tb_test_probe_race selected = new(env);
+        test = selected;
+      end
+      "silent_victim": begin
+        tb_test_silent_victim selected = new(env);
+        test = selected;
+      end
+      "writeback_hit": begin
+        tb_test_writeback_hit selected = new(env);
+        test = selected;
+      end
+      "reset_traffic": begin
+        tb_test_reset_traffic selected = new(env);
+        test = selected;
+      end
+      "reset_first_cycle": begin
+        tb_test_reset_first_cycle selected = new(env);
+        test = selected;
+      end
+      "alias": begin
+        tb_test_alias selected = new(env);
+        test = selected;
+      end
+      "latency": begin
+        tb_test_latency selected = new(env);
+        test = selected;
+      end
+      "bandwidth": begin
+        tb_test_bandwidth selected = new(env);
+        test = selected;
+      end
+      "bounded_wait": begin
+        tb_test_bounded_wait selected = new(env);
+        test = selected;
+      end
+      "hub_throughput": begin
+        tb_test_hub_throughput selected = new(env);
+        test = selected;
+      end
+      "poison_axi": begin
+        tb_test_poison_axi selected = new(env);
+        test = selected;
+      end
+      "poison_inject": begin
+        tb_test_poison_inject selected = new(env);
+        test = selected;
+      end
+      "ecc_correct": begin
+        tb_test_ecc_correct selected = new(env);
+        test = selected;
+      end
+      "tag_parity": begin
+        tb_test_tag_parity selected = new(env);
+        test = selected;
+      end
+      "axi_errors": begin
+        tb_test_axi_errors selected = new(env);
+        test = selected;
+      end
+      "regs": begin
+        tb_test_regs selected = new(env);
+        test = selected;
+      end
+      "counters": begin
+        tb_test_counters selected = new(env);
+        test = selected;
+      end
+      "maintenance": begin
+        tb_test_maintenance selected = new(env);
+        test = selected;
+      end
+      default: tb_fail($sformatf("unknown test %s", name));
+    endcase
+    test.run();
+  endtask
+endpackage
