@@ -1,0 +1,79 @@
+# Comoe-L2
+
+Comoe-L2 is an inclusive, non-uniform shared L2 cache for a cluster of up to eight cores, written
+in SystemVerilog. The default build holds 9 MiB in 36 banks of 256 KiB (16 ways, 64-byte lines).
+Every address belongs to one of four banksets. A bankset has a yard bank beside each core and a
+hub bank in the center of a 4x4 mesh, and a locator that knows where each of its lines lives.
+Every tag holds the line's MESI state, an 8-bit sharer vector and a dirty bit. Memory is reached
+through two 256-bit AXI4 masters, and software sees the block through an APB4 register file.
+
+```
+        x=0            x=1              x=2              x=3
+ y=0  [mem port 0]---[core 0 + yard]---[core 1 + yard]---[maintenance]
+           |               |                |                 |
+ y=1  [core 7 + yard]--[center]---------[center]--------[core 2 + yard]
+           |               |  \  hub    /   |                 |
+           |               |   banks 0-3    |                 |
+           |               |   locators 0-3 |                 |
+ y=2  [core 6 + yard]--[center]---------[center]--------[core 3 + yard]
+           |               |                |                 |
+ y=3  [spare]-----------[core 5 + yard]--[core 4 + yard]---[mem port 1]
+```
+
+Each edge node holds a core port adapter and that core's yard banks, which it reaches over a local
+path. The four center routers share a hub switch that joins them to the hub banks and the
+locators, so every hub bank is one mesh hop from every core.
+
+## Features
+
+- Near probe of the requester's yard bank and the bankset's hub bank in the same cycle, then the
+  bankset locator, which forwards to the holding bank or starts a fill.
+- MESI directory in every tag with Invalidate and Downgrade snoops, in-order responses per core
+  from a 32-entry reorder buffer, and the snoop/response ordering table of the core port.
+- Per-line FIFO conflict queue and 4 to 16 miss-status registers per locator.
+- SECDED (72,64) on data with poison stored as a reserved check pattern, parity on tags with
+  eviction as poisoned, poison carried on every data beat and on the AXI USER signals.
+- Two AXI4 masters with 32 outstanding reads each, a 16-entry write-back buffer each and
+  read-after-write checks against buffered and issued writes.
+- APB4 registers with identification, build parameters, error logs, error injection, interrupt
+  and per-core hit-location and latency counters.
+
+The documents in `doc/` are the specification: architecture, interface, protocol, registers,
+verification plan, design review and known issues.
+
+## Building and testing
+
+The flow needs Verilator 5.052, slang, Yosys with `read_slang` and Verible on the PATH, and GNU
+make. The protocol models need rumur (Debian package `rumur`).
+
+```
+make lint test elab
+```
+
+This is the test command that CI runs (through `.ci/run`).
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default and the small build of `cm_l2_top` |
+| `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
+| `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
+| `make model` | the Murphi protocol models in `model/` |
+| `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv` against their tests |
+| `make format` | Verible formatting of `rtl/` and `dv/` |
+
+| build | NUM_CORES | NUM_BANKSETS | BANK_KB | NUM_MSHRS |
+|---|---|---|---|---|
+| default | 8 | 4 | 256 | 16 |
+| small (`make pnr`) | 4 | 2 | 32 | 16 |
+
+## Measured results
+
+Results are listed with the target that measured them.
+
+| result | measured | target | measured by |
+|---|---|---|---|
+
+## Status
+
+See `doc/known_issues.rst` for every test that fails, every target not met and every feature not
+yet built.
