@@ -28,7 +28,7 @@ Architecture
        checked against the migration slots and miss-status registers and cancels a matching
        migration. A bank never chooses a locked way, and a Lock that does not find its line valid
        and unlocked is answered with Nack.
-     - none yet
+     - none yet, because migration is not built
    * - R2
      - A core's near probe to its yard waits in the yard's queue while the line, just served from
        the hub, moves from the hub into that yard. The delayed probe hits again and grants M a
@@ -36,7 +36,7 @@ Architecture
      - critical
      - The line is fenced before it leaves its bank, so the adapter flushes its near probes for
        the line first (extended to every departure by P3).
-     - none yet
+     - none yet, because migration is not built
    * - R3
      - A victim whose L2 dirty bit is clear, but whose L1 owner holds it in E and has written it,
        is reported clean. Its write-back credit is reused, and the back-invalidation then returns
@@ -44,27 +44,27 @@ Architecture
      - critical
      - A write-back credit returns early only for an invalid victim, or with a VictimDone that
        reports no write-back. Otherwise it returns when the data leaves the buffer.
-     - none yet
+     - top-level test ``silent_victim``, bank unit test
    * - R4
      - A read served from the write-back buffer returns its fill while the Allocate waits behind a
        blocked command. The fill has nowhere to go and the line hangs.
      - critical
      - Every bank has fill buffers credited by the locator. Allocate and fill data carry the fill
        id, and either may arrive first.
-     - none yet
+     - top-level test ``writeback_hit``, bank unit test (fill before Allocate)
    * - R5
      - A move into an empty way leaves the source slot locked. Sixteen such moves lock a whole set,
        and the next Allocate to it waits forever.
      - major
      - A move with no victim sends Release, which invalidates and unlocks the source slot.
-     - none yet
+     - none yet, because migration is not built
    * - R6
      - With three banksets, bits [7:6] take four values, so two addresses share one bankset, set
        and tag.
      - critical
      - The bankset is the line address modulo 3, computed by a constant reduction, and the tag
        keeps bits [7:6].
-     - none yet
+     - top-level test ``alias_three``
    * - R7
      - A poisoned line granted M comes back through a Downgrade or a WriteBack without a poison
        bit and is later returned clean.
@@ -72,7 +72,7 @@ Architecture
      - Every data beat carries a poison bit in both directions of the core port. Poison is stored
        as a reserved check-bit pattern, carried through every buffer and the AXI USER bits, and
        returned by the L1s with any data it came with.
-     - none yet
+     - top-level tests ``poison_axi`` and ``poison_inject``
    * - R8
      - A flipped tag bit makes a forwarded request retry forever, or sends a dirty victim to the
        wrong address.
@@ -80,34 +80,35 @@ Architecture
      - Forwards and commands name the way. The bank reports the error, and the locator evicts the
        way as poisoned with the address from its own parity-protected table and an Invalidate to
        every core.
-     - none yet
+     - top-level test ``tag_parity``, bank and locator unit tests
    * - R9
      - After a reset of the block alone, L1s keep lines in M, so a second writer appears. Memory
        data for a read issued before the reset can match a reused AXI ID.
      - critical
      - The reset covers the coherence domain. The L1s and the AXI slave are reset with the block,
        and requests outstanding at reset are never answered.
-     - none yet
+     - top-level tests ``reset_traffic`` and ``reset_first_cycle``
    * - R10
      - Two fill flits and a FillSent flit per line through one local port cap a memory port at
        67%, and each center router's single local port must carry about 1.3 flits per cycle.
      - critical
      - Two local ports per memory interface and per center router, and FillSent on a registered
        sideband.
-     - none yet
+     - top-level test ``bandwidth`` (target missed, see Known Issues)
    * - R11
      - With write-back credits held until the B response, a store stream with dirty victims keeps
        memory only about 40% busy.
      - major
      - Buffer data is freed after its last W beat, and a write tracker keeps the address until the
        B response for the read-after-write check. Credits return as in R3.
-     - none yet
+     - memory interface unit test (read-after-write and replacement); no streaming test with dirty
+       victims yet
    * - R12
      - A static-bank table indexed by tag bits alone maps the aligned streams of all cores to one
        bank number, so every fill lands on one edge router.
      - major
      - The table is indexed by tag bits XOR the low set-index bits.
-     - none yet
+     - top-level test ``bandwidth`` with aligned per-core streams
    * - R13
      - Two near-probe flits through one port, a register stage in the switch and an input stage in
        the bank add three cycles, and one of the two hit-latency targets is missed.
@@ -115,7 +116,7 @@ Architecture
      - The adapter reaches its yard banks over a local path, tag read and compare share one cycle,
        an idle bank passes a request straight to its macros, and the switch decodes in the cycle
        before the tag macro registers the address. The budget is 6 of 10 and 13 of 14 cycles.
-     - none yet
+     - top-level test ``latency``
    * - R14
      - Two data rows per line and a tag write on every hit each halve the rate of a one-port
        macro, so a hub sub-bank cannot accept one request per cycle.
@@ -123,7 +124,7 @@ Architecture
      - The beats of a line sit in separate macro columns read together, address tags are written
        only on install, eviction and move, and the directory fields that change on hits live in
        1R1W register files or flops.
-     - none yet
+     - top-level test ``hub_throughput`` (target missed, see Known Issues)
 
 Unit protocol
 -------------
@@ -145,14 +146,14 @@ Unit protocol
      - critical
      - The snoop answer carries ``keep``, and the bank clears the sharer bit when it is 0. The
        adapter sets ``keep`` from the lowered grant.
-     - none yet
+     - bank unit test; no top-level test yet
    * - P2
      - A miss-status register number is reused while the fill data of its previous use is still in
        the mesh, and the new allocation installs the wrong line.
      - critical
      - Allocate, Read and fill data carry a fill-buffer id, which is freed only after the line is
        installed.
-     - none yet
+     - bank unit test (fill ids, fill before and after Allocate); no top-level test yet
    * - P3
      - A near probe held up in a queue hits a second time after its line was evicted and refilled
        into the core's other near bank.
@@ -160,27 +161,27 @@ Unit protocol
      - Every departure of a valid line fences the adapters that near-probe its bank (the yard
        bank's core, or every core for the hub), and the adapter retires a request only after both
        near answers.
-     - none yet
+     - top-level test ``probe_race``
    * - P4
      - The Invalidate of a parity eviction waits at the adapter behind the read that found the
        error, while that read waits at the locator behind the eviction.
      - critical
      - The Invalidate travels in the response class behind the bank's earlier answers
        (OP_INV_ORDERED), and the adapter delivers it at once when its request has no answer yet.
-     - none yet
+     - top-level test ``tag_parity``
    * - P5
      - Write-back credits leak when a victim owned in E proves clean, and when a write-back
        replaces data still in the buffer.
      - critical
      - The credit returns with VictimDone when no write-back was sent, and the memory interface
        returns one at once when it replaces buffered data.
-     - none yet
+     - top-level test ``silent_victim``, memory interface unit test (replacement)
    * - P6
      - Evicts and WriteBacks fill a 16-entry reorder buffer, so streaming misses cannot keep
        memory 85% busy.
      - major
      - The reorder buffer has 32 entries with a 5-bit ``txn``.
-     - none yet
+     - top-level test ``bandwidth``
 
 Two further suspects were raised without a failing case and remain open: a full flush racing a
 line that migrates across the flush, and fill storage when many Allocates target one bank, which

@@ -3,4 +3,74 @@ Known Issues
 
 This list holds every test that fails, every target that is not met and every feature that is not
 yet built in this release, with one line and its reason each. A test on this list stays in the
-suite and keeps running.
+suite and keeps running. The tests named here are also listed in ``dv/known_issues.txt``, so that
+``make test`` reports their failures as known.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - Migration
+     - The migration engine, the banks' Lock, LockVictim, Install, Release and Unlock handling,
+       migration candidates and the rate limiter are not built. Lines stay in their static bank.
+       The banks assert that no migration command arrives. The migration payoff target (at least
+       20% lower average latency for the apache-shaped workload, and the ocean-shaped comparison
+       with Equation 1) cannot be measured yet.
+   * - Maintenance operations
+     - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
+       in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set
+       answers ``pslverr``, and the maintenance endpoint sends nothing. The bank does not yet fence
+       the adapters on a maintenance invalidation.
+   * - ``make coverage``, ``make formal``, ``make synth``, ``make pnr``
+     - Not yet written. No coverage figure, SymbiYosys proof, synthesis or layout result exists.
+   * - Mutant table
+     - 26 of the 30 rows are drawn (infrastructure, memory interface, maintenance, locator, bank
+       and mesh). The rows of the core port adapter are not drawn yet.
+
+Targets not met
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Target
+     - Required
+     - Best measured
+     - Measured by
+   * - AXI read data occupancy, all cores streaming misses, 50-cycle memory (default build)
+     - at least 85%
+     - 69.6% (port 0), 69.2% (port 1)
+     - ``make test``, test ``bandwidth``
+   * - Back-to-back hits to one hub sub-bank
+     - one request per cycle
+     - 0.81 per cycle (Evict hits), 0.50 per cycle (ReadShared hits)
+     - ``make test``, test ``hub_throughput``
+
+The memory interface alone reaches 93% read data occupancy with a fixed 50-cycle memory
+(``make test``, unit test ``mem_if``), so the shortfall lies upstream of it: the adapters, the
+locators and the fill path. A hub sub-bank answers a data hit with two flits on one response port,
+so after its four-entry response queue fills it sustains one data hit every two cycles.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``bandwidth``, ``hub_throughput``
+     - The targets above are missed.
+   * - ``maintenance``
+     - The maintenance engine is not built.
+   * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``
+     - Under long random traffic with backpressure a request can stay unanswered until the
+       watchdog fires (seen for a ReadShared and a ReadUnique in the small build). The cause is
+       not found yet.
