@@ -70,7 +70,28 @@ Failing tests
      - The targets above are missed.
    * - ``maintenance``
      - The maintenance engine is not built.
-   * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``
+   * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``, ``counters``
      - Under long random traffic with backpressure a request can stay unanswered until the
        watchdog fires (seen for a ReadShared and a ReadUnique in the small build). The cause is
        not found yet.
+
+Weaknesses found by reading
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Reason
+   * - Tag parity report for a transient line
+     - The locator drops an OP_PARITY_ERR whose line is transient or whose table entry is invalid,
+       expecting the bank to report again, but the bank remembers a reported way and does not
+       report it again until its eviction finishes. A forwarded request to that way would then be
+       answered Retry without end. The protocol model keeps such a report until the miss-status
+       register of the way is freed and then evicts the line just written; the locator does not
+       do this yet. No test covers the case.
+   * - Unanswered request under random traffic
+     - In the small build (seed 2 of ``random``), an Allocate reaches the yard bank of core 2 and
+       both fill beats arrive, but the bank never reports a victim and never installs the line, so
+       the miss and every later request to the line wait for good.

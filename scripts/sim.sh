@@ -133,7 +133,7 @@ case ${1:-} in
     options=$(field "$name" 5)
     status=0
     # shellcheck disable=SC2086
-    (cd "$src_root" && timeout "$timeout_seconds" "$dir/V$top" +verilator+rand+reset+2 \
+    (cd "$src_root" && timeout "$timeout_seconds" "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +seed="$seed" $options) >"$log" 2>&1 || status=$?
     if [[ $status -eq 124 ]]; then
       result "$name" "$seed" "FAIL $name seed=$seed: timed out after ${timeout_seconds} s"

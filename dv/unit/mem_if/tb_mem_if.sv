@@ -536,7 +536,8 @@ module tb_mem_if
       $fatal(1, "watchdog: test ran past %0d cycles", WATCHDOG_CYCLES);
     end
     if (!rst_n) begin
-      reset_check();
+      // the asynchronous reset is first seen at the first clock edge of the simulation
+      if (cycle > 1) reset_check();
     end else begin
       memory.step(init_done);
       tx_step();
