@@ -95,3 +95,10 @@ Weaknesses found by reading
      - In the small build (seed 2 of ``random``), an Allocate reaches the yard bank of core 2 and
        both fill beats arrive, but the bank never reports a victim and never installs the line, so
        the miss and every later request to the line wait for good.
+   * - Protocol model findings not yet in the RTL
+     - The protocol models found that the locator must keep one write-back credit for parity
+       evictions (otherwise misses holding every credit and a miss waiting for the parity-locked
+       way hang together), and that a parity eviction must fence the adapters like any other
+       departure. The locator takes a credit for each parity eviction but reserves none, and the
+       bank sends no fence on a parity eviction. The bank arbiter's table-full check and the
+       locator's table-write bypasses have not been compared with the model's rules.

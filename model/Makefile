@@ -1,0 +1,128 @@
+MODEL_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD_DIR ?= $(abspath $(MODEL_DIR)/../../build/model)
+
+RUMUR ?= rumur
+CC ?= gcc
+CFLAGS ?= -O2 -mcx16
+THREADS ?= 1
+TIME_LIMIT ?= 300
+RUMUR_FLAGS ?= --threads $(THREADS) --deadlock-detection stuck
+
+COVER_TAGS := miss lines departure buffer parity migration nack move victim
+
+# message model runs: constant settings and the cover tags that the run must reach
+coherence_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=0
+coherence_COVER := miss
+lines_SET := MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=3
+lines_COVER := miss lines
+evictions_SET := LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=3 OPEN_REQUESTS=1
+evictions_COVER := miss departure buffer
+displaced_SET := PRELOAD=true LINE0_START_IN_YARD=true MIGRATIONS=0 PARITY_ERRORS=1 REQUESTS=3 \
+  OPEN_REQUESTS=1 LAST_CORE_READS=true
+displaced_COVER := miss departure
+parity_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 REQUESTS=4 LAST_CORE_READS=true
+parity_COVER := miss departure parity
+migration_SET := LINES=1 LINE1_IN_YARD=false PARITY_ERRORS=0 REQUESTS=4 LAST_CORE_READS=true
+migration_COVER := miss migration nack move
+swap_SET := PRELOAD=true PARITY_ERRORS=0 REQUESTS=2 LAST_CORE_READS=true
+swap_COVER := migration
+victim_SET := PRELOAD=true LINE1_IN_YARD=false PARITY_ERRORS=0 REQUESTS=2 LAST_CORE_READS=true
+victim_COVER := miss victim
+MESSAGE_RUNS := coherence lines evictions displaced parity migration swap victim
+
+# the locator checks of a reported victim are removed; the bank rules alone must still hold
+unchecked_SET := $(victim_SET) FIX_VICTIM_CHECK=false
+unchecked_COVER := miss
+
+# each replaced rule must fail in the run named after it
+fill_id_SET := $(evictions_SET) FIX_FILL_ID=false
+victim_fence_SET := PRELOAD=true LINE0_START_IN_YARD=true MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=3 \
+  OPEN_REQUESTS=1 FIX_VICTIM_FENCE=false
+parity_fence_SET := $(displaced_SET) FIX_PARITY_FENCE=false
+inv_ordered_SET := $(parity_SET) FIX_INV_ORDERED=false
+wb_credit_SET := $(evictions_SET) WB_DEPTH=1 FIX_WB_CREDIT=false
+migration_fence_SET := $(migration_SET) FIX_MIGRATION_FENCE=false
+release_SET := $(migration_SET) FIX_RELEASE=false
+park_SET := $(victim_SET) FIX_PARK=false
+pulled_data_SET := $(parity_SET) FIX_PULLED_DATA=false
+parity_wait_SET := $(parity_SET) FIX_PARITY_WAIT=false
+wb_reserve_SET := $(displaced_SET) WB_DEPTH=1 FIX_WB_RESERVE=false
+
+COUNTEREXAMPLES := fill_id victim_fence parity_fence inv_ordered wb_credit migration_fence \
+  release park pulled_data parity_wait wb_reserve
+
+# pipeline model runs
+bank_SET := UNIT_BANK=true
+locator_SET := UNIT_BANK=false
+PIPELINE_RUNS := bank locator
+
+dir_bypass_SET := UNIT_BANK=true FIX_DIR_BYPASS=false
+busy_ahead_SET := UNIT_BANK=true FIX_BUSY_AHEAD=false
+table_bypass_SET := UNIT_BANK=false FIX_TABLE_BYPASS=false
+mshr_ahead_SET := UNIT_BANK=false FIX_MSHR_AHEAD=false
+PIPELINE_COUNTEREXAMPLES := dir_bypass busy_ahead table_bypass mshr_ahead
+
+set_constants = $(foreach p,$(1),-e 's/^  $(word 1,$(subst =, ,$(p))) : [^;]*;/  $(word 1,$(subst =, ,$(p))) : $(word 2,$(subst =, ,$(p)));/')
+drop_covers = $(foreach t,$(1),-e '/cover "$(t): /d')
+
+.PHONY: model message pipeline counterexamples clean
+.DELETE_ON_ERROR:
+.SECONDARY:
+
+model: message pipeline
+
+message: $(addprefix $(BUILD_DIR)/message_,$(addsuffix .pass,$(MESSAGE_RUNS)))
+
+counterexamples: $(BUILD_DIR)/message_unchecked.pass \
+  $(addprefix $(BUILD_DIR)/message_,$(addsuffix .fail,$(COUNTEREXAMPLES))) \
+  $(addprefix $(BUILD_DIR)/pipeline_,$(addsuffix .fail,$(PIPELINE_COUNTEREXAMPLES)))
+
+pipeline: $(addprefix $(BUILD_DIR)/pipeline_,$(addsuffix .pass,$(PIPELINE_RUNS)))
+
+$(BUILD_DIR):
+	mkdir -p $@
+
+$(BUILD_DIR)/message_%.m: $(MODEL_DIR)/cm_message.m $(MODEL_DIR)/Makefile | $(BUILD_DIR)
+	sed $(call set_constants,$($*_SET)) \
+	  $(call drop_covers,$(if $(filter $*,$(COUNTEREXAMPLES)),$(COVER_TAGS),$(filter-out $($*_COVER),$(COVER_TAGS)))) \
+	  $< > $@
+	@for p in $($*_SET); do grep -q "^  $${p%%=*} : $${p#*=};" $@ || { echo "$@: $$p not set"; exit 1; }; done
+
+$(BUILD_DIR)/pipeline_%.m: $(MODEL_DIR)/cm_pipeline.m $(MODEL_DIR)/Makefile | $(BUILD_DIR)
+	sed $(call set_constants,$($*_SET)) $< > $@
+	@for p in $($*_SET); do grep -q "^  $${p%%=*} : $${p#*=};" $@ || { echo "$@: $$p not set"; exit 1; }; done
+
+$(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+$(BUILD_DIR)/%.bin: $(BUILD_DIR)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+# a passing run explores every state, breaks no property and reaches every cover it keeps
+$(BUILD_DIR)/%.pass: $(BUILD_DIR)/%.bin
+	@echo "== $*"
+	@start=$$(date +%s); status=0; \
+	timeout $(TIME_LIMIT) $< > $(BUILD_DIR)/$*.log 2>&1 || status=$$?; \
+	end=$$(date +%s); \
+	grep -E "states, .* rules fired" $(BUILD_DIR)/$*.log | tail -1; \
+	echo "   $$((end - start)) s wall"; \
+	if [ $$status -ne 0 ] || ! grep -q "No error found" $(BUILD_DIR)/$*.log; then \
+	  grep -A3 -E "error trace for|not hit" $(BUILD_DIR)/$*.log | head -20; \
+	  echo "FAIL $* (exit $$status, log $(BUILD_DIR)/$*.log)"; exit 1; fi
+	@touch $@
+
+# an unfixed rule passes only if the checker reports a broken property
+$(BUILD_DIR)/%.fail: $(BUILD_DIR)/%.bin
+	@echo "== $* (expected to fail)"
+	@status=0; timeout $(TIME_LIMIT) $< > $(BUILD_DIR)/$*.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then echo "FAIL $*: time limit reached"; exit 1; fi; \
+	if [ $$status -eq 0 ] || grep -q "No error found" $(BUILD_DIR)/$*.log; then \
+	  echo "FAIL $*: the unfixed rule passed"; exit 1; fi; \
+	if ! grep -q -E "error trace for|liveness" $(BUILD_DIR)/$*.log; then \
+	  echo "FAIL $*: no counterexample in $(BUILD_DIR)/$*.log"; exit 1; fi; \
+	grep -A2 "error trace for" $(BUILD_DIR)/$*.log | sed -n 3p; \
+	grep -c "^Rule" $(BUILD_DIR)/$*.log | sed 's/^/   trace steps: /'
+	@touch $@
+
+clean:
+	rm -rf $(BUILD_DIR)
