@@ -1,11 +1,12 @@
 SHELL := bash
+.DEFAULT_GOAL := all
 .SHELLFLAGS := -eu -o pipefail -c
 
 BUILD ?= $(CURDIR)/build
 TOP ?= cm_l2_top
 RTL_F ?= rtl/cm_l2.f
 SEEDS ?= 1 2
-TEST_TIMEOUT ?= 120
+TEST_TIMEOUT ?= 3600
 UNITS ?=
 
 CONFIGS := default small
@@ -15,13 +16,47 @@ PARAMS_small := NUM_CORES=4 NUM_BANKSETS=2 BANK_KB=32 NUM_MSHRS=16
 MACRO_MODELS := $(sort $(wildcard dv/models/*.sv))
 SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
-# unit tests from dv/unit/*/tb.f, top-level tests and extra configurations from dv/tests.list
-TESTS ?= $(shell scripts/sim.sh list)
-
 export BUILD_DIR := $(BUILD)
 export TEST_TIMEOUT
+export CCACHE_DIR ?= $(BUILD)/ccache
+export LIST ?= tests
 
-.PHONY: all lint test elab model format format-check mutants clean test-runs
+# top-level tests from dv/tests.list (dv/regress.list with LIST=regress) and unit tests from
+# dv/unit/*/tb.f, one word per test as name=key=seed,seed
+comma := ,
+PLAN := $(shell LIST=$(LIST) SEEDS="$(SEEDS)" scripts/sim.sh plan)
+plan_name = $(word 1,$(subst =, ,$(1)))
+plan_key = $(word 2,$(subst =, ,$(1)))
+plan_seeds = $(subst $(comma), ,$(word 3,$(subst =, ,$(1))))
+seeds_of = $(call plan_seeds,$(filter $(1)=%,$(PLAN)))
+TESTS ?= $(foreach entry,$(PLAN),$(call plan_name,$(entry)))
+RUNS_OF = $(foreach test,$(1),$(addprefix run.$(test).,$(call seeds_of,$(test))))
+
+# tests with the same file list, top and build options share one build
+define build_rule
+.PHONY: build.$(1)
+build.$(1):
+	+@scripts/sim.sh build $(1)
+endef
+
+define run_rule
+.PHONY: run.$(1).$(3)
+run.$(1).$(3): build.$(2)
+	@scripts/sim.sh run $(1) $(3)
+endef
+
+define mutant_rule
+.PHONY: mutant.$(1)
+mutant.$(1): $(addprefix run.$(2).,$(3))
+	+@scripts/mutants_run.sh run $(1) $(3)
+endef
+
+$(foreach key,$(sort $(foreach entry,$(PLAN),$(call plan_key,$(entry)))),\
+  $(eval $(call build_rule,$(key))))
+$(foreach entry,$(PLAN),$(foreach seed,$(call plan_seeds,$(entry)),\
+  $(eval $(call run_rule,$(call plan_name,$(entry)),$(call plan_key,$(entry)),$(seed)))))
+
+.PHONY: all lint test elab regress model format format-check mutants clean
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
 all: lint test elab
@@ -49,37 +84,24 @@ $(addprefix elab-,$(CONFIGS)): elab-%: check-top
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab-$*.il; then \
 	  echo "error: nets above are undriven or assigned X ($*)"; exit 1; fi
 
-test:
-	rm -rf $(BUILD)/results
-	$(MAKE) --no-print-directory test-runs
-	scripts/sim.sh summary
+# every run waits only for its own build, and builds and runs share the job server
+test: $(call RUNS_OF,$(TESTS))
+	@TESTS="$(TESTS)" scripts/sim.sh summary
 
-# tests that share a file list, top and build options share one build
-KEY_OF = $(shell scripts/sim.sh key $(1))
-SEEDS_OF = $(shell SEEDS="$(SEEDS)" scripts/sim.sh seeds $(1))
-TEST_KEYS := $(foreach test,$(TESTS),$(test):$(call KEY_OF,$(test)))
-RUN_TARGETS :=
+# long random runs of dv/regress.list, outside CI
+regress:
+	$(MAKE) --no-print-directory LIST=regress test
 
-define build_rule
-.PHONY: build.$(1)
-build.$(1):
-	@scripts/sim.sh build $(1)
-endef
+# each mutant waits for the unmutated run of its test and reuses that build's compiled objects
+MUTANT_PLAN := $(shell scripts/mutants_run.sh plan $(UNITS))
+MUTANT_IDS := $(foreach entry,$(MUTANT_PLAN),$(call plan_name,$(entry)))
+mutants: $(addprefix mutant.,$(MUTANT_IDS))
+	@scripts/mutants_run.sh summary $(MUTANT_IDS)
 
-define run_rules
-RUN_TARGETS += $(foreach seed,$(call SEEDS_OF,$(1)),run.$(1).$(seed))
-.PHONY: $(foreach seed,$(call SEEDS_OF,$(1)),run.$(1).$(seed))
-$(foreach seed,$(call SEEDS_OF,$(1)),run.$(1).$(seed)): run.$(1).%: build.$(2)
-	@scripts/sim.sh run $(1) $$*
-endef
-
-PAIR_TEST = $(word 1,$(subst :, ,$(1)))
-PAIR_KEY = $(word 2,$(subst :, ,$(1)))
-BUILD_KEYS := $(sort $(foreach pair,$(TEST_KEYS),$(call PAIR_KEY,$(pair))))
-$(foreach key,$(BUILD_KEYS),$(eval $(call build_rule,$(key))))
-$(foreach pair,$(TEST_KEYS),$(eval $(call run_rules,$(call PAIR_TEST,$(pair)),$(call PAIR_KEY,$(pair)))))
-
-test-runs: $(RUN_TARGETS)
+mutant_test = $(word 2,$(subst =, ,$(1)))
+mutant_seed = $(firstword $(MUTANT_SEED) $(call seeds_of,$(call mutant_test,$(1))))
+$(foreach entry,$(MUTANT_PLAN),$(eval $(call mutant_rule,$(call plan_name,$(entry)),$(call \
+  mutant_test,$(entry)),$(call mutant_seed,$(entry)))))
 
 model:
 	$(MAKE) -C model
@@ -91,9 +113,6 @@ format-check:
 	@status=0; for file in $(SV_FILES); do \
 	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "needs format: $$file"; status=1; }; \
 	done; exit $$status
-
-mutants:
-	scripts/mutants_run.sh $(UNITS)
 
 clean:
 	rm -rf $(BUILD)

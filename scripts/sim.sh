@@ -4,6 +4,7 @@ set -euo pipefail
 usage() {
   cat <<'USAGE'
 usage: scripts/sim.sh list
+       scripts/sim.sh plan
        scripts/sim.sh key NAME
        scripts/sim.sh seeds NAME
        scripts/sim.sh build KEY
@@ -13,16 +14,25 @@ usage: scripts/sim.sh list
 Builds and runs the self-checking tests from the repository root. Unit tests are found as
 dv/unit/<unit>/tb.f with top module tb_<unit>. Further tests and configurations are listed in
 dv/tests.list, one per line as "name | file list | top | build options | run options | seeds".
-Tests with the same file list, top and build options share one build, whose KEY the key command
-prints. The seeds field is optional and replaces SEEDS for that test.
+With LIST=regress only the runs of dv/regress.list, in the same format, are listed. Tests with
+the same file list, top and build options share one build, whose KEY the key command prints.
+The seeds field is optional and replaces SEEDS for that test.
+
+A build runs the Verilator front end, at most one per 8 GiB of memory at a time, and then
+compiles the C++ through make, inside the caller's make job server when there is one and with
+VERILATOR_JOBS jobs otherwise, and through ccache when it is installed.
 
 A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prints a line that
-is exactly "TEST PASSED". The summary counts every run and marks failures of tests named in
-dv/known_issues.txt as known. It fails if any other run failed.
+is exactly "TEST PASSED". The time-out is a backstop far above every run time, because the
+testbench's cycle watchdog decides a hang. The summary reports every listed run, counts a run
+without a result as failed and marks failures of tests named in dv/known_issues.txt as known.
+It fails if any other run failed.
 
 Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ and dv/, default
-the current directory), SEEDS (default "1 2"), TEST_TIMEOUT (default 120), VERILATOR_JOBS
-(default 1), SKIP_TESTS (names of tests to report as skipped).
+the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"),
+TEST_TIMEOUT (default 3600), VERILATOR_JOBS (default 1), OPT_FAST (C++ optimization of the
+model, default -O1), CCACHE_DIR (default BUILD_DIR/ccache), SKIP_TESTS (names of tests to report
+as skipped).
 USAGE
   exit 2
 }
@@ -30,8 +40,13 @@ USAGE
 root=$(pwd)
 src_root=${SRC_ROOT:-$root}
 build_dir=${BUILD_DIR:-$root/build}
-timeout_seconds=${TEST_TIMEOUT:-120}
+timeout_seconds=${TEST_TIMEOUT:-3600}
 jobs=${VERILATOR_JOBS:-1}
+list=${LIST:-tests}
+opt_fast=${OPT_FAST:--O1}
+export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
+results_dir=$build_dir/results
+[[ $list == tests ]] || results_dir=$build_dir/results-$list
 
 trim() {
   sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'
@@ -40,14 +55,18 @@ trim() {
 # name | file list | top | build options | run options | seeds
 test_table() {
   local unit
+  if [[ $list == regress ]]; then
+    sed -e 's/#.*//' "$root/dv/regress.list" | awk -F'|' 'NF >= 3'
+    return
+  fi
+  if [[ -f $root/dv/tests.list ]]; then
+    sed -e 's/#.*//' "$root/dv/tests.list" | awk -F'|' 'NF >= 3'
+  fi
   for unit in "$root"/dv/unit/*/tb.f; do
     [[ -e $unit ]] || continue
     unit=$(basename "$(dirname "$unit")")
     printf '%s|dv/unit/%s/tb.f|tb_%s||\n' "$unit" "$unit" "$unit"
   done
-  if [[ -f $root/dv/tests.list ]]; then
-    sed -e 's/#.*//' "$root/dv/tests.list" | awk -F'|' 'NF >= 3'
-  fi
 }
 
 field() {
@@ -65,13 +84,43 @@ build_key() {
 }
 
 result() {
-  mkdir -p "$build_dir/results"
-  printf '%s\n' "$3" >"$build_dir/results/$1.$2"
+  mkdir -p "$results_dir"
+  printf '%s\n' "$3" >"$results_dir/$1.$2"
+}
+
+# a top-level front end holds about 4 GiB, so their number is limited by memory
+front_end_slot() {
+  local slots slot
+  slots=$(awk '/^MemTotal:/ { print int($2 / 8388608) }' /proc/meminfo)
+  [[ $slots -ge 1 ]] || slots=1
+  mkdir -p "$build_dir/locks"
+  while true; do
+    for ((slot = 0; slot < slots; slot++)); do
+      exec 9>"$build_dir/locks/front-end.$slot"
+      if flock -n 9; then
+        return
+      fi
+    done
+    sleep 1
+  done
 }
 
 case ${1:-} in
   list)
     test_table | awk -F'|' '{ gsub(/^[ \t]+|[ \t]+$/, "", $1); print $1 }'
+    ;;
+
+  plan)
+    # one word per test for make: name=key=seed,seed
+    test_table | while IFS='|' read -r name file_list top options _ seeds _; do
+      name=$(trim <<<"$name")
+      top=$(trim <<<"$top")
+      seeds=$(trim <<<"$seeds")
+      key=$(printf '%s|%s|%s' "$(trim <<<"$file_list")" "$top" "$(trim <<<"$options")" |
+        md5sum | cut -c1-8)
+      seeds=${seeds:-${SEEDS:-1 2}}
+      echo "$name=$top.$key=${seeds// /,}"
+    done
     ;;
 
   key)
@@ -107,10 +156,20 @@ case ${1:-} in
     top=$(field "$name" 3)
     options=$(field "$name" 4)
     echo "build $key"
+    status=0
+    front_end_slot
     # shellcheck disable=SC2086
-    if (cd "$src_root" && verilator --binary --timing --assert -Wno-fatal \
-      --x-initial unique --x-assign unique --build-jobs "$jobs" \
-      -f "$file_list" --top-module "$top" -Mdir "$dir" $options) >"$dir/build.log" 2>&1; then
+    (cd "$src_root" && verilator --cc --exe --main --timing --assert -Wno-fatal \
+      --x-initial unique --x-assign unique -f "$file_list" --top-module "$top" -Mdir "$dir" \
+      $options) >"$dir/build.log" 2>&1 || status=$?
+    exec 9>&-
+    if [[ $status -eq 0 ]]; then
+      compile=(-C "$dir" -f "V$top.mk" "OPT_FAST=$opt_fast" "V$top")
+      [[ ${MAKEFLAGS:-} == *jobserver-auth* ]] || compile+=(-j "$jobs")
+      command -v ccache >/dev/null && compile+=(OBJCACHE=ccache)
+      make "${compile[@]}" >>"$dir/build.log" 2>&1 || status=$?
+    fi
+    if [[ $status -eq 0 ]]; then
       echo "$top" >"$dir/build.ok"
     fi
     ;;
@@ -121,6 +180,7 @@ case ${1:-} in
     seed=$3
     dir=$build_dir/tests/$(build_key "$name" || echo unknown)
     log=$dir/run.$name.$seed.log
+    rm -f "$results_dir/$name.$seed"
     if [[ " ${SKIP_TESTS:-} " == *" $name "* ]]; then
       result "$name" "$seed" "SKIP $name seed=$seed: named in SKIP_TESTS"
       exit 0
@@ -144,7 +204,7 @@ case ${1:-} in
     else
       result "$name" "$seed" "PASS $name seed=$seed"
     fi
-    echo "run $name seed=$seed: $(cut -d' ' -f1 "$build_dir/results/$name.$seed")"
+    echo "run $name seed=$seed: $(cut -d' ' -f1 "$results_dir/$name.$seed")"
     ;;
 
   summary)
@@ -160,40 +220,42 @@ case ${1:-} in
         reasons[$name]=$reason
       done <"$root/dv/known_issues.txt"
     fi
-    shopt -s nullglob
-    files=("$build_dir"/results/*)
-    if [[ ${#files[@]} -eq 0 ]]; then
-      echo "no test results in $build_dir/results"
-      unexpected=1
-    fi
-    for file in "${files[@]}"; do
-      line=$(cat "$file")
-      read -r status name _ <<<"$line"
-      case $status in
-        PASS)
-          passed=$((passed + 1))
-          if [[ -n ${reasons[$name]+set} ]]; then
-            echo "$line (listed as a known issue, now passes)"
-          else
+    runs=0
+    for test_name in ${TESTS:-$("$0" list)}; do
+      for seed in $("$0" seeds "$test_name"); do
+        runs=$((runs + 1))
+        line="FAIL $test_name seed=$seed: no result"
+        if [[ -f $results_dir/$test_name.$seed ]]; then
+          line=$(cat "$results_dir/$test_name.$seed")
+        fi
+        read -r status name _ <<<"$line"
+        case $status in
+          PASS)
+            passed=$((passed + 1))
+            if [[ -n ${reasons[$name]+set} ]]; then
+              echo "$line (listed as a known issue, now passes)"
+            else
+              echo "$line"
+            fi
+            ;;
+          SKIP)
+            skipped=$((skipped + 1))
             echo "$line"
-          fi
-          ;;
-        SKIP)
-          skipped=$((skipped + 1))
-          echo "$line"
-          ;;
-        *)
-          failed=$((failed + 1))
-          if [[ -n ${reasons[$name]+set} ]]; then
-            known=$((known + 1))
-            echo "$line (known issue: ${reasons[$name]})"
-          else
-            unexpected=$((unexpected + 1))
-            echo "$line"
-          fi
-          ;;
-      esac
+            ;;
+          *)
+            failed=$((failed + 1))
+            if [[ -n ${reasons[$name]+set} ]]; then
+              known=$((known + 1))
+              echo "$line (known issue: ${reasons[$name]})"
+            else
+              unexpected=$((unexpected + 1))
+              echo "$line"
+            fi
+            ;;
+        esac
+      done
     done
+    [[ $runs -gt 0 ]] || { echo "no test is listed"; unexpected=1; }
     [[ $known -gt 0 ]] && echo "$known of the failures are known issues"
     if [[ $skipped -gt 0 ]]; then
       echo "$passed passed, $failed failed, $skipped skipped"
