@@ -80,7 +80,7 @@ mutate() {
       elif [[ $text == *"1'b0"* ]]; then printf '%s' "${text/1\'b0/1\'b1}"
       elif [[ $text == *"1'b1"* ]]; then printf '%s' "${text/1\'b1/1\'b0}"; fi ;;
     drop-term)
-      perl -ne 'print if s/([\w.\[\]]+) (?:&&|\|\||&|\||\^) [\w.\[\]]+/$1/' <<<"$text" ;;
+      perl -ne 'print if s/([\w.\[\]]+) (?:&&|\|\||&|\||\^) [\w.\[\]]+(?![\w\x27(])/$1/' <<<"$text" ;;
     plus-minus)
       if [[ $text == *" + "* ]]; then printf '%s' "${text/ + / - }"
       elif [[ $text == *" - "* ]]; then printf '%s' "${text/ - / + }"; fi ;;
