@@ -133,6 +133,8 @@ module cm_bank_subbank
   logic            [$clog2(CORE_QUEUE_DEPTH+1)-1:0] core_count;
   logic            [ $clog2(LOC_QUEUE_DEPTH+1)-1:0] loc_count;
   logic            [ $clog2(MEM_QUEUE_DEPTH+1)-1:0] mem_count;
+  logic                                             core_pop;
+  logic                                             loc_pop;
 
   cm_bank_issue #(
       .NEAR_DEPTH(NEAR_DEPTH)
@@ -151,6 +153,8 @@ module cm_bank_subbank
       .core_count_i          (core_count),
       .loc_count_i           (loc_count),
       .mem_count_i           (mem_count),
+      .core_pop_i            (core_pop),
+      .loc_pop_i             (loc_pop),
       .data_stage_valid_i    (action_s3_q.valid),
       .data_stage_tag_write_i(action_s3_q.tag_write),
       .send_stage_valid_i    (send_s4_q.valid),
@@ -508,6 +512,8 @@ module cm_bank_subbank
       .core_count_o       (core_count),
       .loc_count_o        (loc_count),
       .mem_count_o        (mem_count),
+      .core_pop_o         (core_pop),
+      .loc_pop_o          (loc_pop),
       .credit_i           (cmd_commit),
       .credit_addr_i      (pass_s2_q.req.addr),
       .parity_detect_i    (parity_detect),

@@ -21,6 +21,8 @@ module cm_bank_tx
     output logic         [$clog2(CORE_QUEUE_DEPTH+1)-1:0] core_count_o,
     output logic         [ $clog2(LOC_QUEUE_DEPTH+1)-1:0] loc_count_o,
     output logic         [ $clog2(MEM_QUEUE_DEPTH+1)-1:0] mem_count_o,
+    output logic                                          core_pop_o,
+    output logic                                          loc_pop_o,
 
     input logic      credit_i,
     input cm_laddr_t credit_addr_i,
@@ -346,6 +348,8 @@ module cm_bank_tx
   assign rsp_take = rsp_valid_o && rsp_ready_i;
   assign core_pop = rsp_take && rsp_last && source == RSP_CORE;
   assign loc_pop = rsp_take && source == RSP_LOCATOR;
+  assign core_pop_o = core_pop;
+  assign loc_pop_o = loc_pop;
   assign credit_pop = rsp_take && source == RSP_CREDIT;
   assign parity_pop = rsp_take && source == RSP_PARITY;
 
