@@ -331,6 +331,9 @@ Make targets
      - 30 one-line faults drawn across the units, half in control logic, each applied to a copy of
        the RTL and run against the test named in the mutant table. A surviving fault gets a new
        test or is proved equivalent, and at most two are waived, each with its reason.
+   * - ``regress``
+     - the long random runs of ``dv/regress.list``, in the format of ``dv/tests.list``. It runs
+       outside CI.
    * - ``model``
      - the Murphi models of the protocol under rumur. It runs outside CI.
    * - ``pnr``
@@ -341,6 +344,16 @@ Make targets
    * - ``synth``
      - synthesis and timing of the default build. It runs outside CI.
 
-CI runs ``lint``, ``test`` and ``elab``, and then ``coverage``, ``formal`` and ``mutants`` once
-every unit runs at the top level. A failing test stays in the suite and is recorded with a missed
-target or a missing feature in the Known Issues chapter.
+CI runs ``lint``, ``test``, ``elab`` and ``mutants`` in one make with one job per core, and adds
+``coverage`` and ``formal`` once they exist. A failing test stays in the suite and is recorded with
+a missed target or a missing feature in the Known Issues chapter.
+
+A top-level test decides a hang by the testbench's cycle watchdog: a request without a response
+after 20,000 cycles, or 2,000,000 cycles in all. The wall-clock
+limit of a run (``TEST_TIMEOUT``, 3,600 seconds) is only a backstop far above the run time of
+every test on a two-core machine. A run that reaches it fails, and a mutant that reaches it counts
+as not killed.
+
+A mutant is run only when its test passes unmutated with the same seed, and is reported as skipped
+otherwise. Random runs in CI last 4,000 cycles on one seed each. Their long versions, and any
+further long runs, are listed in ``dv/regress.list``.

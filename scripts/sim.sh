@@ -31,8 +31,8 @@ It fails if any other run failed.
 Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ and dv/, default
 the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"),
 TEST_TIMEOUT (default 3600), VERILATOR_JOBS (default 1), OPT_FAST (C++ optimization of the
-model, default -O1), CCACHE_DIR (default BUILD_DIR/ccache), SKIP_TESTS (names of tests to report
-as skipped).
+model, default -O1), OUTPUT_GROUPS (C++ files of a build, default 32), CCACHE_DIR (default
+BUILD_DIR/ccache), SKIP_TESTS (names of tests to report as skipped).
 USAGE
   exit 2
 }
@@ -44,6 +44,7 @@ timeout_seconds=${TEST_TIMEOUT:-3600}
 jobs=${VERILATOR_JOBS:-1}
 list=${LIST:-tests}
 opt_fast=${OPT_FAST:--O1}
+groups=${OUTPUT_GROUPS:-32}
 export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
 results_dir=$build_dir/results
 [[ $list == tests ]] || results_dir=$build_dir/results-$list
@@ -161,10 +162,12 @@ case ${1:-} in
     echo "build $key"
     status=0
     front_end_slot
+    # Each compile loads the precompiled header of the whole model, so the C++ files are joined
+    # into a fixed number of groups, enough for every core and small enough for the cache.
     # shellcheck disable=SC2086
     (cd "$src_root" && verilator --cc --exe --main --timing --assert -Wno-fatal \
-      --x-initial unique --x-assign unique -f "$file_list" --top-module "$top" -Mdir "$dir" \
-      $options) >"$dir/build.log" 2>&1 || status=$?
+      --x-initial unique --x-assign unique --output-groups "$groups" -f "$file_list" \
+      --top-module "$top" -Mdir "$dir" $options) >"$dir/build.log" 2>&1 || status=$?
     exec 9>&-
     if [[ $status -eq 0 ]]; then
       compile=(-C "$dir" -f "V$top.mk" "OPT_FAST=$opt_fast" "V$top")

@@ -7,4 +7,5 @@ dv/tb/tb_ctrl_if.sv
 dv/tb/tb_core_if.sv
 dv/tb/tb_axi_if.sv
 dv/tb/tb_apb_if.sv
+dv/tb/tb_lifetime_probe.sv
 dv/tb/tb_top.sv

@@ -13,4 +13,5 @@ package tb_pkg;
   `include "tb_apb_driver.svh"
   `include "tb_port_monitor.svh"
   `include "tb_env.svh"
+  `include "tb_lifetime.svh"
 endpackage

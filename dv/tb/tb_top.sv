@@ -191,6 +191,13 @@ module tb_top;
       .init_done_o         (ctrl.init_done)
   );
 
+  tb_lifetime_probe #(
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .NUM_MSHRS   (NUM_MSHRS)
+  ) lifetime_probe (
+      .clk_i(clk)
+  );
+
   virtual tb_core_if core_vif[NUM_CORES];
   virtual tb_axi_if  axi_vif [MEM_PORTS];
 

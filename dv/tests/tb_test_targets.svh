@@ -43,8 +43,10 @@ class tb_test_latency extends tb_test;
   endtask
 endclass
 
-// every core streams misses over its own aligned region against a fixed 50-cycle memory
+// every core streams misses over its own aligned region against a fixed 50-cycle memory, with
+// full L1s, so that every miss also carries an Evict or a WriteBack
 class tb_test_bandwidth extends tb_test;
+  localparam int unsigned L1_LINES = 16;
   localparam int unsigned TARGET_PERCENT = 85;
   int unsigned lines_per_core = 1500;
   int unsigned warmup = 1500;
@@ -56,7 +58,7 @@ class tb_test_bandwidth extends tb_test;
 
   virtual function void configure();
     cfg.fixed_latency = 1;
-    cfg.l1_lines = 1 << 30;
+    cfg.l1_lines = L1_LINES;
     cfg.max_outstanding = 64;
   endfunction
 
@@ -69,6 +71,7 @@ class tb_test_bandwidth extends tb_test;
     end
     env.wait_cycles(warmup);
     foreach (env.memories[port]) env.memories[port].start_window();
+    tb_lifetime::start(window);
     env.wait_cycles(window);
     foreach (env.memories[port]) env.memories[port].stop_window();
     missed = 0;
@@ -85,6 +88,7 @@ class tb_test_bandwidth extends tb_test;
                   $sformatf("core %0d ran out of misses inside the window", core));
     end
     env.wait_idle(400000);
+    tb_lifetime::report();
     expect_true(!missed, "memory bandwidth target missed");
   endtask
 endclass
@@ -195,8 +199,11 @@ class tb_test_hub_throughput extends tb_test;
     load_rate  = steady_rate(loads);
     $display("hub throughput: %0d Evict hits to one sub-bank at %0.2f per cycle (target 0.95)",
              evicts.size(), evict_rate);
-    $display("hub throughput: %0d ReadShared hits to one sub-bank at %0.2f per cycle",
-             loads.size(), load_rate);
+    $display(
+        "hub throughput: %0d ReadShared hits to one sub-bank at %0.2f per cycle, %0.2f data beats per cycle on its response link (target 0.95)",
+        loads.size(), load_rate, load_rate * real'(BEATS));
     expect_true(evict_rate >= 0.95, "hub sub-bank does not accept a request every cycle");
+    expect_true(load_rate * real'(BEATS) >= 0.95,
+                "hub sub-bank does not keep its response link busy with data hits");
   endtask
 endclass

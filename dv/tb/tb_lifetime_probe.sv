@@ -1,0 +1,68 @@
+// stamps the miss register events of every locator and memory interface into tb_lifetime
+module tb_lifetime_probe
+  import cm_pkg::*;
+  import tb_pkg::*;
+#(
+    parameter int unsigned NUM_BANKSETS = 4,
+    parameter int unsigned NUM_MSHRS = 16
+) (
+    input logic clk_i
+);
+
+  for (genvar bankset = 0; bankset < NUM_BANKSETS; bankset++) begin : g_locator
+    always @(posedge clk_i) begin
+      if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.alloc_i) begin
+        tb_lifetime::alloc(
+            bankset, int'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.free_index_o),
+            tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.alloc_op_i.addr);
+      end
+      if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.issue_ready_i) begin
+        tb_lifetime::issue(
+            bankset, int'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.issue_index_o));
+      end
+      if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.victim_i) begin
+        tb_lifetime::victim(
+            tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.victim_valid_line_i);
+      end
+      if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.victim_done_i) begin
+        tb_lifetime::victim_done(
+            bankset,
+            int'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.victim_done_mshr_i));
+      end
+      if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.fill_sent_i) begin
+        tb_lifetime::fill_sent(
+            bankset,
+            int'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.fill_sent_mshr_i));
+      end
+      for (int unsigned mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.free_event_o[mshr]) begin
+          tb_lifetime::free(bankset, mshr);
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < MEM_PORTS; port++) begin : g_port
+    for (genvar link = 0; link < 2; link++) begin : g_link
+      always @(posedge clk_i) begin
+        if (tb_top.dut.g_mem[port].u_mem_if.rx_read[link] &&
+            tb_top.dut.g_mem[port].u_mem_if.ep_rx_ready_o[link][CLASS_REQ]) begin
+          tb_lifetime::intake(addr_bankset(
+                              tb_top.dut.g_mem[port].u_mem_if.rx_read_data[link].addr, NUM_BANKSETS
+                              ), int'(tb_top.dut.g_mem[port].u_mem_if.rx_read_data[link].mshr));
+        end
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (tb_top.m_axi_arvalid[port] && tb_top.m_axi_arready[port]) begin
+        tb_lifetime::address(port, int'(tb_top.m_axi_arid[port]),
+                             tb_addr_t'(tb_top.m_axi_araddr[port] >> LINE_OFFSET_W));
+      end
+      if (tb_top.m_axi_rvalid[port] && tb_top.m_axi_rready[port] && tb_top.m_axi_rlast[port]) begin
+        tb_lifetime::read_last(port, int'(tb_top.m_axi_rid[port]));
+      end
+    end
+  end
+
+endmodule

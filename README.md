@@ -47,10 +47,13 @@ The flow needs Verilator 5.052, slang, Yosys with `read_slang` and Verible on th
 make. The protocol models need rumur (Debian package `rumur`).
 
 ```
-make lint test elab
+make -j$(nproc) lint test elab
 ```
 
-This is the test command that CI runs (through `.ci/run`).
+This is the test command. CI (`.ci/run`) runs it together with `mutants` in one make, so that
+every build, test run and mutant shares one job server sized from `nproc`. Tests that share a
+build configuration share one Verilator build, and the C++ is compiled through ccache when it is
+installed, so a mutant recompiles only its own module.
 
 | target | what it runs |
 |---|---|
@@ -58,7 +61,8 @@ This is the test command that CI runs (through `.ci/run`).
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi protocol models in `model/` |
-| `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv` against their tests |
+| `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
+| `make regress` | the long random runs of `dv/regress.list`, outside CI |
 | `make format` | Verible formatting of `rtl/` and `dv/` |
 
 | build | NUM_CORES | NUM_BANKSETS | BANK_KB | NUM_MSHRS |
