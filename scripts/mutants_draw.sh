@@ -41,6 +41,9 @@ shift $((OPTIND - 1))
 [[ -n $unit && -n $test_name && $# -gt 0 ]] || usage
 [[ $class == control || $class == datapath ]] || usage
 
+# an & in a replacement must stay literal (bash 5.2 would insert the matched text)
+shopt -u patsub_replacement 2>/dev/null || true
+
 table=dv/mutants.tsv
 if [[ ! -f $table ]]; then
   {
