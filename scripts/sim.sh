@@ -162,6 +162,7 @@ case ${1:-} in
     echo "build $key"
     status=0
     front_end_slot
+    started=$SECONDS
     # Each compile loads the precompiled header of the whole model, so the C++ files are joined
     # into a fixed number of groups, enough for every core and small enough for the cache.
     # shellcheck disable=SC2086
@@ -169,12 +170,15 @@ case ${1:-} in
       --x-initial unique --x-assign unique --output-groups "$groups" -f "$file_list" \
       --top-module "$top" -Mdir "$dir" $options) >"$dir/build.log" 2>&1 || status=$?
     exec 9>&-
+    front_end_seconds=$((SECONDS - started))
     if [[ $status -eq 0 ]]; then
       compile=(-C "$dir" -f "V$top.mk" "OPT_FAST=$opt_fast" "V$top")
       [[ ${MAKEFLAGS:-} == *jobserver-auth* ]] || compile+=(-j "$jobs")
       command -v ccache >/dev/null && compile+=(OBJCACHE=ccache)
       make "${compile[@]}" >>"$dir/build.log" 2>&1 || status=$?
     fi
+    echo "front end $front_end_seconds s, C++ $((SECONDS - started - front_end_seconds)) s" |
+      tee -a "$dir/build.log"
     if [[ $status -eq 0 ]]; then
       echo "$top" >"$dir/build.ok"
     fi
