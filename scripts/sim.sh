@@ -18,8 +18,8 @@ With LIST=regress only the runs of dv/regress.list, in the same format, are list
 the same file list, top and build options share one build, whose KEY the key command prints.
 The seeds field is optional and replaces SEEDS for that test.
 
-A build runs the Verilator front end, at most one per 8 GiB of memory and per two cores at a
-time, and then compiles the C++ through make, inside the caller's make job server when there is
+A build runs the Verilator front end, at most one per 8 GiB of memory at a time, and then
+compiles the C++ through make, inside the caller's make job server when there is
 one and with VERILATOR_JOBS jobs otherwise, and through ccache when it is installed.
 
 A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prints a line that
@@ -89,13 +89,11 @@ result() {
   printf '%s\n' "$3" >"$results_dir/$1.$2"
 }
 
-# A top-level front end holds about 4 GiB and runs on one core, so one runs per 8 GiB of memory
-# and per two cores, and the other cores compile meanwhile.
+# A top-level front end holds about 4 GiB, so one runs per 8 GiB of memory. A build that waits
+# here keeps its make job, so the limit follows memory alone.
 front_end_slot() {
   local slots slot
-  slots=$(awk -v cores="$(nproc)" '/^MemTotal:/ {
-    slots = int($2 / 8388608); if (slots > cores / 2) slots = int(cores / 2); print slots }' \
-    /proc/meminfo)
+  slots=$(awk '/^MemTotal:/ { print int($2 / 8388608) }' /proc/meminfo)
   [[ $slots -ge 1 ]] || slots=1
   mkdir -p "$build_dir/locks"
   while true; do
