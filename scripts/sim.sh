@@ -19,8 +19,8 @@ the same file list, top and build options share one build, whose KEY the key com
 The seeds field is optional and replaces SEEDS for that test.
 
 A build runs the Verilator front end, at most one per 8 GiB of memory at a time, and then
-compiles the C++ through make, inside the caller's make job server when there is
-one and with VERILATOR_JOBS jobs otherwise, and through ccache when it is installed.
+compiles the C++ through make, inside the caller's make job server when there is one and with
+VERILATOR_JOBS jobs otherwise, and through ccache when it is installed.
 
 A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prints a line that
 is exactly "TEST PASSED". The time-out is a backstop far above every run time, because the
