@@ -312,6 +312,12 @@ Each bank controller is one parameterized design. A yard bank has one sub-bank. 
 sub-banks, each with its own tag path, data array, fill buffers and transaction table, so each
 sub-bank accepts one request per cycle.
 
+A sub-bank issues a pass only when its core and locator output queues have a place for it and for
+every pass already behind the tag read. A message that leaves its queue in the issue cycle counts
+as gone. With four-entry queues and three stages after issue, a stream of hits that answer with one
+flit is then issued every cycle while the response link takes a flit every cycle, and a stream of
+data hits keeps the link busy once the queue has filled.
+
 Mesh fabric
 -----------
 
