@@ -85,6 +85,24 @@ Results are listed with the target that measured them.
 
 Migration is not built yet, so the migration payoff target is not measured.
 
+## Build and simulation speed
+
+The figures below were taken on an 8-core machine that other work kept at a load average of about
+20, so wall times are several times those of an idle machine. CPU times are less affected.
+
+| result | measured | measured by |
+|---|---|---|
+| Verilator front end of `tb_top`, default build | 459 s wall | `.ci/run` on two cores (`taskset -c 0,1`), build of `smoke` |
+| Verilator front end of `tb_top`, build of `alias_three` | 310 s wall | `.ci/run` on two cores, build of `alias_three` |
+| Verilator front end of `tb_top`, build of `regs_small` | 94 s CPU, 1.5 GiB | the front end of `scripts/sim.sh build` alone |
+| C++ compile of one model file, fixed cost of loading the 115 MB precompiled header | 1.1 to 1.3 s CPU | single files of the build of `regs_small`, at `-O0`, `-O1`, `-Os` and `-O2` |
+| simulation speed, default build, `-Os` | 237 cycles per CPU second | test binary run as `scripts/sim.sh run` runs it, `+TEST=random +cycles=3000 +shared=8 +private=16 +conflict=0`, seed 1 (20,288 cycles) |
+| simulation speed, build of `regs_small`, `-Os` | 804 cycles per CPU second | the same run in that build (20,981 cycles) |
+
+A profile of the `random` run in the build of `regs_small` puts 46% of the time in the design's
+sequential logic, 21% in its combinational logic, 10% in Verilator's assertion enable checks and 8%
+in sampling for concurrent assertions. The testbench classes take under 2%.
+
 ## Status
 
 See `doc/known_issues.rst` for every test that fails, every target not met and every feature not
