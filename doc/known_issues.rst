@@ -34,8 +34,8 @@ Features not built
        adapter (28, 29, 30 and 32) run against ``states_small``, because the adapter has no unit
        testbench, and have not been run yet. Row 32 was drawn while the draw script turned the
        operator ``&`` into the matched text, so its new line differs from the old one only in
-       spaces. It cannot be killed and is an equivalent mutant, which takes one of the two
-       waivers.
+       spaces. It cannot be killed and is an equivalent mutant, so it takes one of the two
+       waivers, listed with its reason in ``dv/mutants_waived.txt``.
 
 Targets not met
 ---------------

@@ -15,7 +15,8 @@ unmutated build, so only the C++ of the mutated module is compiled again. A muta
 when its test passed unmutated with that seed, and is skipped with that reason otherwise. A
 mutant is killed when the test fails, its cycle watchdog included. A build error, a wall-clock
 time-out or a line that no longer holds the old text is not a kill. The summary prints every
-row's verdict and exits with status 1 unless every row that ran was killed.
+row's verdict and exits with status 1 unless every row that ran was killed or is a survivor
+waived in dv/mutants_waived.txt ("id reason" per line, at most two).
 Environment: BUILD_DIR (absolute, default ./build), TEST_TIMEOUT, VERILATOR_JOBS, CCACHE_DIR.
 USAGE
   exit 2
@@ -23,6 +24,7 @@ USAGE
 
 root=$(pwd)
 table=$root/dv/mutants.tsv
+waivers=$root/dv/mutants_waived.txt
 build_dir=${BUILD_DIR:-$root/build}
 export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
 [[ -f $table ]] || { echo "no $table"; exit 1; }
@@ -94,23 +96,42 @@ case ${1:-} in
     shift
     killed=0
     skipped=0
+    waived=0
     other=0
+    declare -A reasons=()
+    if [[ -f $waivers ]]; then
+      while read -r id reason; do
+        [[ -z $id || $id == \#* ]] && continue
+        reasons[$id]=$reason
+      done <"$waivers"
+    fi
+    if [[ ${#reasons[@]} -gt 2 ]]; then
+      echo "more than two mutants are waived in $waivers"
+      other=1
+    fi
     for id in "$@"; do
       verdict_file=$build_dir/mutants/$id.verdict
       if [[ -f $verdict_file ]]; then
-        cat "$verdict_file"
         verdict=$(cut -f6 "$verdict_file")
       else
         verdict="no verdict"
+      fi
+      if [[ $verdict == survived && -n ${reasons[$id]+set} ]]; then
+        verdict="waived (${reasons[$id]})"
+      fi
+      if [[ -f $verdict_file ]]; then
+        printf '%s\t%s\n' "$(cut -f1-5 "$verdict_file")" "$verdict"
+      else
         printf '%s\t%s\n' "$id" "$verdict"
       fi
       case $verdict in
         killed*) killed=$((killed + 1)) ;;
         skipped*) skipped=$((skipped + 1)) ;;
+        waived*) waived=$((waived + 1)) ;;
         *) other=$((other + 1)) ;;
       esac
     done
-    echo "$# mutants: $killed killed, $other not killed, $skipped skipped"
+    echo "$# mutants: $killed killed, $waived waived, $other not killed, $skipped skipped"
     [[ $# -gt 0 && $other -eq 0 ]]
     ;;
 
