@@ -59,8 +59,21 @@ Targets not met
 
 The memory interface alone reaches 93% read data occupancy with a fixed 50-cycle memory
 (``make test``, unit test ``mem_if``), so the shortfall lies upstream of it: the adapters, the
-locators and the fill path. A hub sub-bank answers a data hit with two flits on one response port,
-so after its four-entry response queue fills it sustains one data hit every two cycles.
+locators and the fill path. With 16 miss-status registers per locator and two locators per memory
+port, 85% needs a register lifetime of at most about 75 cycles from allocation to reuse. The test
+``bandwidth`` now keeps the L1s full, so that every miss also carries an Evict or a WriteBack, and
+prints the lifetime split into allocation to Allocate issue, the trip to the memory interface, AR
+issue, the memory, the last R beat to FillSent, FillSent to the release (with the part spent
+waiting for VictimDone) and the reuse by a waiting miss. This version of the test has not been run
+yet, so the figures above are those of the earlier test with L1s that never evict.
+
+A sub-bank used to issue a pass only when its output queues had room for the pass and for the
+three passes behind the tag read, without counting a message leaving in the same cycle. A stream
+of one-flit hits then issued at most four passes in five cycles, which matches the 0.81 measured.
+The issue rule now counts a message that leaves in the issue cycle as gone (Architecture chapter,
+Bank controller). The test ``hub_throughput`` also checks that data hits keep the response link
+busy, at two beats per hit. Neither the new rule nor the new check has been run at the top level
+yet, so the figures above are from before the change.
 
 Failing tests
 -------------

@@ -79,9 +79,9 @@ Results are listed with the target that measured them.
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 293 cycles | at most 600 | `make test`, test `bounded_wait` |
-| AXI read data occupancy, all cores streaming misses, 50-cycle memory (default build) | 69.6% and 69.2% | at least 85% (missed) | `make test`, test `bandwidth` |
+| AXI read data occupancy, all cores streaming misses, 50-cycle memory (default build) | 69.6% and 69.2%, with L1s that never evict | at least 85% (missed) | `make test`, test `bandwidth` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
-| back-to-back Evict hits to one hub sub-bank | 0.81 per cycle | 1 per cycle (missed) | `make test`, test `hub_throughput` |
+| back-to-back Evict hits to one hub sub-bank | 0.81 per cycle, before the change of the issue rule | 1 per cycle (missed) | `make test`, test `hub_throughput` |
 
 Migration is not built yet, so the migration payoff target is not measured.
 
