@@ -21,7 +21,7 @@ TESTS ?= $(shell scripts/sim.sh list)
 export BUILD_DIR := $(BUILD)
 export TEST_TIMEOUT
 
-.PHONY: all lint test elab model format format-check mutants clean test-runs
+.PHONY: all lint test elab model format format-check mutants clean test-runs synth pnr
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
 all: lint test elab
@@ -83,6 +83,74 @@ test-runs: $(RUN_TARGETS)
 
 model:
 	$(MAKE) -C model
+
+# synthesis and timing of every distinct unit of the default build, ASAP7 slow corner
+SYN_DIR := $(BUILD)/synth
+SYN_LIB_DIR := $(SYN_DIR)/lib
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELL_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120
+ASAP7_MACRO_LIBS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeram_256x128 \
+  fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+
+SYN_UNITS := hub_subbank hub_switch bank_yard locator mem_if core_port edge_node maint \
+  mesh_endpoint router_center router_corner router_edge
+# a unit is its top module and its parameters, given as NAME=VALUE or as the name of a build
+# parameter that takes its value from the build
+SYN_core_port := cm_core_port NUM_CORES NUM_BANKSETS BANK_KB
+SYN_router_edge := cm_router NUM_LOCAL=1 LOCAL_BYPASS=0
+SYN_router_center := cm_router NUM_LOCAL=2 LOCAL_BYPASS=1
+SYN_router_corner := cm_router NUM_LOCAL=2 LOCAL_BYPASS=0
+SYN_edge_node := cm_edge_node NUM_CORES NUM_BANKSETS
+SYN_mesh_endpoint := cm_mesh_endpoint NUM_CORES NUM_BANKSETS
+SYN_hub_switch := cm_hub_switch NUM_CORES NUM_BANKSETS BANK_KB
+SYN_bank_yard := cm_bank NUM_CORES NUM_BANKSETS BANK_KB HUB=0
+SYN_hub_subbank := cm_bank_subbank NUM_CORES NUM_BANKSETS BANK_KB HUB=1
+SYN_locator := cm_locator NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
+SYN_mem_if := cm_mem_if NUM_CORES NUM_BANKSETS BANK_KB PORT=0
+SYN_maint := cm_maint NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
+
+UNIT_TOP = $(word 1,$(SYN_$(1)))
+UNIT_PARAMS = $(foreach word,$(wordlist 2,99,$(SYN_$(1))),\
+  $(if $(findstring =,$(word)),$(word),$(filter $(word)=%,$(PARAMS_$(2)))))
+
+.PRECIOUS: $(SYN_DIR)/%.v
+
+synth: $(SYN_UNITS:%=$(SYN_DIR)/%.summary)
+	syn/report.sh $(SYN_DIR) $(SYN_UNITS) > $(SYN_DIR)/report.txt
+	cat $(SYN_DIR)/report.txt
+
+$(SYN_LIB_DIR)/.done:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYN_LIB_DIR)
+	for lib in $(ASAP7_CELL_LIBS); do \
+	  gunzip -c $(ASAP7_LIB)/asap7sc7p5t_$$lib.lib.gz > $(SYN_LIB_DIR)/asap7sc7p5t_$$lib.lib; done
+	cp $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_MACRO_LIBS:%=$(ASAP7_LIB)/%.lib) \
+	  $(SYN_LIB_DIR)/
+	touch $@
+
+$(SYN_DIR)/%.v: $(SYN_LIB_DIR)/.done $(SV_FILES) syn/synth.tcl
+	rm -f $@
+	SYN_TOP=$(call UNIT_TOP,$*) SYN_PARAMS="$(addprefix -G ,$(call UNIT_PARAMS,$*,default))" \
+	  SYN_OUT=$(SYN_DIR)/$* LIB_DIR=$(SYN_LIB_DIR) RTL_F=$(RTL_F) MACRO_MODELS="$(MACRO_MODELS)" \
+	  TMPDIR=/tmp yosys -q -l $(SYN_DIR)/$*.yosys.log -c syn/synth.tcl > /dev/null
+
+$(SYN_DIR)/%.summary: $(SYN_DIR)/%.v syn/sta.tcl syn/cm_l2.sdc
+	rm -f $@
+	SYN_UNIT=$* SYN_TOP=$(call UNIT_TOP,$*) SYN_OUT=$(SYN_DIR)/$* LIB_DIR=$(SYN_LIB_DIR) \
+	  SDC=syn/cm_l2.sdc sta -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*.sta.log 2>&1 || \
+	  { tail -5 $(SYN_DIR)/$*.sta.log; exit 1; }
+	test -s $@
+
+# one unit of the small build through the OpenROAD flow, two threads
+PNR_UNIT ?= mesh_endpoint
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD)/pnr \
+	  NUM_CORES=2 PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(call UNIT_TOP,$(PNR_UNIT)) \
+	  PNR_PARAMS="$(subst =, ,$(call UNIT_PARAMS,$(PNR_UNIT),small))"
 
 format:
 	verible-verilog-format --inplace $(SV_FILES)

@@ -1,0 +1,100 @@
+set unit $::env(SYN_UNIT)
+set period 3000
+create_clock -name clk -period $period [get_ports clk_i]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+set_load 3.898 [all_outputs]
+
+# port budgets, as the share of the cycle spent outside the unit
+proc budget {share patterns} {
+  set delay [expr {round($share * $::period)}]
+  foreach pattern $patterns {
+    set inputs [get_ports -quiet $pattern -filter "direction == input"]
+    set outputs [get_ports -quiet $pattern -filter "direction == output"]
+    if {[llength $inputs] == 0 && [llength $outputs] == 0} {
+      error "no port matches $pattern in $::unit"
+    }
+    if {[llength $inputs] > 0} {
+      set_input_delay $delay -clock clk $inputs
+    }
+    if {[llength $outputs] > 0} {
+      set_output_delay $delay -clock clk $outputs
+    }
+  }
+}
+
+# Ports launched or captured by a register on the other side (mesh links, credits, the core, AXI
+# and APB interfaces) leave a fifth of the cycle for the wire and the flop. An endpoint channel
+# passes a client, the fabric and another client in one cycle, so each gets a third. A sideband
+# between two units is split in half.
+set registered 0.2
+set client 0.67
+set fabric 0.33
+set sideband 0.5
+
+# the reset leaves a synchronizer flop
+set_input_delay [expr {round($registered * $period)}] -clock clk [all_inputs -no_clocks]
+set_output_delay [expr {round($registered * $period)}] -clock clk [all_outputs]
+
+# Identity inputs are tied to constants at the top and never change after reset, so no path
+# starts at them.
+set straps [get_ports -quiet {core_i* bankset_i* bank_i* subbank_i* router_id_i* endpoint_i* center_i*}]
+if {[llength $straps] > 0} {
+  set_false_path -from $straps
+}
+
+switch $unit {
+  core_port {
+    budget $client {ep_*}
+    budget $sideband {event_o*}
+  }
+  bank_yard {
+    budget $client {ep_*}
+    budget $sideband {init_done_o ecc_* parity_* inject_i*}
+  }
+  hub_subbank {
+    budget $client {tx_* rx_*}
+    budget $sideband {init_done_o ecc_* parity_* tag_write_o data_write_o *_flip_* flip_bit_i*}
+  }
+  locator {
+    budget $client {ep_*}
+    budget $sideband {fill_sent_i* wb_credit_i* init_done_o parity_fatal_*}
+  }
+  mem_if {
+    budget $client {ep_*}
+    budget $sideband {fill_sent_o* wb_credit_o* axi_error_*}
+  }
+  maint {
+    budget $client {ep_*}
+    budget $sideband {config_o* inject_o* bank_* locator_* axi_error_* event_i*}
+  }
+  edge_node {
+    budget $fabric {core_tx_* core_rx_* yard_* router_valid_o router_flit_o*}
+  }
+  mesh_endpoint {
+    budget $fabric {tx_* rx_* router_valid_o router_flit_o*}
+  }
+  hub_switch {
+    budget $fabric {hub_* locator_* migration_* center_valid_o* center_flit_o*}
+  }
+  router_edge -
+  router_center -
+  router_corner {
+    # Local inputs arrive from the fabric after a client and the fabric have used their shares.
+    # The local ports come last in the port arrays, so they hold the lowest bits of each bus.
+    set locals [expr {$unit eq "router_edge" ? 1 : 2}]
+    set ports [llength [get_ports {in_valid_i[*]}]]
+    set flit_bits [expr {[llength [get_ports {in_flit_i[*]}]] / $ports}]
+    set local_inputs {}
+    for {set bit 0} {$bit < $locals} {incr bit} {
+      lappend local_inputs [get_ports [format {in_valid_i[%d]} $bit]]
+    }
+    for {set bit 0} {$bit < $locals * $flit_bits} {incr bit} {
+      lappend local_inputs [get_ports [format {in_flit_i[%d]} $bit]]
+    }
+    set_input_delay [expr {round($client * $period)}] -clock clk $local_inputs
+  }
+  default {
+    error "no port budgets for unit $unit"
+  }
+}

@@ -1,0 +1,60 @@
+yosys -import
+
+# run by the synth target of the Makefile, with these settings in the environment
+foreach name {SYN_TOP SYN_PARAMS SYN_OUT LIB_DIR RTL_F MACRO_MODELS FLOW_HOME} {
+  if {![info exists ::env($name)]} {
+    error "$name is not set"
+  }
+}
+set top $::env(SYN_TOP)
+set out $::env(SYN_OUT)
+set libs [lsort [glob $::env(LIB_DIR)/asap7sc7p5t_*.lib]]
+set macros [lsort [glob $::env(LIB_DIR)/fake*.lib]]
+set dont_use {}
+foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $cell
+}
+set liberty {}
+foreach lib $libs {
+  lappend liberty -liberty $lib
+}
+
+# standard cells as black boxes with known pin directions
+foreach lib $libs {
+  read_liberty -lib -overwrite -setattr liberty_cell $lib
+}
+
+# the macros stay black boxes, with the pins of their Liberty views
+read_slang -DSYNTHESIS -DCM_MACRO_BLACKBOX --ignore-assertions -f $::env(RTL_F) \
+  {*}$::env(MACRO_MODELS) --top $top {*}$::env(SYN_PARAMS)
+setattr -unset init
+hierarchy -check -top $top
+
+synth -top $top -flatten -noabc \
+  -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+opt -purge
+
+# registers keep the names of their nets in the timing reports
+yosys rename -wire -suffix _reg {t:$_*DFF*}
+
+# flops first, then the combinational logic at the target clock
+dfflibmap -liberty $::env(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib {*}$dont_use
+opt
+setundef -zero
+set constraints [open $out.abc.constr w]
+puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constraints "set_load 3.898"
+close $constraints
+abc {*}$liberty {*}$dont_use -constr $out.abc.constr -D 3000
+
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+check -assert -mapped
+
+set macro_liberty {}
+foreach lib $macros {
+  lappend macro_liberty -liberty $lib
+}
+tee -o $out.stat.txt stat {*}$liberty {*}$macro_liberty
+write_verilog -noattr -noexpr -nohex -nodec $out.v
