@@ -497,8 +497,11 @@ on. A fill then runs as follows.
    OP_VICTIM.
 #. The locator clears the pending victim choice of that bank and set and checks the victim against
    its miss-status registers and migration slots. A migration that moves the victim line is
-   cancelled. A valid victim becomes transient. A victim with ``valid_line`` = 0 also counts as
-   VictimDone, and its write-back credit returns at once.
+   cancelled. A valid victim becomes transient until VictimDone. A victim with ``valid_line`` = 0
+   also counts as VictimDone, and its write-back credit returns at once. In the same cycle the
+   locator writes the new line's tag into the victim's way in its table. The new line stays
+   transient behind its miss-status register, so no lookup forwards to it before step 7, and a
+   lookup in that cycle treats the victim line as transient.
 #. For a valid victim the bank fences, for the victim line, the adapters that near-probe it (the
    core of a yard bank, every core for a hub bank) and waits for every fence answer. It then sends
    OP_SNP_INVALIDATE to every sharer, with owner set for an E or M owner, and collects the answers
@@ -511,8 +514,8 @@ on. A fill then runs as follows.
    Allocate. Once the Allocate and both beats are present and the victim has left, the bank
    installs the line, grants E for a ReadShared and M for a ReadUnique or Upgrade, sends
    OP_RSP_DATA with ``miss`` = 1, and returns the fill buffer with OP_CREDIT (CREDIT_FILL).
-#. The locator frees the miss-status register when both FillSent and VictimDone have arrived,
-   writes the new tag into its table and replays the line's conflict queue.
+#. The locator frees the miss-status register when both FillSent and VictimDone have arrived and
+   replays the line's conflict queue. The table already holds the new tag.
 
 Because the register is freed at FillSent, a forwarded request can reach the bank before the line
 is installed, and the bank holds it behind the allocation. A fill buffer id is reused only after
@@ -555,8 +558,9 @@ joins the queue even after the transient state has ended, so no request overtake
 When the conflict queue is full, the locator stops taking requests from its input queue, and
 replays continue.
 
-At most one victim choice, an Allocate or a LockVictim, is pending per bank and set. A Lock for a
-line waits at the locator while a victim choice is pending in the line's bank and set.
+At most one victim choice, an Allocate or a LockVictim, is pending per bank and set. A Lock and an
+OP_MAINT_WAY for a line wait at the locator while a victim choice is pending in the line's bank and
+set, because the victim choice may take the line's way.
 
 Core port adapter
 -----------------
@@ -656,6 +660,8 @@ start, commit and cancellation on direct ports.
 #. Z picks a victim way as for a fill, locks it and reports it to the locator with OP_VICTIM. The
    locator marks B migrating. When the way is valid, Z fences B and sends OP_LOCK_DATA for B.
    An empty way is sent as OP_LOCK_DATA with ``valid_line`` = 0, and the migration becomes a move.
+   When no way of the set can be chosen (every way is locked or has an open transaction), Z
+   answers OP_NACK instead of waiting, and the locator clears the pending victim choice.
 #. When the engine holds both lock answers, it asks the locator to commit. In one step the locator
    sends OP_INSTALL (A) to Z's way and either OP_INSTALL (B) or OP_RELEASE to X's way, rewrites
    both table entries, and ends the migrating state of A and B. Install carries the directory
@@ -681,13 +687,63 @@ replayed requests reach each bank behind its Unlock. An Unlock makes the line va
 contents it had when it was locked, and the engine discards its buffered copy. The slot is freed
 when the Unlocks have been answered.
 
-A Nack from X cancels the migration in the same way, and only Z then receives an Unlock.
+A Nack from X cancels the migration in the same way, and only Z then receives an Unlock. A Nack
+from Z cancels it too, and only X then receives an Unlock.
+
+A LockVictim never waits for a way. Two migrations whose lines sit in each other's destination set
+would otherwise each hold the way that the other's LockVictim waits for, and only their own
+Install, Release or Unlock could free it.
 
 Hub spill
 ~~~~~~~~~
 
 When the destination is the hub and its set holds no invalid way, the victim is the hub set's
 pseudo-LRU line. It spills to the yard slot that A leaves and loses its sticky shared bit.
+
+Maintenance operations
+----------------------
+
+The maintenance unit sends an operation by address to the locator of the line's bankset as
+OP_MAINT_REQ. The locator looks it up in order with the requests, so the operation is serialized
+with every other access to the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lookup result
+     - Action
+   * - resident, not transient, no victim choice pending in its bank and set
+     - OP_MAINT_WAY to the bank and way that hold the line, with a write-back credit. The line is
+       transient (maintenance) until OP_CMD_DONE.
+   * - transient, or requests for the line already queued
+     - the operation joins the line's conflict queue
+   * - migrating
+     - the migration is cancelled, and the operation joins the conflict queue
+   * - not resident
+     - OP_MAINT_DONE at once, with no effect
+
+The bank serves OP_MAINT_WAY behind an open transaction of the line and behind the allocation of
+the line's way, like a forwarded request.
+
+* Clean. When the directory shows an E or M owner, the bank sends it OP_SNP_DOWNGRADE (owner 1)
+  and merges any dirty data. A dirty line is then written back with OP_MEM_WRITE, and the dirty bit
+  is cleared at OP_WB_ACK. The line stays valid and unlocked, and requests to it wait behind the
+  transaction.
+* Invalidate, and clean and invalidate. The bank locks the way, so that near probes miss and
+  forwarded requests are answered with OP_RSP_RETRY. It fences the adapters that near-probe it,
+  sends OP_SNP_INVALIDATE to every sharer (owner set for an E or M owner), merges any dirty data,
+  writes a dirty line back, waits for OP_WB_ACK and invalidates the way.
+
+The bank then sends OP_CMD_DONE, with ``dirty`` = 1 when it wrote back. A way whose tag fails
+parity answers OP_CMD_DONE at once and is left to its parity eviction. At OP_CMD_DONE the locator
+ends the maintenance state, invalidates its entry after an invalidation, returns the write-back
+credit when ``dirty`` = 0, answers OP_MAINT_DONE and replays the line's queue.
+
+The lock is needed because a near probe would otherwise wait behind the invalidation while the
+fence waits for that probe. A maintenance operation on a line whose migration has committed
+follows the Install into its new bank, because the locator already shows the new location and
+the command queue keeps the order.
 
 Errors
 ------

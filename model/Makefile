@@ -8,7 +8,13 @@ THREADS ?= 1
 TIME_LIMIT ?= 300
 RUMUR_FLAGS ?= --threads $(THREADS) --deadlock-detection stuck
 
-COVER_TAGS := miss lines departure buffer parity migration nack move victim
+# every run is compiled and checked on its own, so the runs go in parallel unless -j is given
+JOBS ?= $(shell nproc)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+
+COVER_TAGS := miss lines departure buffer parity migration nack move victim spill slots maint cancel
 
 # message model runs: constant settings and the cover tags that the run must reach
 coherence_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=0
@@ -22,13 +28,23 @@ displaced_SET := PRELOAD=true LINE0_START_IN_YARD=true MIGRATIONS=0 PARITY_ERROR
 displaced_COVER := miss departure
 parity_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 REQUESTS=4 LAST_CORE_READS=true
 parity_COVER := miss departure parity
-migration_SET := LINES=1 LINE1_IN_YARD=false PARITY_ERRORS=0 REQUESTS=4 LAST_CORE_READS=true
+migration_SET := LINES=1 LINE1_IN_YARD=false PARITY_ERRORS=0 REQUESTS=3 LAST_CORE_READS=true
 migration_COVER := miss migration nack move
 swap_SET := PRELOAD=true PARITY_ERRORS=0 REQUESTS=2 LAST_CORE_READS=true
-swap_COVER := migration
+swap_COVER := migration spill
 victim_SET := PRELOAD=true LINE1_IN_YARD=false PARITY_ERRORS=0 REQUESTS=2 LAST_CORE_READS=true
 victim_COVER := miss victim
-MESSAGE_RUNS := coherence lines evictions displaced parity migration swap victim
+slots_SET := PRELOAD=true SLOTS=2 MIGRATIONS=2 PARITY_ERRORS=0 REQUESTS=1 LAST_CORE_READS=true
+slots_COVER := migration slots
+maint_SET := LINES=1 PRELOAD=true LINE0_START_IN_YARD=true MIGRATIONS=0 PARITY_ERRORS=0 MAINTS=1 \
+  REQUESTS=3
+maint_COVER := maint departure
+cancel_SET := LINES=1 LINE1_IN_YARD=false PARITY_ERRORS=0 MAINTS=1 REQUESTS=2 LAST_CORE_READS=true
+cancel_COVER := migration cancel
+maint_victim_SET := PRELOAD=true LINE1_IN_YARD=false PARITY_ERRORS=0 MIGRATIONS=0 MAINTS=1 REQUESTS=2
+maint_victim_COVER := miss maint
+MESSAGE_RUNS := coherence lines evictions displaced parity migration swap victim slots maint cancel \
+  maint_victim
 
 # the locator checks of a reported victim are removed; the bank rules alone must still hold
 unchecked_SET := $(victim_SET) FIX_VICTIM_CHECK=false
@@ -47,20 +63,29 @@ park_SET := $(victim_SET) FIX_PARK=false
 pulled_data_SET := $(parity_SET) FIX_PULLED_DATA=false
 parity_wait_SET := $(parity_SET) FIX_PARITY_WAIT=false
 wb_reserve_SET := $(displaced_SET) WB_DEPTH=1 FIX_WB_RESERVE=false
+victim_nack_SET := $(slots_SET) FIX_VICTIM_NACK=false
+maint_lock_SET := $(maint_SET) FIX_MAINT_LOCK=false
+maint_fence_SET := $(maint_SET) FIX_MAINT_FENCE=false
+maint_owner_SET := $(maint_SET) FIX_MAINT_OWNER=false
+maint_wait_SET := $(maint_victim_SET) FIX_MAINT_WAIT=false
 
 COUNTEREXAMPLES := fill_id victim_fence parity_fence inv_ordered wb_credit migration_fence \
-  release park pulled_data parity_wait wb_reserve
+  release park pulled_data parity_wait wb_reserve victim_nack maint_lock maint_fence \
+  maint_owner maint_wait
 
 # pipeline model runs
+PIPELINE_COVER_TAGS := bank locator
 bank_SET := UNIT_BANK=true
+bank_COVER := bank
 locator_SET := UNIT_BANK=false
+locator_COVER := locator
 PIPELINE_RUNS := bank locator
 
 dir_bypass_SET := UNIT_BANK=true FIX_DIR_BYPASS=false
-busy_ahead_SET := UNIT_BANK=true FIX_BUSY_AHEAD=false
-table_bypass_SET := UNIT_BANK=false FIX_TABLE_BYPASS=false
+drop_behind_SET := UNIT_BANK=true FIX_DROP_BEHIND=false
 mshr_ahead_SET := UNIT_BANK=false FIX_MSHR_AHEAD=false
-PIPELINE_COUNTEREXAMPLES := dir_bypass busy_ahead table_bypass mshr_ahead
+victim_event_SET := UNIT_BANK=false FIX_VICTIM_EVENT=false
+PIPELINE_COUNTEREXAMPLES := dir_bypass drop_behind mshr_ahead victim_event
 
 set_constants = $(foreach p,$(1),-e 's/^  $(word 1,$(subst =, ,$(p))) : [^;]*;/  $(word 1,$(subst =, ,$(p))) : $(word 2,$(subst =, ,$(p)));/')
 drop_covers = $(foreach t,$(1),-e '/cover "$(t): /d')
@@ -89,7 +114,9 @@ $(BUILD_DIR)/message_%.m: $(MODEL_DIR)/cm_message.m $(MODEL_DIR)/Makefile | $(BU
 	@for p in $($*_SET); do grep -q "^  $${p%%=*} : $${p#*=};" $@ || { echo "$@: $$p not set"; exit 1; }; done
 
 $(BUILD_DIR)/pipeline_%.m: $(MODEL_DIR)/cm_pipeline.m $(MODEL_DIR)/Makefile | $(BUILD_DIR)
-	sed $(call set_constants,$($*_SET)) $< > $@
+	sed $(call set_constants,$($*_SET)) \
+	  $(call drop_covers,$(if $(filter $*,$(PIPELINE_COUNTEREXAMPLES)),$(PIPELINE_COVER_TAGS),$(filter-out $($*_COVER),$(PIPELINE_COVER_TAGS)))) \
+	  $< > $@
 	@for p in $($*_SET); do grep -q "^  $${p%%=*} : $${p#*=};" $@ || { echo "$@: $$p not set"; exit 1; }; done
 
 $(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m

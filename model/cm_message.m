@@ -16,6 +16,7 @@ const
 
   MIGRATIONS : 1;
   PARITY_ERRORS : 1;
+  MAINTS : 0;
   LINE1_IN_YARD : true;
   PRELOAD : false;
   LINE0_START_IN_YARD : false;
@@ -34,6 +35,11 @@ const
   FIX_PULLED_DATA : true;
   FIX_PARITY_WAIT : true;
   FIX_WB_RESERVE : true;
+  FIX_VICTIM_NACK : true;
+  FIX_MAINT_LOCK : true;
+  FIX_MAINT_FENCE : true;
+  FIX_MAINT_OWNER : true;
+  FIX_MAINT_WAIT : true;
 
 type
   Core : 0..CORES-1;
@@ -43,6 +49,8 @@ type
   FillId : 0..FILL_BUFFERS-1;
   SlotId : 0..SLOTS-1;
   Bank : enum { YARD, HUB };
+  -- CORES stands for the maintenance unit in a conflict queue
+  Requester : 0..CORES;
 
   -- true when the copy equals the last value written to its line
   Value : boolean;
@@ -52,12 +60,14 @@ type
   RspOp : enum { OP_RSP_DATA, OP_RSP_ACK, OP_RSP_RETRY, OP_RSP_PULL, OP_INV_ORDERED };
   SnpOp : enum { OP_SNP_INVALIDATE, OP_SNP_DOWNGRADE };
   CmdOp : enum { OP_REQ_FWD, OP_ALLOCATE, OP_LOCK, OP_LOCK_VICTIM, OP_INSTALL, OP_RELEASE,
-                 OP_UNLOCK, OP_PARITY_EVICT };
-  Lock : enum { LOCK_NONE, LOCK_VICTIM, LOCK_MIGRATION, LOCK_PARITY };
-  Job : enum { JOB_NONE, JOB_SNOOP, JOB_PULL, JOB_EVICT, JOB_PARITY };
+                 OP_UNLOCK, OP_PARITY_EVICT, OP_MAINT_WAY };
+  Lock : enum { LOCK_NONE, LOCK_VICTIM, LOCK_MIGRATION, LOCK_PARITY, LOCK_MAINT };
+  Job : enum { JOB_NONE, JOB_SNOOP, JOB_PULL, JOB_EVICT, JOB_PARITY, JOB_MAINT };
+  Maint : enum { MAINT_CLEAN, MAINT_INVALIDATE };
+  MaintPhase : enum { MAINT_IDLE, MAINT_SENT, MAINT_QUEUED, MAINT_BANK };
   Stage : enum { STAGE_NEAR, STAGE_FAR };
   Answer : enum { ANSWER_NONE, ANSWER_DATA, ANSWER_EMPTY, ANSWER_NACK };
-  Phase : enum { MIG_IDLE, MIG_LOCKING, MIG_CLOSING };
+  Phase : enum { MIG_IDLE, MIG_START, MIG_LOCKING, MIG_CLOSING };
 
   Dir : record
     state : Mesi;
@@ -139,6 +149,7 @@ type
     mshr : Mshr;
     fill : FillId;
     slot : SlotId;
+    maint : Maint;
   end;
 
   CommandQueue : record
@@ -158,6 +169,7 @@ type
     fence : array [Core] of boolean;
     fill : FillId;
     slot : SlotId;
+    maint : Maint;
   end;
 
   FillBuffer : record
@@ -200,8 +212,8 @@ type
   end;
 
   ConflictQueue : record
-    count : 0..CORES;
-    core : array [0..CORES-1] of Core;
+    count : 0..CORES+1;
+    core : array [0..CORES] of Requester;
   end;
 
   VictimReport : record
@@ -224,6 +236,7 @@ type
     queue : array [Line] of ConflictQueue;
     evicting : array [Line] of boolean;
     parity : array [Line] of boolean;
+    maint : array [Line] of boolean;
     parity_pending : array [Bank] of array [Way] of boolean;
     victim_pending : array [Bank] of boolean;
     fill_free : array [Bank] of array [FillId] of boolean;
@@ -254,6 +267,12 @@ type
     pending_z : boolean;
   end;
 
+  MaintOp : record
+    phase : MaintPhase;
+    line : Line;
+    kind : Maint;
+  end;
+
   MemoryRead : record
     valid : boolean;
     line : Line;
@@ -276,6 +295,8 @@ var
   bank : array [Bank] of BankState;
   locator : LocatorState;
   migration : array [SlotId] of Migration;
+  maint : MaintOp;
+  maint_budget : 0..MAINTS;
 
   memory : array [Line] of Value;
   buffer : array [0..WB_DEPTH-1] of Carry;
@@ -464,6 +485,15 @@ begin
   assert placed "write-back buffer overflow";
 end;
 
+-- memory or the write-back buffer holds the last written value
+function memory_current(l : Line) : boolean;
+begin
+  for i : 0..WB_DEPTH-1 do
+    if buffer[i].valid & buffer[i].line = l then return buffer[i].data; end;
+  end;
+  return memory[l];
+end;
+
 -- bank directory
 
 procedure grant(b : Bank; w : Way; c : Core; r : Req);
@@ -535,6 +565,14 @@ begin
         elsif way.job = JOB_SNOOP | way.job = JOB_EVICT then
           assert !answer.keep "Invalidate answered with keep";
           way.dir.sharers[c] := false;
+        elsif way.job = JOB_MAINT then
+          if answer.keep then
+            assert way.maint = MAINT_CLEAN "Invalidate answered with keep";
+            way.dir.state := MESI_S;
+          else
+            way.dir.sharers[c] := false;
+            if no_sharers(way.dir) then way.dir.state := MESI_I; end;
+          end;
         end;
         if way.job = JOB_SNOOP & job_done(b, w) then
           way.job := JOB_NONE;
@@ -811,6 +849,18 @@ begin
   end;
 end;
 
+procedure snoop_sharers(b : Bank; w : Way; op : SnpOp);
+begin
+  alias way : bank[b].way[w] do
+    for c : Core do
+      if way.dir.sharers[c] then
+        send_snoop(b, c, way.line, op, owner_state(way.dir.state));
+        way.wait[c] := true;
+      end;
+    end;
+  end;
+end;
+
 function victim_way_ok(b : Bank; w : Way) : boolean;
 begin
   alias way : bank[b].way[w] do
@@ -848,7 +898,7 @@ end;
 
 function transient(l : Line) : boolean;
 begin
-  return locator.evicting[l] | locator.parity[l] | migrating(l) |
+  return locator.evicting[l] | locator.parity[l] | locator.maint[l] | migrating(l) |
          exists m : Mshr do locator.mshr[m].valid & locator.mshr[m].line = l end;
 end;
 
@@ -960,6 +1010,11 @@ begin
 end;
 
 -- the lock data reaches the engine in the step that locks the way
+function z_answered(s : SlotId) : boolean;
+begin
+  return migration[s].answer_b = ANSWER_DATA | migration[s].answer_b = ANSWER_EMPTY;
+end;
+
 procedure lock_answer(b : Bank; w : Way; s : SlotId; is_a : boolean);
 begin
   alias way : bank[b].way[w] do
@@ -982,7 +1037,7 @@ begin
     end;
 
     -- probe fences go out once both lines are locked
-    if !slot.cancel & slot.answer_a = ANSWER_DATA & slot.answer_b != ANSWER_NONE then
+    if !slot.cancel & slot.answer_a = ANSWER_DATA & z_answered(s) then
       slot.fence_sent := true;
       for l : Line do
         if FIX_MIGRATION_FENCE & near_open(YARD_CORE, l) &
@@ -1026,12 +1081,7 @@ begin
       victim_report[b].dirty := way.dir.dirty;
       way.job := JOB_EVICT;
       start_fences(b, w, FIX_VICTIM_FENCE);
-      for c : Core do
-        if way.dir.sharers[c] then
-          send_snoop(b, c, way.line, OP_SNP_INVALIDATE, owner_state(way.dir.state));
-          way.wait[c] := true;
-        end;
-      end;
+      snoop_sharers(b, w, OP_SNP_INVALIDATE);
     end;
   end;
   end;
@@ -1064,6 +1114,18 @@ begin
     end;
   end;
   lock_answer(b, w, s, false);
+end;
+
+-- a LockVictim that finds no way to choose cancels its migration instead of waiting
+procedure victim_nack(b : Bank; s : SlotId);
+begin
+  locator.victim_pending[b] := false;
+  alias slot : migration[s] do
+    assert slot.phase = MIG_LOCKING & slot.victim_sent & !slot.known_b "unexpected migration victim";
+    slot.known_b := true;
+    slot.valid_b := false;
+    slot.answer_b := ANSWER_NACK;
+  end;
 end;
 
 procedure bank_forward(b : Bank; m : Command; fault : boolean);
@@ -1197,6 +1259,42 @@ begin
   end;
 end;
 
+-- the locator ends the maintenance state with the OP_CMD_DONE
+procedure maint_done(l : Line; b : Bank; w : Way; wrote : boolean; removed : boolean);
+begin
+  assert maint.phase = MAINT_BANK & maint.line = l & locator.maint[l] "unexpected OP_CMD_DONE";
+  locator.maint[l] := false;
+  if removed then
+    undefine locator.table[b][w];
+    locator.table[b][w].valid := false;
+  end;
+  if !wrote then return_wb_credit(); end;
+  undefine maint;
+  maint.phase := MAINT_IDLE;
+end;
+
+procedure bank_maint(b : Bank; m : Command);
+begin
+  alias way : bank[b].way[m.way] do
+    if !(way.valid & way.line = m.line & way.lock = LOCK_NONE) then
+      -- a way locked by a tag parity error is left to its parity eviction
+      assert way.lock = LOCK_PARITY "maintenance completes without reaching its line";
+      maint_done(m.line, b, m.way, false, false);
+    else
+      way.job := JOB_MAINT;
+      way.maint := m.maint;
+      if m.maint = MAINT_INVALIDATE then
+        if FIX_MAINT_LOCK then way.lock := LOCK_MAINT; end;
+        start_fences(b, m.way, FIX_MAINT_FENCE);
+        snoop_sharers(b, m.way, OP_SNP_INVALIDATE);
+      elsif FIX_MAINT_OWNER & owner_state(way.dir.state) then
+        cover "maint: clean downgrades the owner" true;
+        snoop_sharers(b, m.way, OP_SNP_DOWNGRADE);
+      end;
+    end;
+  end;
+end;
+
 startstate "reset"
 var start : Bank;
 begin
@@ -1227,6 +1325,7 @@ begin
     locator.queue[l].count := 0;
     locator.evicting[l] := false;
     locator.parity[l] := false;
+    locator.maint[l] := false;
   end;
 
   for b : Bank do
@@ -1280,6 +1379,9 @@ begin
   parity_budget := PARITY_ERRORS;
   migration_budget := MIGRATIONS;
   request_budget := REQUESTS;
+  maint_budget := MAINTS;
+  undefine maint;
+  maint.phase := MAINT_IDLE;
 
   for i : 0..WB_DEPTH-1 do
     undefine buffer[i];
@@ -1454,7 +1556,7 @@ ruleset c : Core; l : Line do
     adapter[c].fence[l].engine := false;
     found := false;
     for s : SlotId do
-      if migration[s].phase != MIG_IDLE & migration[s].fence_wait[l] then
+      if migration[s].phase = MIG_LOCKING & migration[s].fence_wait[l] then
         migration[s].fence_wait[l] := false;
         found := true;
       end;
@@ -1534,8 +1636,12 @@ ruleset b : Bank do
     rule "bank takes a command"
       command[b].count > 0 & (!fault | parity_budget > 0) &
       (!fault | command[b].entry[0].op = OP_REQ_FWD) &
-      (command[b].entry[0].op != OP_LOCK |
+      ((command[b].entry[0].op != OP_LOCK & command[b].entry[0].op != OP_MAINT_WAY) |
        bank[b].way[command[b].entry[0].way].job = JOB_NONE) &
+      -- like a forwarded request, a maintenance operation waits behind the allocation of its line
+      !(command[b].entry[0].op = OP_MAINT_WAY &
+        bank[b].way[command[b].entry[0].way].lock = LOCK_VICTIM &
+        bank[b].fill[bank[b].way[command[b].entry[0].way].fill].line = command[b].entry[0].line) &
       ((command[b].entry[0].op != OP_ALLOCATE & command[b].entry[0].op != OP_LOCK_VICTIM) |
        FIX_PARK | victim_possible(b))
     ==>
@@ -1550,12 +1656,19 @@ ruleset b : Bank do
       elsif m.op = OP_LOCK then
         bank_lock(b, m);
       elsif m.op = OP_LOCK_VICTIM then
-        bank[b].victim_slot[m.slot] := true;
-        for w : Way do
-          if bank[b].victim_slot[m.slot] & victim_way_ok(b, w) then
-            choose_migration_victim(b, m.slot, w);
+        if FIX_VICTIM_NACK & !victim_possible(b) then
+          cover "slots: LockVictim answers Nack" true;
+          victim_nack(b, m.slot);
+        else
+          bank[b].victim_slot[m.slot] := true;
+          for w : Way do
+            if bank[b].victim_slot[m.slot] & victim_way_ok(b, w) then
+              choose_migration_victim(b, m.slot, w);
+            end;
           end;
         end;
+      elsif m.op = OP_MAINT_WAY then
+        bank_maint(b, m);
       elsif m.op = OP_INSTALL then
         bank_install(b, m);
       elsif m.op = OP_RELEASE then
@@ -1615,6 +1728,33 @@ ruleset b : Bank do
     end;
   end;
 
+  ruleset w : Way do
+    rule "bank finishes a maintenance operation"
+      bank[b].way[w].job = JOB_MAINT & job_done(b, w)
+    ==>
+    var l : Line; wrote : boolean; removed : boolean;
+    begin
+      alias way : bank[b].way[w] do
+        l := way.line;
+        wrote := way.dir.dirty;
+        -- the write-back and its acknowledgment are one step
+        if wrote then memory_write(l, way.dir.data); end;
+        assert memory_current(l) "maintenance leaves memory without the last write";
+        removed := (way.maint = MAINT_INVALIDATE);
+        if removed then
+          cover "maint: invalidate removes a line" true;
+          invalidate_way(b, w);
+          way.lock := LOCK_NONE;
+        else
+          way.dir.dirty := false;
+        end;
+        undefine way.maint;
+        clear_way_job(b, w);
+        maint_done(l, b, w, wrote, removed);
+      end;
+    end;
+  end;
+
   ruleset f : FillId do
     rule "bank takes fill data"
       fill_data[b][f].valid
@@ -1668,6 +1808,46 @@ ruleset b : Bank do
 
 end;
 
+-- maintenance at the locator
+
+function can_maint(l : Line) : boolean;
+begin
+  for b : Bank do
+    for w : Way do
+      if locator.table[b][w].valid & locator.table[b][w].line = l then
+        return command_space(b) & locator.wb_credits > wb_reserve() &
+               (!FIX_MAINT_WAIT | !locator.victim_pending[b]);
+      end;
+    end;
+  end;
+  return true;
+end;
+
+procedure maint_process(l : Line);
+var m : Command;
+begin
+  assert maint.phase = MAINT_QUEUED | maint.phase = MAINT_SENT "unexpected maintenance request";
+  for b : Bank do
+    for w : Way do
+      if locator.table[b][w].valid & locator.table[b][w].line = l then
+        locator.maint[l] := true;
+        locator.wb_credits := locator.wb_credits - 1;
+        undefine m;
+        m.op := OP_MAINT_WAY;
+        m.line := l;
+        m.way := w;
+        m.maint := maint.kind;
+        push_command(b, m);
+        maint.phase := MAINT_BANK;
+        return;
+      end;
+    end;
+  end;
+  -- a line that no bank holds completes with no effect
+  undefine maint;
+  maint.phase := MAINT_IDLE;
+end;
+
 -- locator
 
 ruleset c : Core; l : Line do
@@ -1681,7 +1861,7 @@ ruleset c : Core; l : Line do
       cover "migration: demand request cancels a migration" true;
     end;
     cancel_migrations(l);
-    assert locator.queue[l].count < CORES "conflict queue overflow";
+    assert locator.queue[l].count <= CORES "conflict queue overflow";
     locator.queue[l].core[locator.queue[l].count] := c;
     locator.queue[l].count := locator.queue[l].count + 1;
   end;
@@ -1698,19 +1878,25 @@ end;
 
 ruleset l : Line do
   rule "locator replays the conflict queue"
-    locator.queue[l].count > 0 & !transient(l) & can_process(locator.queue[l].core[0], l)
+    locator.queue[l].count > 0 & !transient(l) &
+    (locator.queue[l].core[0] = CORES | can_process(locator.queue[l].core[0], l)) &
+    (locator.queue[l].core[0] != CORES | can_maint(l))
   ==>
-  var c : Core;
+  var c : Requester;
   begin
     c := locator.queue[l].core[0];
-    for i : 0..CORES-2 do
+    for i : 0..CORES-1 do
       if i + 1 < locator.queue[l].count then
         locator.queue[l].core[i] := locator.queue[l].core[i + 1];
       end;
     end;
     undefine locator.queue[l].core[locator.queue[l].count - 1];
     locator.queue[l].count := locator.queue[l].count - 1;
-    process(c, l);
+    if c = CORES then
+      maint_process(l);
+    else
+      process(c, l);
+    end;
   end;
 end;
 
@@ -1860,6 +2046,42 @@ ruleset i : 0..WB_DEPTH-1 do
   end;
 end;
 
+-- maintenance unit, one operation at a time
+
+ruleset l : Line; k : Maint do
+  rule "maintenance unit sends an operation"
+    maint_budget > 0 & maint.phase = MAINT_IDLE
+  ==>
+  begin
+    maint_budget := maint_budget - 1;
+    maint.phase := MAINT_SENT;
+    maint.line := l;
+    maint.kind := k;
+  end;
+end;
+
+rule "locator queues a maintenance operation"
+  maint.phase = MAINT_SENT & (transient(maint.line) | locator.queue[maint.line].count > 0)
+==>
+begin
+  if migrating(maint.line) then
+    cover "cancel: maintenance cancels a migration" true;
+  end;
+  cancel_migrations(maint.line);
+  assert locator.queue[maint.line].count <= CORES "conflict queue overflow";
+  locator.queue[maint.line].core[locator.queue[maint.line].count] := CORES;
+  locator.queue[maint.line].count := locator.queue[maint.line].count + 1;
+  maint.phase := MAINT_QUEUED;
+end;
+
+rule "locator looks up a maintenance operation"
+  maint.phase = MAINT_SENT & !transient(maint.line) & locator.queue[maint.line].count = 0 &
+  can_maint(maint.line)
+==>
+begin
+  maint_process(maint.line);
+end;
+
 -- migration engine
 
 function can_lock(s : SlotId) : boolean;
@@ -1900,34 +2122,53 @@ begin
   migration[s].victim_sent := true;
 end;
 
-ruleset s : SlotId; b : Bank; w : Way do
-  rule "engine starts a migration"
-    migration_budget > 0 & migration[s].phase = MIG_IDLE & locator.table[b][w].valid &
-    !transient(locator.table[b][w].line) & locator.queue[locator.table[b][w].line].count = 0
+-- a candidate is a hint that may be stale by the time the locator looks it up
+ruleset s : SlotId; b : Bank; w : Way; l : Line do
+  rule "engine takes a candidate"
+    migration_budget > 0 & migration[s].phase = MIG_IDLE &
+    (forall t : SlotId do t >= s | migration[t].phase != MIG_IDLE end)
   ==>
   begin
     migration_budget := migration_budget - 1;
     alias slot : migration[s] do
       undefine slot;
-      slot.phase := MIG_LOCKING;
-      slot.line_a := locator.table[b][w].line;
+      slot.phase := MIG_START;
+      slot.line_a := l;
       slot.bank_x := b;
       slot.way_x := w;
-      slot.lock_sent := false;
-      slot.victim_sent := false;
-      slot.answer_a := ANSWER_NONE;
-      slot.answer_b := ANSWER_NONE;
-      slot.known_b := false;
       slot.holds_a := false;
       slot.holds_b := false;
-      slot.fence_sent := false;
-      for l : Line do slot.fence_wait[l] := false; end;
-      slot.cancel := false;
-      slot.pending_x := false;
-      slot.pending_z := false;
     end;
-    if can_lock(s) then send_lock(s); end;
-    if can_lock_victim(s) then send_lock_victim(s); end;
+  end;
+end;
+
+ruleset s : SlotId do
+  rule "locator starts a migration"
+    migration[s].phase = MIG_START
+  ==>
+  begin
+    alias slot : migration[s] do
+      if !(locator.table[slot.bank_x][slot.way_x].valid &
+           locator.table[slot.bank_x][slot.way_x].line = slot.line_a) |
+         transient(slot.line_a) | locator.queue[slot.line_a].count > 0 then
+        cover "migration: locator refuses a start" true;
+        free_slot(s);
+      else
+        slot.phase := MIG_LOCKING;
+        slot.lock_sent := false;
+        slot.victim_sent := false;
+        slot.answer_a := ANSWER_NONE;
+        slot.answer_b := ANSWER_NONE;
+        slot.known_b := false;
+        slot.holds_a := false;
+        slot.holds_b := false;
+        slot.fence_sent := false;
+        for l : Line do slot.fence_wait[l] := false; end;
+        slot.cancel := false;
+        slot.pending_x := false;
+        slot.pending_z := false;
+      end;
+    end;
   end;
 end;
 
@@ -1949,7 +2190,7 @@ ruleset s : SlotId do
 
   rule "locator commits a migration"
     migration[s].phase = MIG_LOCKING & !migration[s].cancel & migration[s].fence_sent &
-    migration[s].known_b & (forall l : Line do !migration[s].fence_wait[l] end) &
+    migration[s].known_b & migration[s].answer_b != ANSWER_NACK & (forall l : Line do !migration[s].fence_wait[l] end) &
     command_space(YARD) & command_space(HUB)
   ==>
   var m : Command; x : Bank; z : Bank;
@@ -1967,6 +2208,7 @@ ruleset s : SlotId do
       locator.table[z][slot.way_z].valid := true;
       locator.table[z][slot.way_z].line := slot.line_a;
       if slot.answer_b = ANSWER_DATA then
+        cover "spill: a hub line spills to the yard slot" z = HUB;
         m.line := slot.line_b;
         m.way := slot.way_x;
         push_command(x, m);
@@ -1990,12 +2232,13 @@ ruleset s : SlotId do
 
   rule "engine abandons a migration"
     migration[s].phase = MIG_LOCKING &
-    (migration[s].cancel | migration[s].answer_a = ANSWER_NACK) &
+    (migration[s].cancel | migration[s].answer_a = ANSWER_NACK |
+     migration[s].answer_b = ANSWER_NACK) &
     (!migration[s].lock_sent | migration[s].answer_a != ANSWER_NONE) &
     (!migration[s].victim_sent | migration[s].known_b) &
     (forall l : Line do !migration[s].fence_wait[l] end) &
     (migration[s].answer_a != ANSWER_DATA | command_space(migration[s].bank_x)) &
-    (migration[s].answer_b = ANSWER_NONE | command_space(other(migration[s].bank_x)))
+    (!z_answered(s) | command_space(other(migration[s].bank_x)))
   ==>
   var m : Command;
   begin
@@ -2008,7 +2251,7 @@ ruleset s : SlotId do
         push_command(slot.bank_x, m);
         slot.pending_x := true;
       end;
-      if slot.answer_b != ANSWER_NONE then
+      if z_answered(s) then
         m.way := slot.way_z;
         push_command(other(slot.bank_x), m);
         slot.pending_z := true;
@@ -2032,7 +2275,7 @@ function quiet() : boolean;
 begin
   return (forall c : Core do forall l : Line do !adapter[c].slot[l].active end end) &
          (forall m : Mshr do !locator.mshr[m].valid end) &
-         (forall s : SlotId do migration[s].phase = MIG_IDLE end) &
+         (forall s : SlotId do migration[s].phase = MIG_IDLE end) & maint.phase = MAINT_IDLE &
          (forall b : Bank do forall w : Way do bank[b].way[w].lock = LOCK_NONE end end);
 end;
 

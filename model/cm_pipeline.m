@@ -1,47 +1,77 @@
 const
   UNIT_BANK : true;
   LINES : 2;
-  IDS : 2;
+  IDS : 3;
   QUEUE_DEPTH : 2;
-  TABLE_DEPTH : 1;
+  ENTRIES : 2;
   MSHRS : 2;
   VERSIONS : 3;
   LOOKUPS : 3;
+  LOC_LINES : 3;
 
   -- false removes one bypass or check
   FIX_DIR_BYPASS : true;
-  FIX_BUSY_AHEAD : true;
-  FIX_TABLE_BYPASS : true;
+  FIX_DROP_BEHIND : true;
   FIX_MSHR_AHEAD : true;
+  FIX_VICTIM_EVENT : true;
 
 type
   Line : 0..LINES-1;
+  LocLine : 0..LOC_LINES-1;
   Id : 0..IDS-1;
   Version : 0..VERSIONS-1;
   QueueId : 0..1;
+  EntryId : 0..ENTRIES-1;
   MshrId : 0..MSHRS-1;
   BankId : 0..1;
 
-  Kind : enum { KIND_SIMPLE, KIND_OPEN, KIND_CLOSE };
-  Place : enum { PLACE_FREE, PLACE_QUEUE, PLACE_PIPE, PLACE_TABLE };
+  -- queue 0 holds near probes and queue 1 commands, and source 2 is a pass of a table entry
+  Source : 0..2;
+  Kind : enum { KIND_SIMPLE, KIND_OPEN };
+  Step : enum { STEP_REQUEST, STEP_CLOSE };
+  EntryState : enum { ENTRY_WAIT, ENTRY_READY, ENTRY_ISSUED, ENTRY_OPEN };
+  Place : enum { PLACE_FREE, PLACE_QUEUE, PLACE_TABLE, PLACE_DONE };
   Decision : enum { DECIDE_FORWARD, DECIDE_MISS, DECIDE_QUEUE };
 
   Op : record
-    valid : boolean;
     id : Id;
     line : Line;
     kind : Kind;
-    version : Version;
   end;
 
   Queue : record
     count : 0..QUEUE_DEPTH;
+    issued : 0..QUEUE_DEPTH;
     entry : array [0..QUEUE_DEPTH-1] of Op;
+  end;
+
+  TxnEntry : record
+    valid : boolean;
+    op : Op;
+    state : EntryState;
+    step : Step;
+    wait_on : EntryId;
+    successor : boolean;
+  end;
+
+  Pass : record
+    valid : boolean;
+    source : Source;
+    index : EntryId;
+    op : Op;
+  end;
+
+  DirWrite : record
+    valid : boolean;
+    line : Line;
+    version : Version;
+    done : boolean;
+    id : Id;
   end;
 
   Entry : record
     valid : boolean;
-    line : Line;
+    line : LocLine;
   end;
 
   Table : array [BankId] of Entry;
@@ -49,35 +79,39 @@ type
   Lookup : record
     valid : boolean;
     replay : boolean;
-    line : Line;
+    line : LocLine;
     read : Table;
+    fresh : boolean;
     decision : Decision;
     bank : BankId;
   end;
 
   Mshr : record
     valid : boolean;
-    line : Line;
+    line : LocLine;
+    bank : BankId;
+    reported : boolean;
+    victim_active : boolean;
+    victim_line : LocLine;
   end;
 
   TableWrite : record
     valid : boolean;
     bank : BankId;
     erase : boolean;
-    line : Line;
+    line : LocLine;
   end;
 
 var
   -- bank tag path
   queue : array [QueueId] of Queue;
-  stage_tag : Op;
-  stage_data : Op;
-  stage_write : Op;
+  blocked : array [QueueId] of boolean;
+  stage_tag : Pass;
+  stage_data : DirWrite;
+  stage_write : DirWrite;
   dir : array [Line] of Version;
   golden : array [Line] of Version;
-  open : array [Line] of boolean;
-  close_pending : array [Line] of boolean;
-  table : array [0..TABLE_DEPTH-1] of Op;
+  txn : array [EntryId] of TxnEntry;
   place : array [Id] of Place;
 
   -- locator lookup
@@ -85,44 +119,40 @@ var
   mshr : array [MshrId] of Mshr;
   stage_compare : Lookup;
   stage_act : Lookup;
-  waiting : array [Line] of 0..LOOKUPS;
-  last_write : TableWrite;
-  golden_entry : Table;
-  golden_mshr : array [Line] of boolean;
-  mshr_count : array [Line] of 0..MSHRS;
+  waiting : array [LocLine] of 0..LOOKUPS;
+  golden_mshr : array [LocLine] of boolean;
+  mshr_count : array [LocLine] of 0..MSHRS;
 
 -- bank tag path
 
-function table_free() : 0..TABLE_DEPTH;
-var n : 0..TABLE_DEPTH;
+function free_entries() : 0..ENTRIES;
+var n : 0..ENTRIES;
 begin
   n := 0;
-  for i : 0..TABLE_DEPTH-1 do
-    if !table[i].valid then n := n + 1; end;
+  for e : EntryId do
+    if !txn[e].valid then n := n + 1; end;
   end;
   return n;
 end;
 
-function parks(o : Op) : boolean;
+-- the last free entry is kept for near probes
+function room(source : Source) : boolean;
 begin
-  return o.valid & o.kind != KIND_CLOSE & open[o.line];
+  if source = 0 then return free_entries() >= 1; end;
+  return free_entries() >= 2;
 end;
 
--- the arbiter leaves a queue head in place while its line is busy and the table is full
-function may_issue(o : Op) : boolean;
-var busy : boolean; room : 0..TABLE_DEPTH;
+function line_tail(l : Line; source : Source; index : EntryId) : 0..ENTRIES;
 begin
-  busy := open[o.line];
-  room := table_free();
-  if FIX_BUSY_AHEAD then
-    -- a transaction opening in the tag stage and a waiter about to park count already
-    busy := busy | (stage_tag.valid & stage_tag.line = o.line & stage_tag.kind = KIND_OPEN);
-    if parks(stage_tag) & room > 0 then room := room - 1; end;
+  for e : EntryId do
+    if txn[e].valid & txn[e].op.line = l & !txn[e].successor & !(source = 2 & index = e) then
+      return e;
+    end;
   end;
-  return !busy | room > 0;
+  return ENTRIES;
 end;
 
--- directory value that a request in the tag stage reads, with the same-set bypass
+-- directory value that the decision stage reads, with the same-set bypass
 function read_dir(l : Line) : Version;
 var v : Version;
 begin
@@ -134,23 +164,22 @@ begin
   return v;
 end;
 
-procedure push(q : QueueId; o : Op);
+function head_ready(q : QueueId) : boolean;
 begin
-  assert queue[q].count < QUEUE_DEPTH "input queue overflow";
-  queue[q].entry[queue[q].count] := o;
-  queue[q].count := queue[q].count + 1;
-  place[o.id] := PLACE_QUEUE;
+  return !blocked[q] & queue[q].issued < queue[q].count;
 end;
 
-procedure pop(q : QueueId);
+procedure commit(q : QueueId; i : Id);
 begin
-  for i : 0..QUEUE_DEPTH-1 do
-    if i + 1 < queue[q].count then
-      queue[q].entry[i] := queue[q].entry[i + 1];
+  assert queue[q].issued > 0 & queue[q].entry[0].id = i "commit pops a different request";
+  for k : 0..QUEUE_DEPTH-1 do
+    if k + 1 < queue[q].count then
+      queue[q].entry[k] := queue[q].entry[k + 1];
     end;
   end;
   undefine queue[q].entry[queue[q].count - 1];
   queue[q].count := queue[q].count - 1;
+  queue[q].issued := queue[q].issued - 1;
 end;
 
 function free_id() : 0..IDS;
@@ -163,38 +192,42 @@ end;
 
 -- locator lookup
 
--- each line fills its own bank, so a miss has no victim; an eviction is an input of its own
-function static_bank(l : Line) : BankId;
+-- two lines share bank 0, so a fill of one evicts the other
+function static_bank(l : LocLine) : BankId;
 begin
-  return l;
+  return l % 2;
 end;
 
-function resident_in(e : Table; l : Line; b : BankId) : boolean;
-begin
-  return e[b].valid & e[b].line = l;
-end;
-
-function mshr_file(l : Line) : boolean;
+function mshr_file(l : LocLine) : boolean;
 begin
   return exists m : MshrId do mshr[m].valid & mshr[m].line = l end;
 end;
 
-function replay_line() : 0..LINES;
+function victim_file(l : LocLine) : boolean;
 begin
-  for l : Line do
-    if waiting[l] > 0 & !mshr_file(l) &
-       !(stage_act.valid & stage_act.line = l & stage_act.decision = DECIDE_MISS) then
+  return exists m : MshrId do mshr[m].valid & mshr[m].victim_active & mshr[m].victim_line = l end;
+end;
+
+function miss_ahead(l : LocLine) : boolean;
+begin
+  return stage_act.valid & stage_act.line = l & stage_act.decision = DECIDE_MISS;
+end;
+
+function replay_line() : 0..LOC_LINES;
+begin
+  for l : LocLine do
+    if waiting[l] > 0 & !mshr_file(l) & !victim_file(l) & !miss_ahead(l) then
       return l;
     end;
   end;
-  return LINES;
+  return LOC_LINES;
 end;
 
 function lookups() : 0..LOOKUPS + 2;
 var n : 0..LOOKUPS + 2;
 begin
   n := 0;
-  for l : Line do n := n + waiting[l]; end;
+  for l : LocLine do n := n + waiting[l]; end;
   if stage_compare.valid then n := n + 1; end;
   if stage_act.valid then n := n + 1; end;
   return n;
@@ -208,11 +241,18 @@ begin
   end;
 end;
 
+function resident_in(e : Table; l : LocLine; b : BankId) : boolean;
+begin
+  return e[b].valid & e[b].line = l;
+end;
+
 startstate "reset"
 begin
   for q : QueueId do
     undefine queue[q];
     queue[q].count := 0;
+    queue[q].issued := 0;
+    blocked[q] := false;
   end;
   undefine stage_tag;
   stage_tag.valid := false;
@@ -223,15 +263,15 @@ begin
   for l : Line do
     dir[l] := 0;
     golden[l] := 0;
-    open[l] := false;
-    close_pending[l] := false;
+  end;
+  for l : LocLine do
     waiting[l] := 0;
     golden_mshr[l] := false;
     mshr_count[l] := 0;
   end;
-  for i : 0..TABLE_DEPTH-1 do
-    undefine table[i];
-    table[i].valid := false;
+  for e : EntryId do
+    undefine txn[e];
+    txn[e].valid := false;
   end;
   for i : Id do
     place[i] := PLACE_FREE;
@@ -239,8 +279,6 @@ begin
   for b : BankId do
     undefine entry[b];
     entry[b].valid := false;
-    undefine golden_entry[b];
-    golden_entry[b].valid := false;
   end;
   for m : MshrId do
     undefine mshr[m];
@@ -250,159 +288,215 @@ begin
   stage_compare.valid := false;
   undefine stage_act;
   stage_act.valid := false;
-  undefine last_write;
-  last_write.valid := false;
+end;
+
+-- the decision stage reads the directory and writes it two cycles later
+procedure access(l : Line; done : boolean; i : Id; var w : DirWrite);
+begin
+  assert read_dir(l) = golden[l] "decision stage read a stale directory state";
+  golden[l] := (read_dir(l) + 1) % VERSIONS;
+  w.valid := true;
+  w.line := l;
+  w.version := golden[l];
+  w.done := done;
+  if done then
+    w.id := i;
+    place[i] := PLACE_DONE;
+  end;
+end;
+
+procedure release(e : EntryId);
+begin
+  undefine txn[e];
+  txn[e].valid := false;
+  for k : EntryId do
+    if txn[k].valid & txn[k].state = ENTRY_WAIT then
+      if txn[k].wait_on = e then
+        txn[k].state := ENTRY_READY;
+        undefine txn[k].wait_on;
+      end;
+    end;
+  end;
+  for q : QueueId do blocked[q] := false; end;
+end;
+
+function free_entry() : 0..ENTRIES;
+begin
+  for e : EntryId do
+    if !txn[e].valid then return e; end;
+  end;
+  return ENTRIES;
 end;
 
 -- one clock of the bank tag path; arrivals, the end of a transaction and the arbiter's pick are inputs
-ruleset arrive : 0..2; arrive_line : Line; arrive_open : boolean; close : 0..LINES; pick : QueueId do
+ruleset arrive : 0..2; arrive_line : Line; arrive_open : boolean; close : 0..ENTRIES; pick : QueueId do
   rule "bank clock"
     UNIT_BANK &
     (arrive = 0 | (free_id() < IDS & queue[arrive - 1].count < QUEUE_DEPTH)) &
     (arrive != 0 | (arrive_line = 0 & !arrive_open)) &
-    (close = LINES | (open[close] & !close_pending[close]))
+    (close = ENTRIES | (txn[close].valid & txn[close].state = ENTRY_OPEN))
   ==>
-  var issue : Op; incoming : Op; through : boolean; found : boolean; tag : Op;
+  var issue : Pass; tag : Pass; written : DirWrite; tail : 0..ENTRIES; e : 0..ENTRIES;
+      q : QueueId; found : boolean;
   begin
-    undefine incoming;
-    incoming.valid := false;
+    -- a request pushed this cycle can issue at once
     if arrive != 0 then
-      incoming.valid := true;
-      incoming.id := free_id();
-      incoming.line := arrive_line;
-      if arrive_open then incoming.kind := KIND_OPEN; else incoming.kind := KIND_SIMPLE; end;
+      alias incoming : queue[arrive - 1].entry[queue[arrive - 1].count] do
+        incoming.id := free_id();
+        incoming.line := arrive_line;
+        if arrive_open then incoming.kind := KIND_OPEN; else incoming.kind := KIND_SIMPLE; end;
+        place[incoming.id] := PLACE_QUEUE;
+      end;
+      queue[arrive - 1].count := queue[arrive - 1].count + 1;
     end;
-    if close != LINES then
-      close_pending[close] := true;
+    if close != ENTRIES then
+      txn[close].state := ENTRY_READY;
+      txn[close].step := STEP_CLOSE;
     end;
 
-    -- arbiter: a closing transaction first, then waiters, then queue heads
+    -- arbiter: ready table entries first, then the two queues in turn
     undefine issue;
     issue.valid := false;
-    through := false;
-    for l : Line do
-      if !issue.valid & close_pending[l] &
-         !(stage_tag.valid & stage_tag.line = l & stage_tag.kind = KIND_CLOSE) then
+    found := false;
+    for k : EntryId do
+      if !found & txn[k].valid & txn[k].state = ENTRY_READY then
+        found := true;
         issue.valid := true;
-        issue.line := l;
-        issue.kind := KIND_CLOSE;
-        close_pending[l] := false;
+        issue.source := 2;
+        issue.index := k;
+        issue.op := txn[k].op;
+        txn[k].state := ENTRY_ISSUED;
       end;
     end;
-    for i : 0..TABLE_DEPTH-1 do
-      if !issue.valid & table[i].valid & !open[table[i].line] &
-         !(stage_tag.valid & stage_tag.line = table[i].line & stage_tag.kind = KIND_OPEN) then
-        issue := table[i];
-        undefine table[i];
-        table[i].valid := false;
-      end;
-    end;
-    if !issue.valid then
-      if queue[pick].count > 0 & may_issue(queue[pick].entry[0]) then
-        issue := queue[pick].entry[0];
-        pop(pick);
-      elsif queue[1 - pick].count > 0 & may_issue(queue[1 - pick].entry[0]) then
-        issue := queue[1 - pick].entry[0];
-        pop(1 - pick);
-      elsif incoming.valid & queue[0].count = 0 & queue[1].count = 0 & may_issue(incoming) then
-        -- an idle arbiter passes the new request straight to the tag macro
-        issue := incoming;
-        through := true;
+    for turn : 0..1 do
+      q := (pick + turn) % 2;
+      if !issue.valid & head_ready(q) then
+        issue.valid := true;
+        issue.source := q;
+        issue.op := queue[q].entry[queue[q].issued];
+        queue[q].issued := queue[q].issued + 1;
       end;
     end;
 
-    -- tag read and compare
+    -- decision stage
     tag := stage_tag;
-    if parks(tag) then
-      found := false;
-      for i : 0..TABLE_DEPTH-1 do
-        if !found & !table[i].valid then
-          table[i] := tag;
-          found := true;
+    undefine written;
+    written.valid := false;
+    if tag.valid & tag.source = 2 then
+      e := tag.index;
+      if txn[e].step = STEP_CLOSE then
+        access(tag.op.line, true, tag.op.id, written);
+        release(e);
+      elsif tag.op.kind = KIND_OPEN then
+        access(tag.op.line, false, tag.op.id, written);
+        txn[e].state := ENTRY_OPEN;
+      else
+        access(tag.op.line, true, tag.op.id, written);
+        release(e);
+      end;
+    elsif tag.valid then
+      q := tag.source;
+      tail := line_tail(tag.op.line, tag.source, 0);
+      if (tail != ENTRIES | tag.op.kind = KIND_OPEN) & !room(q) then
+        -- rejected: the queue rewinds to this request and waits for a released entry
+        cover "bank: a full table rejects a request" true;
+        queue[q].issued := 0;
+        blocked[q] := true;
+        if FIX_DROP_BEHIND & issue.valid & issue.source = q then
+          undefine issue;
+          issue.valid := false;
+        end;
+      else
+        commit(q, tag.op.id);
+        if tail != ENTRIES | tag.op.kind = KIND_OPEN then
+          e := free_entry();
+          txn[e].valid := true;
+          txn[e].op := tag.op;
+          txn[e].step := STEP_REQUEST;
+          txn[e].successor := false;
+          place[tag.op.id] := PLACE_TABLE;
+          if tail != ENTRIES then
+            cover "bank: a request waits behind an open transaction" true;
+            txn[e].state := ENTRY_WAIT;
+            txn[e].wait_on := tail;
+            txn[tail].successor := true;
+          else
+            access(tag.op.line, false, tag.op.id, written);
+            txn[e].state := ENTRY_OPEN;
+          end;
+        else
+          access(tag.op.line, true, tag.op.id, written);
         end;
       end;
-      assert found "busy request reached the tag stage with the transaction table full";
-      place[tag.id] := PLACE_TABLE;
-      undefine tag;
-      tag.valid := false;
-    elsif tag.valid then
-      assert read_dir(tag.line) = golden[tag.line] "tag stage read a stale directory state";
-      tag.version := (read_dir(tag.line) + 1) % VERSIONS;
-      golden[tag.line] := tag.version;
-      if tag.kind = KIND_OPEN then
-        open[tag.line] := true;
-      elsif tag.kind = KIND_CLOSE then
-        open[tag.line] := false;
-      end;
     end;
 
-    -- directory write two stages after the tag read
+    -- directory write two stages after the decision
     if stage_write.valid then
       dir[stage_write.line] := stage_write.version;
-      if stage_write.kind != KIND_CLOSE then
+      if stage_write.done then
         place[stage_write.id] := PLACE_FREE;
       end;
     end;
 
     stage_write := stage_data;
-    stage_data := tag;
+    stage_data := written;
     stage_tag := issue;
-    if issue.valid & issue.kind != KIND_CLOSE then
-      place[issue.id] := PLACE_PIPE;
-    end;
-    if incoming.valid & !through then
-      push(arrive - 1, incoming);
-    end;
   end;
 end;
 
--- one clock of the locator lookup; arrivals, VictimDone and MSHR releases are inputs
-ruleset arrive : 0..LINES; event : 0..2; which : 0..1 do
+-- one clock of the locator lookup; arrivals, victim reports, VictimDone, MSHR releases and a held
+-- command port are inputs
+ruleset arrive : 0..LOC_LINES; event : 0..3; which : MshrId; stall : boolean do
   rule "locator clock"
     !UNIT_BANK &
-    (arrive = LINES | replay_line() = LINES) &
-    (event != 2 | mshr[which].valid) &
-    (event != 1 | (entry[which].valid & !mshr_file(entry[which].line))) &
+    (arrive = LOC_LINES | (replay_line() = LOC_LINES & lookups() < LOOKUPS)) &
     (event != 0 | which = 0) &
-    (arrive = LINES | lookups() < LOOKUPS)
+    (event != 1 | (mshr[which].valid & !mshr[which].reported)) &
+    (event != 2 | (mshr[which].valid & mshr[which].victim_active)) &
+    (event != 3 | (mshr[which].valid & mshr[which].reported & !mshr[which].victim_active)) &
+    (!stall | (stage_act.valid & stage_act.decision = DECIDE_FORWARD))
   ==>
-  var written : TableWrite; compare : Lookup; after : Table;
-      found : boolean; l : Line; r : 0..LINES; fetch : Lookup;
+  var written : TableWrite; after : Table; compare : Lookup; advance : boolean;
+      found : boolean; l : LocLine; r : 0..LOC_LINES; fetch : Lookup; victim_now : boolean;
+      victim_line : LocLine; b : BankId; act_done : boolean;
   begin
-    -- one table write per cycle: VictimDone clears a line, an MSHR release writes its line
+    -- the victim report writes the new line into its way, hidden behind its MSHR
     undefine written;
     written.valid := false;
+    victim_now := false;
     if event = 1 then
+      b := mshr[which].bank;
       written.valid := true;
-      written.bank := which;
-      written.erase := true;
-    elsif event = 2 then
-      written.valid := true;
-      written.bank := static_bank(mshr[which].line);
+      written.bank := b;
       written.erase := false;
       written.line := mshr[which].line;
+      if entry[b].valid then
+        victim_now := true;
+        victim_line := entry[b].line;
+      end;
     end;
-    after := golden_entry;
+    after := entry;
     apply_write(after, written);
 
-    -- compare stage: table data read last cycle, writes since then, MSHRs, requests ahead
+    act_done := !stall;
+
+    -- compare stage: table data read last cycle and this cycle's write, MSHRs, requests ahead
     compare := stage_compare;
-    if compare.valid then
+    advance := compare.valid & compare.fresh & (!stage_act.valid | act_done);
+    if advance then
       l := compare.line;
-      if FIX_TABLE_BYPASS then
-        apply_write(compare.read, last_write);
-        apply_write(compare.read, written);
-      end;
-      if mshr_file(l) | (waiting[l] > 0 & !compare.replay) |
-         (FIX_MSHR_AHEAD & stage_act.valid & stage_act.line = l & stage_act.decision = DECIDE_MISS) then
+      apply_write(compare.read, written);
+      if mshr_file(l) | victim_file(l) | (waiting[l] > 0 & !compare.replay) |
+         (FIX_VICTIM_EVENT & victim_now & victim_line = l) |
+         (FIX_MSHR_AHEAD & miss_ahead(l)) then
         compare.decision := DECIDE_QUEUE;
       else
         found := false;
-        for b : BankId do
-          if !found & compare.read[b].valid then
-            if compare.read[b].line = l then
+        for k : BankId do
+          if !found & compare.read[k].valid then
+            if compare.read[k].line = l then
               found := true;
-              compare.bank := b;
+              compare.bank := k;
             end;
           end;
         end;
@@ -411,63 +505,98 @@ ruleset arrive : 0..LINES; event : 0..2; which : 0..1 do
 
       -- reference: the same lookup made at once on the architectural state
       if compare.decision = DECIDE_FORWARD then
-        assert resident_in(after, l, compare.bank) "lookup forwarded to a stale table entry";
+        assert resident_in(after, l, compare.bank) & !mshr_file(l) & !golden_mshr[l]
+               "lookup forwarded to a stale or hidden table entry";
+        assert !victim_file(l) & !(victim_now & victim_line = l) "lookup forwarded to a victim";
       elsif compare.decision = DECIDE_MISS then
         assert !golden_mshr[l] "lookup missed an MSHR or a miss ahead of it";
-        assert !(exists b : BankId do resident_in(after, l, b) end) "lookup missed a table write";
+        assert !(exists k : BankId do resident_in(after, l, k) end) "lookup missed a table write";
+        assert !victim_file(l) & !(victim_now & victim_line = l) "lookup missed a victim eviction";
         golden_mshr[l] := true;
       end;
+      cover "locator: a lookup meets the victim report of its line" victim_now & victim_line = l;
+      cover "locator: a lookup meets a miss one stage ahead" miss_ahead(l);
     end;
 
-    -- act stage: allocate the MSHR or park the request in the conflict queue
-    if stage_act.valid then
+    -- act stage: allocate the MSHR, park the request or send the forward
+    if stage_act.valid & act_done then
       if stage_act.decision = DECIDE_MISS then
         found := false;
         for m : MshrId do
           if !found & !mshr[m].valid then
+            undefine mshr[m];
             mshr[m].valid := true;
             mshr[m].line := stage_act.line;
+            mshr[m].bank := static_bank(stage_act.line);
+            mshr[m].reported := false;
+            mshr[m].victim_active := false;
             found := true;
           end;
         end;
-        assert found "no free MSHR";
-        mshr_count[stage_act.line] := mshr_count[stage_act.line] + 1;
+        if found then
+          mshr_count[stage_act.line] := mshr_count[stage_act.line] + 1;
+        else
+          golden_mshr[stage_act.line] := false;
+          waiting[stage_act.line] := waiting[stage_act.line] + 1;
+        end;
       elsif stage_act.decision = DECIDE_QUEUE then
         waiting[stage_act.line] := waiting[stage_act.line] + 1;
       end;
     end;
 
-    -- read stage: a replay from the conflict queue goes first
-    r := replay_line();
+    -- read stage: a replay from the conflict queue goes first, and no read in a write cycle
     undefine fetch;
     fetch.valid := false;
-    if r != LINES then
-      waiting[r] := waiting[r] - 1;
-      fetch.valid := true;
-      fetch.replay := true;
-      fetch.line := r;
-    elsif arrive != LINES then
-      fetch.valid := true;
-      fetch.replay := false;
-      fetch.line := arrive;
-    end;
-    if fetch.valid then
-      -- the RAM returns its contents from before this cycle's write
-      fetch.read := entry;
+    if (!compare.valid | advance) & !written.valid then
+      r := replay_line();
+      if r != LOC_LINES then
+        waiting[r] := waiting[r] - 1;
+        fetch.valid := true;
+        fetch.replay := true;
+        fetch.line := r;
+      elsif arrive != LOC_LINES then
+        fetch.valid := true;
+        fetch.replay := false;
+        fetch.line := arrive;
+      end;
+      if fetch.valid then
+        -- the RAM returns its contents from before this cycle's write
+        fetch.read := entry;
+        fetch.fresh := true;
+      end;
+    elsif compare.valid & !advance then
+      -- a held compare stage reads its set again, except in a write cycle
+      cover "locator: a held compare stage misses a read in a write cycle" written.valid;
+      fetch := stage_compare;
+      fetch.fresh := !written.valid;
+      if !written.valid then fetch.read := entry; end;
     end;
 
     -- end of cycle
-    if event = 2 then
+    if event = 1 then
+      mshr[which].reported := true;
+      if victim_now then
+        mshr[which].victim_active := true;
+        mshr[which].victim_line := victim_line;
+      end;
+    elsif event = 2 then
+      mshr[which].victim_active := false;
+      undefine mshr[which].victim_line;
+    elsif event = 3 then
       golden_mshr[mshr[which].line] := false;
       mshr_count[mshr[which].line] := mshr_count[mshr[which].line] - 1;
       undefine mshr[which];
       mshr[which].valid := false;
     end;
-    apply_write(entry, written);
-    golden_entry := after;
-    last_write := written;
-    stage_act := compare;
+    entry := after;
+    if !stage_act.valid | act_done then
+      if advance then stage_act := compare; else undefine stage_act; stage_act.valid := false; end;
+    end;
     stage_compare := fetch;
+    if !fetch.valid then
+      undefine stage_compare;
+      stage_compare.valid := false;
+    end;
   end;
 end;
 
@@ -482,18 +611,15 @@ begin
       end;
     end;
   end;
-  for k : 0..TABLE_DEPTH-1 do
-    if table[k].valid then
-      if table[k].id = i then n := n + 1; end;
+  for e : EntryId do
+    if txn[e].valid then
+      if txn[e].op.id = i then n := n + 1; end;
     end;
   end;
-  if stage_tag.valid & stage_tag.kind != KIND_CLOSE then
-    if stage_tag.id = i then n := n + 1; end;
-  end;
-  if stage_data.valid & stage_data.kind != KIND_CLOSE then
+  if stage_data.valid & stage_data.done then
     if stage_data.id = i then n := n + 1; end;
   end;
-  if stage_write.valid & stage_write.kind != KIND_CLOSE then
+  if stage_write.valid & stage_write.done then
     if stage_write.id = i then n := n + 1; end;
   end;
   return n;
@@ -503,10 +629,10 @@ invariant "no request is lost or duplicated in the bank"
   UNIT_BANK -> forall i : Id do occurrences(i) = (place[i] = PLACE_FREE ? 0 : 1) end;
 
 invariant "a line has at most one MSHR"
-  !UNIT_BANK -> forall l : Line do mshr_count[l] <= 1 end;
+  !UNIT_BANK -> forall l : LocLine do mshr_count[l] <= 1 end;
 
 liveness "every bank request can complete"
   !UNIT_BANK | forall i : Id do place[i] = PLACE_FREE end;
 
 liveness "every locator lookup can complete"
-  UNIT_BANK | forall l : Line do waiting[l] = 0 end;
+  UNIT_BANK | forall l : LocLine do waiting[l] = 0 end;
