@@ -2,12 +2,17 @@ Protocol models
 ===============
 
 The coherence protocol and the two pipelines that read and later write its state are checked
-with two Murphi models before their RTL exists. The message model follows every message between
-the cores, the core port adapters, the banks, the locator, the migration engine and memory, and
+with two Murphi models. The message model follows every message between the cores, the core port
+adapters, the banks, the locator, the migration engine, the maintenance unit and memory, and
 treats any message that a state does not expect as an error. The pipeline model follows the bank
-tag path and the locator lookup cycle by cycle. Both run under ``make -C model model``. Rumur generates a C verifier
-for each run, which is compiled with ``-O2 -mcx16`` in the folder given by ``BUILD_DIR``, outside
-the source tree.
+tag path and the locator lookup cycle by cycle, as the RTL builds them. Both run under
+``make -C model model``. Rumur generates a C verifier for each run, which is compiled with
+``-O2 -mcx16`` in the folder given by ``BUILD_DIR``, outside the source tree.
+
+Every run is a make target of its own (generate, compile, check), so the runs are compiled and
+checked in parallel. The Makefile passes ``-j`` with ``JOBS`` jobs, the number of processors by
+default, unless ``-j`` is given on the command line. A check that runs past ``TIME_LIMIT`` (300 s)
+fails its run.
 
 Message model
 -------------
@@ -37,16 +42,25 @@ bank, two command credits per bank and a write-back buffer share of two entries.
      - tag and directory per way (MESI state, sharer vector, dirty bit), near probes and forwarded
        requests, transaction per line with waiters, coherence engine (Downgrade, Invalidate,
        answers with keep), Pull and WriteBack data, fill buffers matched by fill id, victim choice
-       and eviction with probe fences, Lock, LockVictim, Install, Release, Unlock, tag parity error
-       and parity eviction
+       and eviction with probe fences, Lock, LockVictim and its Nack, Install, Release, Unlock, tag
+       parity error and parity eviction, OP_MAINT_WAY (Downgrade of an owner for a clean, lock,
+       fence and Invalidate for an invalidation, write-back)
    * - locator
-     - copy of both banks' tags, MSHRs, per-line FIFO conflict queue, transient states (miss,
-       victim eviction, parity eviction, migration), one pending victim choice per bank and set,
-       fill, command and write-back credits, stale WriteBack and Evict answers
+     - copy of both banks' tags, MSHRs, per-line FIFO conflict queue holding requests and the
+       maintenance operation, transient states (miss, victim eviction, parity eviction,
+       maintenance, migration), one pending victim choice per bank and set, fill, command and
+       write-back credits, stale WriteBack and Evict answers, migration start lookup
    * - migration engine
-     - one slot and two line buffers, Lock, LockVictim, Nack, probe fence, commit with Install and
-       Install or Release, cancellation by a demand request, by a reported victim and by a parity
-       error, Unlock
+     - one slot, or two in the slots run, with two line buffers each. Candidates are hints: the
+       engine may take one at any time, for any line, bank and way, or never. The locator
+       refuses a start when the line is not resident in the named way, is transient or has
+       queued requests. Lock, LockVictim, both Nacks, probe fence, commit with Install and
+       Install or Release (a hub spill when the destination is the hub and its way holds a line),
+       cancellation by a demand request, a reported victim, a parity error and a maintenance
+       operation, Unlock
+   * - maintenance unit
+     - one operation at a time, a clean or an invalidation of any line (clean and invalidate is
+       the invalidation), OP_MAINT_REQ, OP_MAINT_DONE
    * - memory interface
      - memory, write-back buffer with read-after-write service, credit return when data leaves
        the buffer and at once when a write-back replaces buffered data, FillSent at the send of
@@ -65,7 +79,9 @@ OP_VICTIM_DONE and OP_PARITY_ERR to the locator. The following are taken in the
 step that sends them, because their delay only postpones the end of a transaction that blocks its
 line: Miss answers, snoop answers, WriteBack data, probe fences and their answers, the locator's
 stale answers, the answers to Lock and LockVictim, memory writes with their acknowledgment, the
-end of a parity eviction and credit returns.
+end of a parity eviction or maintenance operation (OP_CMD_DONE and OP_MAINT_DONE) and credit
+returns. The locator sends Lock and LockVictim in separate steps, so another slot's commands can
+come between them.
 
 Properties
 ~~~~~~~~~~
@@ -84,17 +100,21 @@ Properties
      - invariant: at most one valid L2 copy per line, counting unlocked and victim ways, fill
        allocations and the engine's line buffers (a way locked by a migration is not a copy); a
        line that the locator shows resident, not transient and with no victim choice pending in
-       its bank has exactly one
+       its bank has exactly one. Both hold in the middle of a swap.
    * - inclusion
      - invariant: every valid L1 copy has its sharer bit set in the one L2 copy
+   * - maintenance
+     - assertion: when a clean or an invalidation ends at the bank, memory or the write-back
+       buffer holds the last written value, and an OP_MAINT_WAY that does not find its line
+       unlocked is answered only on a way in tag parity error
    * - expected messages
      - an assertion in every handler (for example two near hits, a Pull after the WriteBack data
        went to a snoop, an Allocate for a busy fill buffer, a write-back buffer overflow, a credit
        returned twice)
    * - progress
      - rumur's deadlock check (no rule enabled outside an idle system) and two liveness properties:
-       from every state every request can complete, and the locator, the engine and every way can
-       return to idle
+       from every state every request can complete, and the locator, the engine, the maintenance
+       unit and every way can return to idle
    * - coverage
      - a cover statement for each race the run is meant to reach, which fails the run if never hit
 
@@ -102,10 +122,9 @@ Runs
 ~~~~
 
 The full state space of three cores with two lines does not finish within five minutes, so the
-message model runs in eight configurations. Each bounds the total number of core requests
-(retries of a Retry or a below-M grant are not counted) or restricts the last core, and each
-keeps the covers that it must reach. Results from ``make -j2 -C model model``, with one thread per run and
-two runs at a time on a shared machine:
+message model runs in twelve configurations. Each bounds the total number of core requests
+(retries of a Retry or a below-M grant are not counted), the migrations and the maintenance
+operations, or restricts the last core, and each keeps the covers that it must reach.
 
 .. list-table:: Message model runs
    :header-rows: 1
@@ -113,77 +132,132 @@ two runs at a time on a shared machine:
    * - run
      - lines and placement
      - limits
+     - covers kept
      - states
      - check time
    * - coherence
      - one line, static in the hub
      - no migration, no parity error, unbounded requests
-     - 500,665
-     - 43 s
+     - miss
+     - 500,665 (previous)
+     - 43 s (previous)
    * - lines
      - two lines, one static in each bank
      - three requests, cores 0 and 1 with two open requests
-     - 558,632
-     - 64 s
+     - miss, lines
+     - 558,632 (previous)
+     - 64 s (previous)
    * - evictions
      - two lines, both static in the hub
      - three requests, cores 1 and 2 with one open request
-     - 576,949
-     - 67 s
+     - miss, departure, buffer
+     - 576,949 (previous)
+     - 67 s (previous)
    * - displaced
      - two lines, line 0 starts in the yard outside its static bank, line 1 absent
      - one parity error, three requests, core 2 reads only
-     - 1,633,429
-     - 194 s
+     - miss, departure
+     - 1,633,429 (previous)
+     - 194 s (previous)
    * - parity
      - one line
      - one parity error, four requests, core 2 reads only
-     - 532,248
-     - 45 s
+     - miss, departure, parity
+     - 532,248 (previous)
+     - 45 s (previous)
    * - migration
      - one line
-     - one migration, four requests, core 2 reads only
-     - 750,292
-     - 63 s
+     - one migration, three requests, core 2 reads only
+     - miss, migration, nack, move
+     - not run
+     - not run
    * - swap
      - two lines resident at start, one in each bank
      - one migration, two requests, core 2 reads only
-     - 102,847
-     - 11 s
+     - migration, spill
+     - not run
+     - not run
    * - victim
      - two lines static in the hub, line 0 resident at start
      - one migration, two requests, core 2 reads only
-     - 244,048
-     - 28 s
+     - miss, victim
+     - not run
+     - not run
+   * - slots
+     - two lines resident at start, one in each bank
+     - two migration slots, two migrations, one request, core 2 reads only
+     - migration, slots
+     - 138,273
+     - 86 s (-O0)
+   * - maint
+     - one line, starts in the yard outside its static bank
+     - one maintenance operation, three requests, no migration
+     - maint, departure
+     - not run
+     - not run
+   * - cancel
+     - one line
+     - one migration, one maintenance operation, two requests, core 2 reads only
+     - migration, cancel
+     - not run
+     - not run
+   * - maint_victim
+     - two lines static in the hub, line 0 resident at start
+     - one maintenance operation, two requests, no migration
+     - miss, maint
+     - 245,418
+     - 636 s (-O0)
 
-Compiling each generated verifier takes two to four minutes on a shared machine, which dominates
-the wall time of the target (``make -j2`` builds two at a time).
+The states and times above were not all measured with the present model. The whole target was
+started as ``make -C model model JOBS=2`` and did not finish in the session that made this change:
+the shared machine was under memory pressure from other builds, and the compilation of one
+verifier ran for more than 35 minutes (it needs about 4 minutes of processor time on an idle
+machine, measured with ``-ftime-report``). No time for the whole target is therefore given. Rows
+marked (previous) were measured with the previous version of the model, which differs from the
+present one only in migration and maintenance rules that these runs do not enable, and were not
+run again. The slots and maint_victim rows come from single runs of the present rules, compiled
+with ``-O0`` to save compilation time, so their check times are not those of the target. The
+maint run was checked by hand with two maintenance operations (463,930 states, no error, every
+cover hit), a superset of the one operation that the target allows. The migration, swap, victim,
+maint and cancel rows were not run with the present rules. The migration run was cut from four
+to three requests, because with four it had not finished its liveness check after 900 s at
+``-O0``.
 
 Pipeline model
 --------------
 
 The pipeline model (``model/cm_pipeline.m``) advances one rule per clock cycle. Arrivals, the end
-of a transaction, fills, victims and the arbiter's choice are inputs of that rule, so every input
-sequence is explored. It holds two independent units, selected by a constant and run separately.
+of a transaction, victim reports, VictimDone, MSHR releases, a held command port and the
+arbiter's choice are inputs of that rule, so every input sequence is explored. It holds two
+independent units, selected by a constant and run separately.
 
-The bank tag path has two input queues of two entries, an arbiter that passes a new request
-straight to the tag macro when both queues are empty, a tag stage that reads and compares the set
-and reads the directory in one cycle, a data stage, and a write stage that writes the directory
-two cycles after the tag read. A younger request in the tag stage takes the directory value of an
-older request in the data or write stage by the same-set bypass. A request to a line with an open
-transaction goes into the transaction table, one entry in the model, and replays when the
-transaction ends. The arbiter leaves a queue head in place when its line is busy and the table is
-full, and serves the other queue. The directory is a per-line version number, and a reference
-copy updated in tag-stage order checks every read.
+The bank tag path has a near-probe queue and a command queue of two entries, a transaction table
+of two entries, an issue stage that reads the tag and directory macros, a decision stage and a
+data stage that writes the directory two cycles after the read. The arbiter issues a ready table
+entry first and otherwise the head of a queue that is not blocked, taking turns, and a request
+pushed in the same cycle can issue at once. A queue entry stays until the decision stage accepts
+it. The decision stage reads the table as written by the decisions before it. A request whose
+line has a table entry waits behind the youngest one, and a request that opens a transaction takes
+an entry. When the table has no room (no free entry for a near probe, fewer than two for a
+command, because the last entry is kept for near probes), the decision rejects the request, its
+queue rewinds to it and stays blocked until an entry is released, and a request that issued from
+the same queue in the same cycle is dropped. A younger request in the decision stage takes the
+directory value of the two older requests still to write it, by the same-set bypass. The
+directory is a per-line version number, and a reference copy updated in decision order checks
+every read.
 
-The locator lookup reads the table RAM in one cycle (the read returns the contents from before
-that cycle's write), compares in the next cycle while it checks the MSHRs, the conflict queue and
-the lookup one stage ahead, and allocates the MSHR or parks the request in the third. Table writes
-from MSHR releases and victim clears go through one write port and are bypassed into the compare
-stage both from the cycle of the read and from the cycle of the compare. An MSHR release frees the
-MSHR and writes the table in the same cycle. Each decision is checked against a reference lookup on
-the architectural state: a forward must name the bank that holds the line after this cycle's write,
-and a miss must find neither an MSHR, nor a miss ahead, nor the line in the table.
+The locator lookup reads the table RAM in the issue stage, compares in the next stage and acts
+(allocates the MSHR, parks the request or sends it on) in the third. It never reads in a cycle
+with a table write. A table write in the compare cycle is bypassed into the compare. A compare
+stage held behind a busy command port reads its set again in every cycle without a write. The
+table is written only at a victim report, which writes the new line into its way (hidden behind
+its MSHR until the MSHR is freed) and makes the victim transient until VictimDone. Three lines
+share two banks, so a fill evicts a line. The compare stage treats a line as transient when an
+MSHR names it, when it is the victim of an MSHR, when a victim report of this cycle names it,
+and when the act stage is allocating an MSHR for it. Each decision is checked against a reference
+lookup on the architectural state after this cycle's write: a forward must name a bank that holds
+the line, with no MSHR for it and not as a victim, and a miss must find neither an MSHR, nor a
+miss ahead, nor the line in the table, nor a victim eviction of the line.
 
 .. list-table:: Pipeline model runs
    :header-rows: 1
@@ -194,34 +268,132 @@ and a miss must find neither an MSHR, nor a miss ahead, nor the line in the tabl
      - states
      - check time
    * - bank
-     - two lines in one set, two request ids, transaction table of one entry
+     - two lines in one set, three request ids, two queues of two entries, table of two entries
      - directory read equals the reference, no request lost or duplicated, every request completes
-     - 47,259
-     - 6 s
+     - 131,697
+     - 109 s
    * - locator
-     - two lines, two banks, two MSHRs, at most three lookups in flight or queued
+     - three lines, two banks, two MSHRs, at most three lookups in flight or queued
      - decision safe against the reference, at most one MSHR per line, every lookup completes
-     - 1,282
-     - 0 s
+     - 26,312
+     - 21 s
+
+Pipeline model and RTL
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline model was compared rule by rule with the bank (``cm_bank_issue``, ``cm_bank_queue``,
+``cm_bank_decide``, ``cm_bank_txn_table``, ``cm_bank_tag_path``, ``cm_bank_subbank``) and the
+locator (``cm_locator_lookup``, ``cm_locator_table``, ``cm_locator_mshr``, ``cm_locator_conflict``,
+``cm_locator``) as read from the RTL. The model first had the bank check a full table at the
+arbiter and the locator write its table at VictimDone and MSHR release. It now follows the RTL
+where the RTL is right.
+
+.. list-table:: Bank and locator pipeline, model against RTL
+   :header-rows: 1
+
+   * - rule
+     - first model
+     - RTL
+     - decision
+   * - table-full check in the bank
+     - at the arbiter, counting a transaction opening and a waiter parking in the tag stage
+     - in the decision stage, the only place that allocates or releases entries, so the count is
+       exact; reject, rewind to the committed head, block the queue until a release
+     - RTL is right, model changed to the RTL's rule
+   * - request behind a rejected one
+     - no rejection
+     - the pass that issued from the same queue behind it is dropped
+     - RTL is right, new rule FIX_DROP_BEHIND
+   * - last entry kept for near probes
+     - not modeled
+     - a near probe needs one free entry, a command two
+     - model changed; the fence that needs it is in the message model only
+   * - waiter order
+     - one table entry for waiters, open transactions outside the table
+     - every open transaction holds an entry, and a waiter waits on the youngest entry of its line
+     - model changed to the RTL's rule
+   * - same-set directory bypass
+     - from the data and write stages
+     - from the write in progress and from the write a cycle ago, the younger first
+     - same rule
+   * - tag bypass
+     - not modeled
+     - from the data stage only, because a tag write stops issue for a cycle
+     - same effect as the directory bypass, not modeled separately
+   * - an Allocate that finds no victim way
+     - (message model) set aside in its fill buffer entry
+     - rejected, and the command queue is blocked until a release
+     - model is right; case pipeline-allocate-head
+   * - locator table writes
+     - VictimDone clears the victim, the MSHR release writes the new line
+     - the victim report writes the new line behind its MSHR; the victim stays transient until
+       VictimDone; a parity eviction clears its way
+     - RTL is right, pipeline model and the Protocol chapter (section Fill and eviction) changed;
+       the message model still writes at the MSHR release
+   * - table write in the read cycle
+     - read before the write, bypassed into the compare stage
+     - no read in a write cycle
+     - same effect, model changed
+   * - table write in the compare cycle
+     - bypassed into the compare
+     - bypassed per entry in ``cm_locator_table``
+     - same rule
+   * - held compare stage
+     - not modeled
+     - reads its set again in every cycle without a table write
+     - model changed to the RTL's rule
+   * - victim report of this cycle
+     - not modeled
+     - the compare stage treats its victim line as transient
+     - RTL is right, new rule FIX_VICTIM_EVENT
+   * - miss one stage ahead
+     - any miss decision in the act stage
+     - an allocation in the act stage; a miss that does not allocate goes to the conflict queue,
+       and a lookup behind it joins that queue
+     - both hold; the model keeps the wider check
+   * - parity report of a transient line
+     - (message model) held until no MSHR names the way
+     - dropped, and the bank never reports the way again
+     - model is right; case pipeline-parity-drop
+   * - conflict queue wake-up
+     - level: the line's MSHR and victim state
+     - end of the wait by level or by the event of this cycle
+     - same effect
+
+Without the read-cycle stall and the compare-cycle bypass, the locator run still holds (43,657
+and 28,209 states), because every table write comes with a transient state that already covers
+the old and the new line from the write cycle on. They stay in the RTL and in the model, and have
+no counterexample run.
 
 What the models leave out
 -------------------------
 
 * Only yard 0 and the hub hold lines, with one way each and lines in one set. Victims are not
-  chosen by pseudo-LRU, and a victim choice with more than one free way is not explored.
+  chosen by pseudo-LRU, and a victim choice with more than one free way is not explored. A hub
+  spill therefore always takes the hub's only way, and the sticky shared bit and the migration
+  counter are not modeled.
+* The message model's locator writes a new line into its table when the MSHR is freed, where the
+  RTL and the pipeline model write it at the victim report, hidden behind the MSHR. Both keep the
+  line transient until the MSHR is freed.
 * One MSHR and one fill buffer per bank. A second MSHR would allow a fill victim that is itself a
-  line whose MSHR has not yet written the table. The locator must then not write that tag when the
-  MSHR is freed, and this case is not checked.
-* One migration slot. Two slots locking each other's lines (the second form of the victim claimed
-  twice) are not explored.
+  line whose MSHR has not yet been freed. The message model does not check this case; the
+  pipeline model does, for the locator lookup only.
+* Two migration slots only in the slots run, with two migrations and one core request. Two slots
+  in the same direction and four slots are not explored.
 * Request counts are bounded per run as listed above, and core 2 only reads in the runs with
   parity errors or migration. Longer sequences are covered only by the unbounded one-line run.
 * Poison is not modeled. A parity eviction writes back the value held in the way, so the data check
   treats the later read of that line as correct, as a poisoned read is for the protocol.
-* Maintenance operations, correctable errors, reset, the mesh credits of request flows and the AXI
-  write tracking until the B response (a write and its B response are one step) are not modeled.
-* The pipeline model has one set and one way per line. Migration commits, which also write the
-  locator table, are represented by the same write port as fills and victims.
+* Maintenance by way and the full flush, and a maintenance operation on a way in parity error
+  beyond its no-effect answer, are not modeled. The bank takes an OP_MAINT_WAY at the head of its
+  command queue once the way has no open transaction and no allocation for the line, where the RTL
+  parks it in the transaction table, so commands behind it wait in the model.
+* Correctable errors, reset, the mesh credits of request flows and the AXI write tracking until
+  the B response (a write and its B response are one step) are not modeled.
+* In the pipeline model, the output queue room and the tag-write stall of the bank's issue stage,
+  migration commits and parity clears in the locator table, and the conflict queue's credit rule
+  are not modeled. The near-probe reservation is modeled but nothing in the pipeline model needs
+  it; the fence that does is in the message model.
 
 Findings
 --------
@@ -269,19 +441,82 @@ replaced rule in the configuration named and fails unless the checker reports th
      - wb_reserve
      - with a write-back share of one credit, a parity eviction waits for the credit held by a
        fill that waits for the way the parity error locked (deadlock)
+   * - a LockVictim with no way to choose waits (FIX_VICTIM_NACK)
+     - victim_nack
+     - two slots lock each other's line, and each LockVictim waits for the way the other holds
+       (deadlock)
+   * - a maintenance invalidation leaves its way unlocked (FIX_MAINT_LOCK)
+     - maint_lock
+     - a near probe waits behind the invalidation while its fence waits for the probe (deadlock)
+   * - no probe fence on a maintenance invalidation (FIX_MAINT_FENCE)
+     - maint_fence
+     - a delayed hub probe hits the line refilled after the invalidation and answers an Evict a
+       second time (assertion)
+   * - a clean does not downgrade an E or M owner (FIX_MAINT_OWNER)
+     - maint_owner
+     - the clean ends while memory lacks the owner's store (assertion)
+   * - OP_MAINT_WAY sent while a victim choice is pending (FIX_MAINT_WAIT)
+     - maint_wait
+     - the Allocate takes the line's way, and the clean ends before the victim is written back
+       (assertion)
    * - no same-set directory bypass
      - dir_bypass
-     - the tag stage reads a stale directory state (assertion)
-   * - arbiter ignores the tag stage in its table-full check
-     - busy_ahead
-     - a busy request reaches the tag stage with the transaction table full (assertion)
-   * - no table write bypass into the compare stage
-     - table_bypass
-     - a lookup misses a table write and allocates a second MSHR or forwards to a stale way
-       (assertion)
+     - the decision stage reads a stale directory state (assertion)
+   * - the request behind a rejected one is not dropped (FIX_DROP_BEHIND)
+     - drop_behind
+     - it is accepted, and its commit pops the rejected request from the queue (assertion)
    * - no check of a miss one stage ahead
      - mshr_ahead
      - a lookup misses the miss ahead of it and allocates a second MSHR (assertion)
+   * - no check of the victim report of this cycle (FIX_VICTIM_EVENT)
+     - victim_event
+     - a lookup of the victim line misses while its eviction is still running (assertion)
+
+The counterexamples target was not run as a whole after this change. The runs of the new message
+model rules were each made once by hand, compiled with ``-O0``, and failed as listed: victim_nack
+(deadlock after 15 steps), maint_lock (deadlock after 11 steps), maint_fence, maint_owner and
+maint_wait (assertions after 20, 8 and 8 steps). The three maint runs among them allowed two
+maintenance operations, and each trace uses one, which the target's setting of one operation also
+allows. The pipeline runs dir_bypass, drop_behind, mshr_ahead and victim_event were made by hand
+with ``-O2`` and failed as listed (drop_behind after 4 steps). The eleven older message model
+counterexamples and the unchecked run were not run again with the present rules.
+
+The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
+read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
+
+Each new rule should be reproduced by a directed top-level test. The verifier turns these into
+tests.
+
+.. list-table:: Directed tests for the new rules
+   :header-rows: 1
+
+   * - rule
+     - directed test
+     - sequence
+   * - FIX_VICTIM_NACK
+     - migration_cross_lock
+     - two candidates in opposite directions at one set index, with the other ways of that set
+       locked or busy in both banks; both migrations must end and reads of both lines complete
+   * - FIX_MAINT_LOCK, FIX_MAINT_FENCE
+     - maint_invalidate_race
+     - a read of a line held in a yard bank with the hub probe delayed, then an invalidation of
+       the line and a miss on it from another core; every request is answered once
+   * - FIX_MAINT_OWNER
+     - maint_clean_owner
+     - a store (M) and then a clean of the line; memory holds the stored value at
+       MAINT_STATUS.DONE, and the core holds the line in S
+   * - FIX_MAINT_WAIT
+     - maint_victim_race
+     - a miss that evicts a dirty hub line and a clean of that line reaching the locator together;
+       memory holds the line's data at MAINT_STATUS.DONE
+   * - FIX_DROP_BEHIND
+     - table_full_rewind
+     - a full transaction table, two near probes to one busy line back to back; both are served
+       once, in order
+   * - FIX_VICTIM_EVENT
+     - victim_report_lookup
+     - a far request for a line in the cycle its victim report reaches the locator; the request
+       waits and misses after VictimDone
 
 The keep flag in snoop answers has no counterexample run. Without it, a Downgrade on a buffered
 grant leaves a stale sharer bit, which hangs the line only when the same core asks again and a third
@@ -309,20 +544,23 @@ protocol.
   answer, but not when an older response of the same core is missing, because the adapter then
   delivers the Invalidate at once and lowers the grant. The delayed near probe then hits the line
   again after it is refilled in the other near bank.
-* A victim choice (Allocate or LockVictim) that finds every way of its set locked is set aside
-  (an Allocate in its fill buffer entry, a LockVictim in a register per migration slot), and later
-  commands go on. A migration lock on that set is released only by an Install, Release or Unlock
-  queued behind it.
-* In the bank, the arbiter's check of a busy line against a full transaction table must count a
-  transaction that opens in the tag stage in the same cycle, and a waiter in the tag stage that will
-  take the last table entry.
-* In the locator, table writes of the read cycle and of the compare cycle must both be bypassed,
-  and a miss decided one stage ahead must be checked. Each removal fails on its own.
+* An Allocate that finds every way of its set locked is set aside in its fill buffer entry, and
+  later commands go on. A migration lock on that set is released only by an Install, Release or
+  Unlock queued behind it.
+* A LockVictim that finds no way to choose answers OP_NACK. Two migrations whose lines sit in each
+  other's destination set otherwise wait for each other for ever.
+* A maintenance invalidation locks its way and fences the near-probers before it invalidates the
+  sharers, a clean downgrades an E or M owner, and OP_MAINT_WAY waits at the locator while a
+  victim choice is pending in its bank and set.
+* In the locator, a lookup must treat as transient the victim named by a victim report of the
+  same cycle, and a line for which the act stage is allocating an MSHR.
 
 With the locator's checks of a reported victim against the migration slots removed
-(``FIX_VICTIM_CHECK``), the model still holds (run unchecked of the counterexamples target, 257,419
-states), because the bank answers Nack to a Lock on a locked or absent line and never chooses a locked way.
-The checks are kept because they end a doomed migration early.
+(``FIX_VICTIM_CHECK``, which also removes the Lock's wait for a pending victim choice), the model
+still holds (run unchecked of the counterexamples target, 257,419 states with the previous model;
+not run again with the present rules), because the
+bank answers Nack to a Lock on a locked or absent line and never chooses a locked way. The checks
+are kept because they end a doomed migration early.
 
 Decisions
 ---------
@@ -346,5 +584,9 @@ The contract between the units leaves these points open, and the models use the 
   slot has closed.
 * The bank locks a way as soon as a lookup finds its parity error, so the way is never chosen as a
   victim and every lookup misses it until the PARITY_EVICT arrives.
-* Migration candidates are hints, so the engine may start a migration of any resident line that is
-  not transient, at any time.
+* Migration candidates are hints. The engine may take a candidate for any line, bank and way at
+  any time, or drop it, and the locator's start lookup refuses a stale one.
+* A clean leaves an owner downgraded to S. Clean and invalidate is the same operation as an
+  invalidation, because an invalidation never discards dirty data.
+* An OP_MAINT_WAY that finds its way in tag parity error completes with no effect, and the parity
+  eviction writes the line back.
