@@ -494,7 +494,10 @@ on. A fill then runs as follows.
    number and the fill id, and the Read carries the static bank number.
 #. The bank picks a victim way. It takes an invalid way first and otherwise the pseudo-LRU way,
    never a locked way or one with an open transaction. It locks the way and reports it with
-   OP_VICTIM.
+   OP_VICTIM. When no way can be chosen, the Allocate is set aside in its fill buffer entry and
+   chosen again when a way of the set is unlocked or its transaction ends, and the commands behind
+   it go on, because the Install, Release, Unlock or parity eviction that frees a way may be among
+   them.
 #. The locator clears the pending victim choice of that bank and set and checks the victim against
    its miss-status registers and migration slots. A migration that moves the victim line is
    cancelled. A valid victim becomes transient until VictimDone. A victim with ``valid_line`` = 0
@@ -769,7 +772,9 @@ way and bank to the locator with OP_PARITY_ERR. A victim way whose tag fails par
 the same way, with the address from the locator table.
 
 The locator reads the line address of that way from its own table, makes the line transient and
-sends OP_PARITY_EVICT with the address and way. The bank fences the line as for a victim. It
+sends OP_PARITY_EVICT with the address and way. A report whose line is transient waits until the
+transient state has ended and is then looked up again. A report is never dropped, because the
+bank reports a way only once until its eviction. The bank fences the line as for a victim. It
 cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every
 answer. It then writes the line back
 poisoned, or writes the dirty data that an L1 returned with that data's own poison, waits for
