@@ -379,7 +379,10 @@ What the models leave out
   line whose MSHR has not yet been freed. The message model does not check this case; the
   pipeline model does, for the locator lookup only.
 * Two migration slots only in the slots run, with two migrations and one core request. Two slots
-  in the same direction and four slots are not explored.
+  in the same direction and four slots are not explored. With one way per bank, two slots can lock
+  every way of a set, which is how run victim_nack deadlocks. In the design at most four migration
+  locks and eight open transactions share a set of sixteen ways, so a set runs out of ways for a
+  LockVictim only when tag parity errors hold at least four of its other ways.
 * Request counts are bounded per run as listed above, and core 2 only reads in the runs with
   parity errors or migration. Longer sequences are covered only by the unbounded one-line run.
 * Poison is not modeled. A parity eviction writes back the value held in the way, so the data check
