@@ -17,7 +17,7 @@ class tb_config;
   int unsigned req_valid_percent = 100;
   int unsigned rsp_ready_percent = 100;
   int unsigned snp_ready_percent = 100;
-  int unsigned early_data_percent = 50;
+  int unsigned wdata_valid_percent = 100;
   int unsigned max_outstanding = 40;
 
   // AXI memory
@@ -49,6 +49,7 @@ class tb_config;
   // random backpressure on every core and AXI channel
   function void backpressure();
     req_valid_percent = 70;
+    wdata_valid_percent = 70;
     rsp_ready_percent = 60;
     snp_ready_percent = 60;
     axi_ready_percent = 60;

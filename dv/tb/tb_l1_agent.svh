@@ -35,6 +35,9 @@ class tb_l1_agent;
   int unsigned new_line_reads;
   tb_addr_t pool[$];
   bit random_enable;
+  // directed stalls of the snoop and response channels
+  bit hold_snoops;
+  bit hold_responses;
 
   // operations and requests
   tb_op op_queue[$];
@@ -98,10 +101,6 @@ class tb_l1_agent;
     vif.rsp_ready = 1'b0;
     vif.held_valid = 1'b0;
     vif.held_beat = '0;
-    vif.early_writeback_valid = 1'b0;
-    vif.early_writeback = '0;
-    vif.early_snoop_valid = 1'b0;
-    vif.early_snoop = '0;
   endfunction
 
   // directed operations, started in order
@@ -198,6 +197,7 @@ class tb_l1_agent;
     set_state(addr, MESI_I, line.value, 1'b0);
     if (op == REQ_WRITEBACK) begin
       tb_upstream_beat_t upstream;
+      ref_model.dirtied(addr);
       writebacks[addr] = line.value;
       request.writeback_value = line.value;
       for (int beat = 0; beat < 2; beat++) begin
@@ -364,6 +364,15 @@ class tb_l1_agent;
     last_response_cycle = tb_cycle;
     if (cfg.keep_history) history.push_back(request);
     coverage.served_cg.sample(core, int'(request.served));
+    if (request.is_read() && request.served == SERVED_MEMORY &&
+        coverage.read_count(addr) == request.reads_at_accept) begin
+      coverage.hit("transient.read_from_writeback_buffer");
+    end
+    if (request.is_read() && request.grant == MESI_S && request.op != REQ_READ_SHARED) begin
+      coverage.hit("transient.grant_lowered_to_s");
+    end
+    if (request.is_read() && request.grant == MESI_I) coverage.hit("transient.grant_lowered_to_i");
+    if (request.retry) coverage.hit("transient.sent_again_below_m");
     if (request.has_data && request.value.poison != 0) begin
       coverage.error_cg.sample(TB_ERR_POISON_DELIVERED);
     end
@@ -461,7 +470,10 @@ class tb_l1_agent;
     held_state = state(addr);
     coverage.snoop_cg.sample(int'(snoop.op), request_in_flight(addr), int'(held_state),
                              last_response_addr == addr && tb_cycle - last_response_cycle <= 2);
-    if (request_in_flight(addr) != 0) coverage.snoops_in_flight++;
+    if (request_in_flight(addr) != 0) begin
+      coverage.snoops_in_flight++;
+      coverage.hit("transient.snoop_on_request");
+    end
     foreach (scoreboard.outstanding[core][index]) begin
       if (scoreboard.outstanding[core][index].addr == addr) begin
         scoreboard.outstanding[core][index].snoops_seen++;
@@ -481,6 +493,7 @@ class tb_l1_agent;
     end else if (writebacks.exists(addr)) begin
       value = writebacks[addr];
       answer.dirty = 1'b1;
+      coverage.hit("transient.snoop_on_writeback");
     end
     if (cfg.trace) begin
       tb_note($sformatf(
@@ -500,6 +513,7 @@ class tb_l1_agent;
     answer_queue.push_back(answer);
     if (answer.dirty) begin
       tb_upstream_beat_t upstream;
+      ref_model.dirtied(addr);
       for (int beat = 0; beat < 2; beat++) begin
         upstream.beat.kind = WDATA_SNOOP;
         upstream.beat.data = tb_beat(value, beat);
@@ -560,6 +574,17 @@ class tb_l1_agent;
     sample_snp = vif.snp;
     sample_rsp = vif.rsp;
     sample_wdata = vif.wdata;
+    if (vif.req_valid && !vif.req_ready && request_presented) begin
+      int unsigned writebacks_pending;
+      if (scoreboard.pending(core) >= ROB_DEPTH) coverage.hit("full.reorder_buffer");
+      writebacks_pending = 0;
+      foreach (scoreboard.outstanding[core][index]) begin
+        if (scoreboard.outstanding[core][index].op == REQ_WRITEBACK) writebacks_pending++;
+      end
+      if (request_queue[0].op == REQ_WRITEBACK && writebacks_pending >= 4) begin
+        coverage.hit("full.writeback_line_buffers");
+      end
+    end
     if (vif.rsp_valid && response_request == null && scoreboard.outstanding[core].size() != 0) begin
       if (scoreboard.outstanding[core][0].first_present_cycle == 0) begin
         scoreboard.outstanding[core][0].first_present_cycle = tb_cycle + 1;
@@ -582,6 +607,9 @@ class tb_l1_agent;
         if ((ref_model.holders_m[request.addr] & mask) != 0) others = 3;
       end
       coverage.request_cg.sample(coverage.request_case(request.op, request.state_at_issue, others));
+      coverage.request_accepted(request.addr,
+                                coverage.request_case(request.op, request.state_at_issue, others));
+      request.reads_at_accept = coverage.read_count(request.addr);
       if (cfg.trace) tb_note({"accept ", request.describe()});
       ref_model.touch(request.addr);
       scoreboard.accepted(request);
@@ -635,8 +663,9 @@ class tb_l1_agent;
       vif.snp_rsp.keep  = answer_queue[0].keep;
     end
 
-    // upstream data, the two kinds interleaved at random
-    if (!held_valid) begin
+    // upstream data from the cycle after its request or snoop answer is accepted, the two kinds
+    // interleaved at random
+    if (!held_valid && rng.chance(cfg.wdata_valid_percent)) begin
       writeback_ready = writeback_beats.size() != 0 && writeback_beats[0].eligible;
       snoop_ready = snoop_beats.size() != 0 && snoop_beats[0].eligible;
       if (writeback_ready && (!snoop_ready || rng.chance(50))) begin
@@ -651,26 +680,9 @@ class tb_l1_agent;
     if (held_valid) begin
       vif.held_beat = held_kind == WDATA_WRITEBACK ? writeback_beats[0].beat : snoop_beats[0].beat;
     end
-    vif.early_writeback_valid = 1'b0;
-    vif.early_snoop_valid = 1'b0;
-    if (!held_valid && request_presented && request_queue[0].op == REQ_WRITEBACK &&
-        writeback_beats.size() != 0 && writeback_beats[0].tag == request_queue[0].id &&
-        rng.chance(
-            cfg.early_data_percent
-        )) begin
-      vif.early_writeback_valid = 1'b1;
-      vif.early_writeback = writeback_beats[0].beat;
-    end
-    if (!held_valid && answer_presented && answer_queue[0].dirty && snoop_beats.size() != 0 &&
-        snoop_beats[0].tag == answer_queue[0].tag && rng.chance(
-            cfg.early_data_percent
-        )) begin
-      vif.early_snoop_valid = 1'b1;
-      vif.early_snoop = snoop_beats[0].beat;
-    end
 
-    vif.snp_ready = rng.chance(cfg.snp_ready_percent);
-    vif.rsp_ready = rng.chance(cfg.rsp_ready_percent);
+    vif.snp_ready = !hold_snoops && rng.chance(cfg.snp_ready_percent);
+    vif.rsp_ready = !hold_responses && rng.chance(cfg.rsp_ready_percent);
   endfunction
 
   // the L1 resets with the block, and its outstanding requests are forgotten
@@ -710,6 +722,8 @@ class tb_l1_agent;
     writeback_beats.delete();
     snoop_beats.delete();
     held_valid = 1'b0;
+    hold_snoops = 1'b0;
+    hold_responses = 1'b0;
     sample_req_fire = 1'b0;
     sample_snp_fire = 1'b0;
     sample_answer_fire = 1'b0;

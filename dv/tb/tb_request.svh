@@ -50,6 +50,7 @@ class tb_request;
   int unsigned snoops_seen;
   bit new_line;
   cm_mesi_e state_at_issue;
+  int unsigned reads_at_accept;
   tb_line_t writeback_value;
 
   bit accepted;
