@@ -17,9 +17,10 @@ class tb_env;
     this.ctrl = ctrl;
     geometry = new(cfg.num_cores, cfg.num_banksets, cfg.bank_kb);
     memory = new;
-    ref_model = new(cfg, memory);
+    ref_model = new(cfg, geometry, memory);
     scoreboard = new(cfg, geometry);
     coverage = new;
+    coverage.num_mshrs = cfg.num_mshrs;
     apb = new(apb_vif);
     monitor = new(cfg, apb_vif, ctrl);
     ctrl.rst_n = 1'b0;
@@ -80,6 +81,7 @@ class tb_env;
     foreach (memories[port]) memories[port].reset();
     scoreboard.reset();
     ref_model.reset();
+    coverage.reset();
     apb.idle_outputs();
     wait_cycles(cycles);
     ctrl.rst_n = 1'b1;
@@ -188,8 +190,11 @@ class tb_env;
   endfunction
 
   task finish();
+    string require;
     wait_cycles(2);
     report();
+    if (!$value$plusargs("cover_require=%s", require)) require = "";
+    coverage.report(require);
     $display("TEST PASSED");
     $finish;
   endtask

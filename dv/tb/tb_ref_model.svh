@@ -5,6 +5,7 @@ typedef struct {
 
 class tb_ref_model;
   tb_config cfg;
+  tb_geometry geometry;
   tb_memory memory;
 
   // current value of every line touched since the last reset, and its recent versions
@@ -16,6 +17,12 @@ class tb_ref_model;
   bit poison_allowed[tb_addr_t];
   // lines whose write-back failed on AXI and whose next refill brings the old memory data
   bit write_lost[tb_addr_t];
+  // banks armed with an injected fault, by bankset and bank; lines stay in their static bank
+  bit injected_bank[int unsigned];
+  // memory value of a line whose cached copy became poisoned, until the line is written back
+  tb_line_t before_poison[tb_addr_t];
+  // lines filled poisoned by an AXI read error and not written since, never written back
+  bit clean_error_fill[tb_addr_t];
   bit touched[tb_addr_t];
 
   // L1 holders per line, checked at the end of each cycle
@@ -27,10 +34,23 @@ class tb_ref_model;
   longint unsigned data_checks;
   longint unsigned poison_seen;
   longint unsigned stores;
+  longint unsigned refills_after_poison;
 
-  function new(tb_config cfg, tb_memory memory);
+  function new(tb_config cfg, tb_geometry geometry, tb_memory memory);
     this.cfg = cfg;
+    this.geometry = geometry;
     this.memory = memory;
+  endfunction
+
+  local function int unsigned bank_key(int unsigned bankset, int unsigned bank);
+    return bankset * 16 + bank;
+  endfunction
+
+  function bit may_poison(tb_addr_t addr);
+    if (poison_allowed.exists(addr)) return 1;
+    return injected_bank.exists(
+        bank_key(geometry.bankset(addr), geometry.static_bank(addr))
+    );
   endfunction
 
   function tb_line_t current(tb_addr_t addr);
@@ -71,7 +91,13 @@ class tb_ref_model;
     line = current(addr);
     line.data[64*word+:64] = value;
     set_value(addr, line);
+    dirtied(addr);
     stores++;
+  endfunction
+
+  // the line's data comes back from an L1 as written, so the L2 copy becomes dirty
+  function void dirtied(tb_addr_t addr);
+    clean_error_fill.delete(addr);
   endfunction
 
   // a beat seen poisoned for the first time is accepted only where an error was injected
@@ -80,12 +106,13 @@ class tb_ref_model;
     line = current(addr);
     for (int beat = 0; beat < 2; beat++) begin
       if (seen.poison[beat] && !line.poison[beat]) begin
-        if (!poison_allowed.exists(addr)) begin
+        if (!may_poison(addr)) begin
           tb_fail(
               $sformatf(
               "%s: beat %0d of line %h poisoned with no error on the line", context_text, beat, addr
               ));
         end
+        if (!before_poison.exists(addr)) before_poison[addr] = current(addr);
         line.poison[beat] = 1'b1;
         set_value(addr, line);
         poison_seen++;
@@ -155,12 +182,17 @@ class tb_ref_model;
     end
   endfunction
 
-  // an AXI read is issued only while no cache level holds the line, so memory is current
+  // an AXI read is issued only while no cache level holds the line, so memory is current. A line
+  // whose poisoned copy was dropped clean comes back with the value memory kept.
   function void mem_read(tb_addr_t addr, tb_line_t stored, bit error);
     tb_line_t line;
     if (write_lost.exists(addr)) begin
       set_value(addr, stored);
       write_lost.delete(addr);
+    end else if (before_poison.exists(addr) && tb_line_match(before_poison[addr], stored) &&
+                 stored.poison == before_poison[addr].poison) begin
+      set_value(addr, stored);
+      refills_after_poison++;
     end else if (!tb_line_match(
             current(addr), stored
         ) || stored.poison != current(
@@ -177,8 +209,12 @@ class tb_ref_model;
               )
               ));
     end
+    before_poison.delete(addr);
+    clean_error_fill.delete(addr);
     if (error) begin
       poison_allowed[addr] = 1'b1;
+      before_poison[addr] = stored;
+      clean_error_fill[addr] = 1'b1;
       line = current(addr);
       line.poison = 2'b11;
       set_value(addr, line);
@@ -189,8 +225,18 @@ class tb_ref_model;
   function void mem_write(tb_addr_t addr, tb_line_t written);
     tb_line_t line;
     open_line(addr);
+    if (clean_error_fill.exists(addr) && !injected_bank.exists(
+            bank_key(geometry.bankset(addr), geometry.static_bank(addr))
+        )) begin
+      tb_fail($sformatf(
+              "AXI write of line %h, which was filled poisoned by a read error and never written",
+              addr
+              ));
+    end
+    before_poison.delete(addr);
+    clean_error_fill.delete(addr);
     if ((written.poison & ~current(addr).poison) != 0) begin
-      if (!poison_allowed.exists(addr)) begin
+      if (!may_poison(addr)) begin
         tb_fail($sformatf("AXI write of line %h is poisoned with no error on the line", addr));
       end
       line = current(addr);
@@ -222,6 +268,11 @@ class tb_ref_model;
 
   function void allow_poison(tb_addr_t addr);
     poison_allowed[addr] = 1'b1;
+  endfunction
+
+  // an armed fault may hit any line of the bank
+  function void allow_poison_bank(int unsigned bankset, int unsigned bank);
+    injected_bank[bank_key(bankset, bank)] = 1'b1;
   endfunction
 
   function void l1_state(int unsigned core, tb_addr_t addr, cm_mesi_e state);
@@ -272,6 +323,8 @@ class tb_ref_model;
     shadow.delete();
     history.delete();
     write_lost.delete();
+    before_poison.delete();
+    clean_error_fill.delete();
     holders_s.delete();
     holders_e.delete();
     holders_m.delete();
