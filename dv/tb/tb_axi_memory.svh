@@ -191,6 +191,7 @@ class tb_axi_memory;
     end
     write_ids[write.id] = 1'b1;
     write_busy[write.addr] = 1'b1;
+    coverage.axi_write_start(port, write.addr);
     address_queue.push_back(write);
   endfunction
 
@@ -265,6 +266,7 @@ class tb_axi_memory;
       tb_fail($sformatf("port %0d reads line %h while its write waits for B", port, read.addr));
     end
     read_ids[read.id] = 1'b1;
+    coverage.axi_read_start(port, geometry.bankset(read.addr), read.addr);
     read.value = memory.read(read.addr);
     read.resp[0] = AXI_RESP_OKAY;
     read.resp[1] = AXI_RESP_OKAY;
@@ -317,6 +319,7 @@ class tb_axi_memory;
       ref_model.write_result(response_current.addr, response_current.resp == AXI_RESP_OKAY);
       write_ids.delete(response_current.id);
       write_busy.delete(response_current.addr);
+      coverage.axi_write_end(port, response_current.addr);
       writes_done++;
       response_current = null;
     end
@@ -329,6 +332,7 @@ class tb_axi_memory;
       read_current.next_beat++;
       if (read_current.next_beat == 2) begin
         read_ids.delete(read_current.id);
+        coverage.axi_read_end(port, geometry.bankset(read_current.addr), read_current.addr);
         foreach (reads[index]) begin
           if (reads[index] == read_current) begin
             reads.delete(index);

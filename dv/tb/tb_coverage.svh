@@ -99,7 +99,21 @@ class tb_coverage;
   longint unsigned retried;
   longint unsigned snoops_in_flight;
 
+  // cover points of the verification plan that the ports show, with their hit counts
+  string points[$];
+  longint unsigned hits[string];
+  int unsigned num_mshrs;
+
+  // memory traffic per line, bankset and port, for the transient and full conditions
+  int unsigned reads_pending[tb_addr_t];
+  int unsigned reads_issued[tb_addr_t];
+  bit writes_pending[tb_addr_t];
+  bit waits_for_b[tb_addr_t];
+  int unsigned bankset_reads[4];
+  int unsigned port_writes[MEM_PORTS];
+
   function new();
+    tb_active_coverage = this;
     request_cg = new;
     served_cg = new;
     snoop_cg = new;
@@ -107,5 +121,122 @@ class tb_coverage;
     eviction_cg = new;
     error_cg = new;
     memory_cg = new;
+    for (int legal_case = 0; legal_case < 17; legal_case++) declare(state_bin(legal_case));
+    declare("transient.miss");
+    declare("transient.victim_writeback");
+    declare("transient.read_from_writeback_buffer");
+    declare("transient.read_after_b");
+    declare("transient.snoop_on_request");
+    declare("transient.snoop_on_writeback");
+    declare("transient.grant_lowered_to_s");
+    declare("transient.grant_lowered_to_i");
+    declare("transient.sent_again_below_m");
+    declare("full.reorder_buffer");
+    declare("full.writeback_line_buffers");
+    declare("full.miss_registers");
+    declare("full.axi_writes");
+    declare("reset.traffic");
+  endfunction
+
+  local function void declare(string name);
+    points.push_back(name);
+    hits[name] = 0;
+  endfunction
+
+  function void hit(string name);
+    if (!hits.exists(name)) tb_fail({"cover point ", name, " is not declared"});
+    hits[name]++;
+  endfunction
+
+  function string state_bin(int legal_case);
+    string states[4] = '{"I", "S", "E", "M"};
+    if (legal_case < 4) return {"state.ReadShared.I.", states[legal_case]};
+    if (legal_case < 8) return {"state.ReadUnique.I.", states[legal_case-4]};
+    if (legal_case < 10) return {"state.ReadUnique.S.", states[legal_case-8]};
+    if (legal_case < 12) return {"state.Upgrade.S.", states[legal_case-10]};
+    if (legal_case == 12) return "state.WriteBack.E.I";
+    if (legal_case == 13) return "state.WriteBack.M.I";
+    if (legal_case < 16) return {"state.Evict.S.", states[legal_case-14]};
+    return "state.Evict.E.I";
+  endfunction
+
+  // a request accepted by the block, with the memory traffic of its line at that moment
+  function void request_accepted(tb_addr_t addr, int legal_case);
+    if (legal_case < 17) hit(state_bin(legal_case));
+    if (reads_pending.exists(addr) && reads_pending[addr] != 0) hit("transient.miss");
+    if (writes_pending.exists(addr)) begin
+      hit("transient.victim_writeback");
+      waits_for_b[addr] = 1'b1;
+    end
+  endfunction
+
+  function int unsigned read_count(tb_addr_t addr);
+    return reads_issued.exists(addr) ? reads_issued[addr] : 0;
+  endfunction
+
+  function void axi_read_start(int unsigned port, int unsigned bankset, tb_addr_t addr);
+    if (waits_for_b.exists(addr)) begin
+      hit("transient.read_after_b");
+      waits_for_b.delete(addr);
+    end
+    if (!reads_pending.exists(addr)) reads_pending[addr] = 0;
+    reads_pending[addr]++;
+    reads_issued[addr] = read_count(addr) + 1;
+    bankset_reads[bankset]++;
+    if (bankset_reads[bankset] >= num_mshrs) hit("full.miss_registers");
+  endfunction
+
+  function void axi_read_end(int unsigned port, int unsigned bankset, tb_addr_t addr);
+    reads_pending[addr]--;
+    bankset_reads[bankset]--;
+  endfunction
+
+  function void axi_write_start(int unsigned port, tb_addr_t addr);
+    writes_pending[addr] = 1'b1;
+    port_writes[port]++;
+    if (port_writes[port] >= WB_BUFFER_DEPTH) hit("full.axi_writes");
+  endfunction
+
+  function void axi_write_end(int unsigned port, tb_addr_t addr);
+    writes_pending.delete(addr);
+    port_writes[port]--;
+  endfunction
+
+  // transactions outstanding at a reset are abandoned
+  function void reset();
+    reads_pending.delete();
+    writes_pending.delete();
+    waits_for_b.delete();
+    foreach (bankset_reads[index]) bankset_reads[index] = 0;
+    foreach (port_writes[index]) port_writes[index] = 0;
+  endfunction
+
+  // Every bin with its count. The run fails when a bin whose name starts with one of the
+  // comma-separated prefixes in require was not hit.
+  function void report(string require);
+    string prefixes[$];
+    string missed[$];
+    int unsigned covered;
+    int first = 0;
+    for (int index = 0; index <= require.len(); index++) begin
+      if (index == require.len() || require[index] == ",") begin
+        if (index > first) prefixes.push_back(require.substr(first, index - 1));
+        first = index + 1;
+      end
+    end
+    covered = 0;
+    foreach (points[index]) begin
+      tb_note($sformatf("cover %s %0d", points[index], hits[points[index]]));
+      if (hits[points[index]] != 0) covered++;
+      else missed.push_back(points[index]);
+    end
+    tb_note($sformatf("cover points hit: %0d of %0d", covered, points.size()));
+    foreach (missed[index]) begin
+      foreach (prefixes[prefix]) begin
+        if (missed[index].substr(0, prefixes[prefix].len() - 1) == prefixes[prefix]) begin
+          tb_fail({"required cover point not hit: ", missed[index]});
+        end
+      end
+    end
   endfunction
 endclass

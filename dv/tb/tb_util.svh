@@ -8,8 +8,18 @@ typedef struct packed {
 
 longint unsigned tb_cycle;
 
+// a failing run still reports the cover points it reached
+typedef class tb_coverage;
+tb_coverage tb_active_coverage;
+
 function automatic void tb_fail(string message);
   $display("[%0d] ERROR %s", tb_cycle, message);
+  if (tb_active_coverage != null) begin
+    tb_coverage coverage;
+    coverage = tb_active_coverage;
+    tb_active_coverage = null;
+    coverage.report("");
+  end
   $fatal(1, "%s", message);
 endfunction
 
