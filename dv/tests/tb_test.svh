@@ -219,6 +219,60 @@ virtual class tb_test;
     end
   endtask
 
+  // lines of one set of one bank, in tag order from start
+  function void set_lines(ref tb_addr_t lines[$], input int unsigned set,
+                          input int unsigned set_index, input int unsigned bank,
+                          input int unsigned start, input int unsigned count);
+    for (int index = 0; index < count; index++) begin
+      tb_addr_t addr;
+      addr = geometry.find_line(set, set_index, bank, start);
+      lines.push_back(addr);
+      start = int'(geometry.tag(addr) >> ((cfg.num_banksets == 3) ? 2 : 0)) + 1;
+    end
+  endfunction
+
+  task wait_ops(tb_op ops[$]);
+    foreach (ops[index]) env.wait_op(ops[index]);
+  endtask
+
+  function longint unsigned reads_of(tb_addr_t addr);
+    int unsigned port;
+    port = geometry.mem_port(addr);
+    if (!env.memories[port].read_count.exists(addr)) return 0;
+    return env.memories[port].read_count[addr];
+  endfunction
+
+  function longint unsigned writes_of(tb_addr_t addr);
+    int unsigned port;
+    port = geometry.mem_port(addr);
+    if (!env.memories[port].write_count.exists(addr)) return 0;
+    return env.memories[port].write_count[addr];
+  endfunction
+
+  function void hold_responses(bit hold);
+    foreach (env.agents[core]) env.agents[core].hold_responses = hold;
+  endfunction
+
+  // Private use by one core moves a line into that core's yard. Without a migration engine the
+  // line stays in its static bank, and the test fails here.
+  task move_to_yard(tb_addr_t addr, int unsigned core, int unsigned tries = 32);
+    tb_op op;
+    for (int attempt = 0; attempt < tries; attempt++) begin
+      do_load(core, addr, op);
+      if (op.last_request().served == SERVED_YARD) begin
+        do_evict(core, addr, op);
+        return;
+      end
+      do_evict(core, addr, op);
+    end
+    tb_fail($sformatf(
+            "line %h is not served from the yard of core %0d after %0d private reads (migration is not built yet)",
+            addr,
+            core,
+            tries
+            ));
+  endtask
+
   // a pool of lines spread over every bankset from a base line address
   function void fill_pool(ref tb_addr_t pool[$], input tb_addr_t base, input int unsigned count,
                           input int unsigned stride = 1);

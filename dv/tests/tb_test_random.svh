@@ -6,6 +6,9 @@ class tb_test_random extends tb_test;
   int unsigned conflict_lines = 24;
   int unsigned wide_lines = 0;
   bit migration = 1;
+  int unsigned inject_period = 0;
+  int unsigned resets = 0;
+  bit stalls = 0;
 
   function new(tb_env env);
     super.new(env);
@@ -24,8 +27,40 @@ class tb_test_random extends tb_test;
     if ($value$plusargs("write_errors=%d", value)) cfg.write_error_permille = value;
     if ($value$plusargs("latency_max=%d", value)) cfg.mem_latency_max = value;
     if ($value$plusargs("migration=%d", value)) migration = value != 0;
+    if ($value$plusargs("inject=%d", value)) inject_period = value;
+    if ($value$plusargs("resets=%d", value)) resets = value;
+    if ($test$plusargs("stalls")) stalls = 1;
     if ($test$plusargs("backpressure")) cfg.backpressure();
   endfunction
+
+  // Correctable data errors and tag parity errors are armed in random banks. Uncorrectable data
+  // errors are left to the directed tests, because an L1 may keep a clean copy of a line whose
+  // L2 copy a Downgrade's data write has just poisoned.
+  task inject(tb_rng rng);
+    int unsigned bank;
+    int unsigned bankset;
+    bit parity;
+    bank = rng.range(0, cfg.num_cores);
+    bankset = rng.range(0, cfg.num_banksets - 1);
+    parity = rng.chance(50);
+    if (parity) env.ref_model.allow_poison_bank(bankset, bank);
+    arm_injection(parity ? 2 : 0, rng.range(0, parity ? 30 : 511), bank, bankset);
+  endtask
+
+  // stretches of full write-back buffers and stalled response channels
+  task stall(tb_rng rng);
+    int unsigned port;
+    int unsigned core;
+    port = rng.range(0, MEM_PORTS - 1);
+    core = rng.range(0, cfg.num_cores - 1);
+    if (rng.chance(50)) env.memories[port].hold_writes = 1'b1;
+    else env.memories[port].hold_responses = 1'b1;
+    agent(core).hold_responses = 1'b1;
+    env.wait_cycles(rng.range(100, 600));
+    env.memories[port].hold_writes = 1'b0;
+    env.memories[port].hold_responses = 1'b0;
+    agent(core).hold_responses = 1'b0;
+  endtask
 
   // lines that share one set of one bank, so that fills choose valid victims
   function void conflict_pool(ref tb_addr_t pool[$], input int unsigned count);
@@ -65,7 +100,29 @@ class tb_test_random extends tb_test;
                 wide_lines, 7);
     end
     env.random_traffic(1);
-    env.wait_cycles(cycles);
+    begin
+      longint unsigned start;
+      longint unsigned reset_at[$];
+      start = tb_cycle;
+      for (int index = 0; index < resets; index++) begin
+        reset_at.push_back(start + 64'(rng.range(cycles / 4, cycles - cycles / 4)));
+      end
+      reset_at.sort();
+      while (tb_cycle < start + 64'(cycles)) begin
+        env.wait_cycles(100);
+        if (inject_period != 0 && rng.range(0, inject_period / 100) == 0) inject(rng);
+        if (stalls && rng.chance(5)) stall(rng);
+        if (reset_at.size() != 0 && tb_cycle >= reset_at[0]) begin
+          void'(reset_at.pop_front());
+          tb_note($sformatf("reset with %0d requests outstanding", env.scoreboard.total_pending()));
+          env.coverage.hit("reset.traffic");
+          env.reset(rng.range(1, 8));
+          env.wait_init();
+          if (!migration) disable_migration();
+          env.random_traffic(1);
+        end
+      end
+    end
     env.drain();
     env.read_back();
   endtask

@@ -23,6 +23,7 @@ class tb_test_reset_traffic extends tb_test;
       env.wait_cycles(rng.range(800, 3000));
       outstanding = env.scoreboard.total_pending();
       tb_note($sformatf("reset with %0d requests outstanding", outstanding));
+      if (outstanding != 0) env.coverage.hit("reset.traffic");
       env.reset(rng.range(1, 8));
       env.wait_init();
     end

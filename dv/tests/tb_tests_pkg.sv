@@ -12,6 +12,9 @@ package tb_tests_pkg;
   `include "tb_test_targets.svh"
   `include "tb_test_errors.svh"
   `include "tb_test_regs.svh"
+  `include "tb_test_conflicts.svh"
+  `include "tb_test_review.svh"
+  `include "tb_test_models.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -102,6 +105,82 @@ package tb_tests_pkg;
       end
       "maintenance": begin
         tb_test_maintenance selected = new(env);
+        test = selected;
+      end
+      "set_conflict": begin
+        tb_test_set_conflict selected = new(env);
+        test = selected;
+      end
+      "refill_conflict": begin
+        tb_test_refill_conflict selected = new(env);
+        test = selected;
+      end
+      "keep_race": begin
+        tb_test_keep_race selected = new(env);
+        test = selected;
+      end
+      "fill_id_reuse": begin
+        tb_test_fill_id_reuse selected = new(env);
+        test = selected;
+      end
+      "model_fill_id": begin
+        tb_test_model_fill_id selected = new(env);
+        test = selected;
+      end
+      "model_victim_fence": begin
+        tb_test_model_victim_fence selected = new(env);
+        test = selected;
+      end
+      "model_parity_fence": begin
+        tb_test_model_parity_fence selected = new(env);
+        test = selected;
+      end
+      "model_inv_ordered": begin
+        tb_test_model_inv_ordered selected = new(env);
+        test = selected;
+      end
+      "model_wb_credit": begin
+        tb_test_model_wb_credit selected = new(env);
+        test = selected;
+      end
+      "model_migration_fence": begin
+        tb_test_model_migration_fence selected = new(env);
+        test = selected;
+      end
+      "model_release": begin
+        tb_test_model_release selected = new(env);
+        test = selected;
+      end
+      "model_park": begin
+        tb_test_model_park selected = new(env);
+        test = selected;
+      end
+      "model_pulled_data": begin
+        tb_test_model_pulled_data selected = new(env);
+        test = selected;
+      end
+      "model_parity_wait": begin
+        tb_test_model_parity_wait selected = new(env);
+        test = selected;
+      end
+      "model_wb_reserve": begin
+        tb_test_model_wb_reserve selected = new(env);
+        test = selected;
+      end
+      "model_dir_bypass": begin
+        tb_test_model_dir_bypass selected = new(env);
+        test = selected;
+      end
+      "model_busy_ahead": begin
+        tb_test_model_busy_ahead selected = new(env);
+        test = selected;
+      end
+      "model_table_bypass": begin
+        tb_test_model_table_bypass selected = new(env);
+        test = selected;
+      end
+      "model_mshr_ahead": begin
+        tb_test_model_mshr_ahead selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));
