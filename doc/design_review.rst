@@ -36,7 +36,7 @@ Architecture
      - critical
      - The line is fenced before it leaves its bank, so the adapter flushes its near probes for
        the line first (extended to every departure by P3).
-     - none yet, because migration is not built
+     - top-level test ``model_migration_fence``, which fails until migration is built
    * - R3
      - A victim whose L2 dirty bit is clear, but whose L1 owner holds it in E and has written it,
        is reported clean. Its write-back credit is reused, and the back-invalidation then returns
@@ -57,7 +57,7 @@ Architecture
        and the next Allocate to it waits forever.
      - major
      - A move with no victim sends Release, which invalidates and unlocks the source slot.
-     - none yet, because migration is not built
+     - top-level test ``model_release``, which fails until migration is built
    * - R6
      - With three banksets, bits [7:6] take four values, so two addresses share one bankset, set
        and tag.
@@ -146,14 +146,15 @@ Unit protocol
      - critical
      - The snoop answer carries ``keep``, and the bank clears the sharer bit when it is 0. The
        adapter sets ``keep`` from the lowered grant.
-     - bank unit test; no top-level test yet
+     - bank unit test, top-level test ``keep_race``
    * - P2
      - A miss-status register number is reused while the fill data of its previous use is still in
        the mesh, and the new allocation installs the wrong line.
      - critical
      - Allocate, Read and fill data carry a fill-buffer id, which is freed only after the line is
        installed.
-     - bank unit test (fill ids, fill before and after Allocate); no top-level test yet
+     - bank unit test (fill ids, fill before and after Allocate), top-level tests
+       ``fill_id_reuse`` and ``model_fill_id``
    * - P3
      - A near probe held up in a queue hits a second time after its line was evicted and refilled
        into the core's other near bank.
@@ -161,27 +162,98 @@ Unit protocol
      - Every departure of a valid line fences the adapters that near-probe its bank (the yard
        bank's core, or every core for the hub), and the adapter retires a request only after both
        near answers.
-     - top-level test ``probe_race``
+     - top-level tests ``probe_race`` and ``model_victim_fence`` (the second fails until
+       migration is built)
    * - P4
      - The Invalidate of a parity eviction waits at the adapter behind the read that found the
        error, while that read waits at the locator behind the eviction.
      - critical
      - The Invalidate travels in the response class behind the bank's earlier answers
        (OP_INV_ORDERED), and the adapter delivers it at once when its request has no answer yet.
-     - top-level test ``tag_parity``
+     - top-level tests ``tag_parity`` and ``model_inv_ordered``
    * - P5
      - Write-back credits leak when a victim owned in E proves clean, and when a write-back
        replaces data still in the buffer.
      - critical
      - The credit returns with VictimDone when no write-back was sent, and the memory interface
        returns one at once when it replaces buffered data.
-     - top-level test ``silent_victim``, memory interface unit test (replacement)
+     - top-level tests ``silent_victim`` and ``model_wb_credit``, memory interface unit test
+       (replacement)
    * - P6
      - Evicts and WriteBacks fill a 16-entry reorder buffer, so streaming misses cannot keep
        memory 85% busy.
      - major
      - The reorder buffer has 32 entries with a 5-bit ``txn``.
      - top-level test ``bandwidth``
+
+Protocol models
+---------------
+
+The protocol models found these cases (see the Protocol chapter, section Findings). Their fixes are
+part of the specification, and each counterexample is replayed by a top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 37 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A WriteBack pulled but not yet retired still gives its data to a parity eviction's
+       Invalidate, which merges it over a newer value written by another core.
+     - critical
+     - WriteBack data is given out once, to the Pull or to one snoop answer.
+     - top-level test ``model_pulled_data``
+   * - M2
+     - A tag parity error reported on a way just filled, before the locator has written the new
+       tag, finds the way empty in the locator copy.
+     - critical
+     - The locator holds the report until no miss-status register names the way.
+     - top-level test ``model_parity_wait``
+   * - M3
+     - A parity eviction waits for a write-back credit held by a fill that waits for the way the
+       parity error locked.
+     - critical
+     - The locator keeps one write-back credit for parity evictions.
+     - top-level test ``model_wb_reserve``
+   * - M4
+     - A delayed near probe hits a line refilled in the hub after a parity eviction from the
+       yard, and answers a request a second time.
+     - critical
+     - A parity eviction fences the adapters like any departure.
+     - top-level test ``model_parity_fence``, which fails until migration is built
+   * - M5
+     - An Allocate waits at the head of the command queue for a way that the Release behind it
+       would free.
+     - critical
+     - A victim choice that finds every way locked is set aside, and later commands go on.
+     - top-level test ``model_park``, which fails until migration is built
+   * - M6
+     - The bank's tag stage reads a stale directory state written by the request ahead of it.
+     - critical
+     - Same-set directory bypass from the data and write stages.
+     - top-level test ``model_dir_bypass``
+   * - M7
+     - A busy request reaches the tag stage with the transaction table full.
+     - critical
+     - The arbiter's table-full check counts a transaction opening in the tag stage and a
+       waiter that will take the last entry.
+     - top-level test ``model_busy_ahead``
+   * - M8
+     - A locator lookup misses a table write and allocates a second miss-status register or
+       forwards to a stale way.
+     - critical
+     - Table writes of the read cycle and of the compare cycle are both bypassed.
+     - top-level test ``model_table_bypass``
+   * - M9
+     - A lookup misses the miss decided one stage ahead of it and allocates a second miss-status
+       register for the line.
+     - critical
+     - The compare stage checks the miss one stage ahead.
+     - top-level test ``model_mshr_ahead``
 
 Two further suspects were raised without a failing case and remain open: a full flush racing a
 line that migrates across the flush, and fill storage when many Allocates target one bank, which

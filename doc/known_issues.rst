@@ -70,6 +70,10 @@ Failing tests
      - The targets above are missed.
    * - ``maintenance``
      - The maintenance engine is not built.
+   * - ``model_victim_fence``, ``model_parity_fence``, ``model_migration_fence``,
+       ``model_release``, ``model_park``
+     - Migration is not built yet. Each test first waits for a line to move into a yard by the
+       migration policy and fails when it never does.
    * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``, ``counters``
      - Under long random traffic with backpressure a request can stay unanswered until the
        watchdog fires (seen for a ReadShared and a ReadUnique in the small build). The cause is
@@ -84,6 +88,27 @@ Weaknesses found by reading
 
    * - Case
      - Reason
+   * - First upstream beat in the acceptance cycle
+     - The Interface chapter allows the first WriteBack or snoop data beat in the cycle in which
+       its request or snoop answer is accepted. The L1 agents drive every output from their state
+       at the last clock edge, so they send it one cycle later at the earliest, and the
+       same-cycle case is not exercised.
+   * - Ordered Invalidate against a dataless Upgrade
+     - A tag parity error can only be injected when a line is installed, and the first lookup of
+       the line finds it, so at the top level no core can hold the line in S and send an Upgrade
+       when the parity eviction's Invalidate is sent. ``model_inv_ordered`` covers the other
+       requests that can meet that Invalidate.
+   * - Cover points not observable at the ports
+     - The locator's parity-eviction, maintenance and migrating states, its conflict queue and
+       its credit pools have no cover point, because the ports cannot tell them apart.
+   * - Uncorrectable errors in random runs
+     - Random runs inject correctable data errors and tag parity errors only. An L1 may keep a
+       clean S copy of a line whose L2 copy a Downgrade's data write has just poisoned, which the
+       reference model cannot tell from a stale copy.
+   * - Clean line with an injected uncorrectable error
+     - The specification does not say whether a clean line whose L2 copy was poisoned by an
+       uncorrectable error is written back when it is evicted. The reference model accepts a
+       clean refill with the memory value or a poisoned refill after a write-back.
    * - Tag parity report for a transient line
      - The locator drops an OP_PARITY_ERR whose line is transient or whose table entry is invalid,
        expecting the bank to report again, but the bank remembers a reported way and does not

@@ -27,7 +27,10 @@ stops making progress.
        test, so that evictions and conflicts are frequent. It writes E lines silently, evicts
        by Evict or WriteBack, and meets every obligation of the Interface chapter (section
        Obligations of the L1). Every store writes a fresh value made of the core, the line and a
-       sequence number. The agent can apply random backpressure within those obligations.
+       sequence number. The agent can apply random backpressure within those obligations. Every
+       output of the agent comes from its own state at the last clock edge and never from a ready
+       input of the same cycle, so WriteBack and snoop data beats start in the cycle after their
+       request or snoop answer is accepted, at the earliest.
    * - AXI memory model, one per port
      - A memory with random latency, random backpressure on all five channels, read data out of
        order across IDs, SLVERR and DECERR injected on reads and writes at rates set by the test,
@@ -38,7 +41,10 @@ stops making progress.
      - Reads and writes registers, and checks ``pslverr_o`` where the test expects it.
    * - reference model
      - Keeps the current value of every line. A store by the agent that holds the line in M
-       updates it. Every read is checked against the last write ordered before it.
+       updates it. Every read is checked against the last write ordered before it. A line filled
+       poisoned by an AXI read error keeps the memory value beside its poisoned copy. While no L1
+       has written the line or returned it dirty, its write-back is an error, and a later fill
+       brings the memory value back clean.
    * - scoreboard
      - Follows every request to its response and checks that each is answered exactly once, in
        request order per core, within a bound.
@@ -51,7 +57,9 @@ The reference model and the scoreboard check the following on every run.
 * The data of a ReadShared that completes with grant I equals a value that the line held between
   the acceptance of the request and the delivery of the response.
 * A beat poisoned by an injected uncorrectable error, an AXI read error or a tag parity eviction is
-  delivered poisoned on every later read, and no other beat is ever delivered poisoned.
+  delivered poisoned on every later read until the line is filled again from memory, and no other
+  beat is ever delivered poisoned. A fill brings the poison back only when the poisoned line was
+  written back.
 * In every cycle a line is held in E or M by at most one agent, and then by no other agent in S.
 * Every touched line holds its current value at the end of the test, checked by reading it back or
   in memory after a full flush.
@@ -90,13 +98,20 @@ Configurations
      - 16
      - three-bankset decode and aliasing, random tests
    * - 4
+     - 4
+     - 64
+     - 4
+     - four banksets with four miss registers, random and directed runs of ``dv/regress.list``
+   * - 4
      - 2
      - 32
      - 16
      - the ``make pnr`` build, one top-level test on the routed netlist
 
-Together they cover 4 and 8 cores, 2 to 4 banksets, banks of 32 and 256 KiB and 4 to 16 miss
-registers.
+Together they cover 4 and 8 cores, 2 to 4 banksets, banks of 32, 64 and 256 KiB and 4 to 16 miss
+registers. CI runs the first three builds from ``dv/tests.list``. The longer runs and the build
+with four banksets and four miss registers are listed in ``dv/regress.list``, which has the same
+format.
 
 Directed tests
 --------------
@@ -107,103 +122,243 @@ Directed tests
 
    * - Case
      - Stimulus and expected outcome
-     - Covers
+     - Covers, test
    * - request types in every state
      - ReadShared, ReadUnique, Upgrade, WriteBack and Evict against a line in I, S, E and M at the
        requester and at other cores, in the own yard, the hub, a far bank and memory. Grants,
        data and served location match the Protocol chapter, section Directory.
-     - directory table
+     - directory table, ``states``
    * - near-probe hit racing departure
      - A core probes a line while the line is chosen as a victim by a fill to its set. The
        request is served once, by Retry and a refill if needed.
-     - requirement
+     - requirement, ``probe_race``
    * - swap victim being written back
      - A migration chooses its victim in a set where an L1 is writing back that line. The
        WriteBack data reaches the line wherever it lives and nothing is lost.
-     - requirement
+     - requirement, no test yet
    * - two Upgrades in one cycle
      - Two sharers send an Upgrade to one line in the same cycle. One gets M without data, the
        other receives an Invalidate and then M with the winner's data.
-     - requirement
+     - requirement, ``upgrade_race``
    * - hub full of shared lines
      - Every way of one hub set holds a shared line, and further shared lines of that set become
        candidates. The least recently used hub line spills to a yard and no line is lost.
-     - requirement
+     - requirement, no test yet
    * - correctable error on a migrating line
      - A single-bit data error is injected in a line that then migrates. The line arrives
        corrected and the error is logged once.
-     - requirement
+     - requirement, ``ecc_correct`` without the migration
    * - uncorrectable error never returned clean
      - An AXI read error and an injected double-bit error each poison a line. The poison is seen
        by a reader, survives an M grant, a Downgrade, a WriteBack, a write-back to memory with
        WUSER set and a refill with RUSER set, and raises the interrupt.
-     - requirement, R7
+     - requirement, R7, ``poison_axi``, ``poison_inject``
    * - two migrations and a fill on one hub set
      - A fill and two migrations choose victims in one hub set at once. Every line keeps exactly
        one copy.
-     - R1
+     - R1, no test yet
    * - yard queue stalled across a migration
      - A core's yard probe is held while the line moves from the hub into that yard. The line is
        granted once.
-     - R2
+     - R2, ``model_migration_fence``
    * - silently written E victim under a full write-back buffer
      - A line granted E is written by its L1 and then chosen as a victim while every write-back
        credit is in use. The dirty data reaches memory and all credits return.
-     - R3, P5
+     - R3, P5, ``silent_victim``, ``model_wb_credit``
    * - fill before Allocate
      - With zero memory latency and a blocked bank command queue, a read is served from the
        write-back buffer before its Allocate. The line is installed once.
-     - R4
+     - R4, ``writeback_hit``
    * - sixteen moves out of one hub set
      - Sixteen lines move out of one hub set into empty yard ways, then fills target that set.
        Every fill completes.
-     - R5
+     - R5, ``model_release``
    * - three-bankset aliasing
      - Addresses that differ only in bits [7:6] and above are written with distinct values and
        read back.
-     - R6
+     - R6, ``alias_three``
    * - tag parity on a forwarded hit and on a victim
      - A tag parity error is injected in each case. The line is evicted as poisoned, every core
        answers the Invalidate, and the error is logged.
-     - R8, P4
+     - R8, P4, ``tag_parity``
    * - hub throughput
      - Back-to-back hits to one hub sub-bank are accepted every cycle.
-     - R14
+     - R14, ``hub_throughput``
    * - buffered grant lowered by a snoop
-     - A Downgrade and an Invalidate each reach a core whose granted response waits behind an
-       older one. The grant is lowered and a later request of that core completes.
-     - P1
+     - Core 0 has a 150-cycle miss outstanding when its ReadUnique of a resident line is granted
+       M. Another core's ReadShared (a Downgrade) or ReadUnique (an Invalidate) then reaches core
+       0, whose grant must arrive lowered to S or I. Core 0 sends the ReadUnique again, and in the
+       Downgrade rounds the other core's Upgrade and its Invalidate are timed from 16 cycles
+       before to 12 cycles after that retry. The retry completes in M.
+     - P1, ``keep_race``
    * - delayed fill data
-     - Fill data is held in the mesh while its miss-status register is freed and reused. The new
-       allocation installs its own line.
-     - P2
+     - Misses to lines of one bank with memory latency of at most two cycles, while every core
+       holds its response ready low for 150 to 350 cycles, so that fill data waits in the mesh
+       while its miss-status register is freed and reused. Every line is read from memory once
+       and delivered with its own data.
+     - P2, ``fill_id_reuse``
    * - delayed near probe across eviction and refill
      - A near probe is held while its line is evicted and refilled into the core's other near
        bank. The line is served once.
-     - P3
+     - P3, ``probe_race`` within one bank, ``model_victim_fence`` across banks
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.
-     - R11
+     - R11, ``writeback_hit``
    * - AXI errors
      - SLVERR and DECERR on reads and on writes are logged and raise the interrupt as the
        Registers chapter specifies.
-     - errors
+     - errors, ``axi_errors``
+   * - more lines than ways in one set
+     - Twenty-four lines of one set of one bank. Core 0 writes sixteen, the other cores take the
+       rest while core 0 reads its lines back, and then every core loads, stores and evicts at
+       random over the set. Victims, back-invalidations, conflict queues and refills meet, and
+       some line must be refilled.
+     - ``set_conflict``
+   * - refill with queued requests
+     - A line held in S or M is the least recently used of a full set when fills push it out,
+       while three other cores request it, with delays of 0 to 39 cycles. Every request completes
+       with current data, and the line is refilled in at least one round.
+     - ``refill_conflict``
    * - protocol-model counterexamples
-     - Every counterexample reported by the protocol models (see the Protocol chapter) is
-       replayed as a directed case.
+     - Every counterexample reported by the protocol models is replayed as a directed case (see
+       Protocol model counterexamples below).
      - models
 
 The bandwidth test for R10 and R12 and the latency test for R13 are listed under Targets, and the
 reset tests for R9 under Reset tests.
 
+Protocol model counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample of the protocol models (the Protocol chapter, section Findings) has a directed
+top-level test. The test drives the sequence of the counterexample as far as the ports allow and
+sweeps the delay of the racing step over several rounds. The ports do not show whether the race
+window was hit in a given round, so a pass means that no check failed over the swept delays.
+Tests marked as needing migration first wait until a line moves by the migration policy and fail
+when it never does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Counterexample
+     - Test
+     - Sequence
+   * - fill_id
+     - ``model_fill_id``
+     - Cores 1 and 2 load, store and evict 22 lines of one hub set with memory latency of at most
+       four cycles, while their response channels stall in turns, so that fill ids are reused while
+       fills and victims are in flight.
+   * - victim_fence
+     - ``model_victim_fence``
+     - A hub line moves into the yard of core 0. Core 1 pushes it out with sixteen lines of that
+       yard set while core 0 loads it, 0 to 42 cycles later, so that core 0's hub probe can meet the
+       refill in the hub. Needs migration.
+   * - parity_fence
+     - ``model_parity_fence``
+     - As above, with a tag parity error armed in the yard of core 0 when the line moves in, so that
+       the line leaves by a parity eviction. Needs migration.
+   * - inv_ordered
+     - ``model_inv_ordered``
+     - A line is installed with a bad tag and granted E or M to core 0. Core 0 evicts it, writes it
+       back or keeps it while cores 1 and 2 ask for it, 0 to 3 cycles apart. The parity eviction's
+       ordered Invalidate meets every one of these requests, and the error is logged for the line.
+       The tag error can only be injected when the line is installed and its first lookup finds it,
+       so no core can hold the line in S for an Upgrade when the Invalidate is sent.
+   * - wb_credit
+     - ``model_wb_credit``
+     - A set holds lines clean and dirty in the L2, written silently in E, unwritten in E and in M
+       at an L1. Twenty fills push them out while the AXI writes are held for 2,000 cycles, four
+       rounds in a row. Every written line reaches memory.
+   * - migration_fence
+     - ``model_migration_fence``
+     - A hub line moves into the yard of core 0 while core 0 keeps loading and evicting it and core
+       1 loads it. Needs migration.
+   * - release
+     - ``model_release``
+     - Sixteen lines of one hub set move into empty ways of the yard of core 0, then sixteen fills
+       target that hub set. Needs migration.
+   * - park
+     - ``model_park``
+     - Four hub lines move into one full yard set of core 0 while a fill targets that set. Needs
+       migration.
+   * - pulled_data
+     - ``model_pulled_data``
+     - Core 0 writes a line installed with a bad tag and sends a WriteBack while core 1 sends a
+       ReadUnique 0 to 4 cycles later, so that the parity eviction meets the pulled WriteBack. Cores
+       2 and 3 then read the line and must see core 1's value. One round in three has no tag error.
+   * - parity_wait
+     - ``model_parity_wait``
+     - A line is installed with a bad tag by core 0 while every other core requests it 2 to 13
+       cycles later with zero memory latency, so that the error can be found before FillSent. The
+       error must be logged for that line.
+   * - wb_reserve
+     - ``model_wb_reserve``
+     - A set holds a line with a bad tag and fifteen dirty lines. With the AXI writes of its port
+       held for 3,000 cycles, fills push out dirty lines of twelve other sets and four misses target
+       the bad set while the bad line is looked up.
+   * - dir_bypass
+     - ``model_dir_bypass``
+     - Every core sends a request to one of three resident lines of one set in the same cycle, four
+       times per round, 12 rounds.
+   * - busy_ahead
+     - ``model_busy_ahead``
+     - Half of the cores own twelve lines of one bank in M and hold their snoop ready low for 200 to
+       450 cycles while the other cores ask for those lines, so that snooping transactions fill the
+       bank's transaction table.
+   * - table_bypass
+     - ``model_table_bypass``
+     - A miss chooses the least recently used line of a full set as its victim while the other cores
+       ask for the new line and for the victim 0 to 27 cycles later with zero memory latency. The
+       new line must be read from memory once.
+   * - mshr_ahead
+     - ``model_mshr_ahead``
+     - Every core misses on one line, in the same cycle or one or two cycles apart. The line must be
+       read from memory once.
+
 Random tests
 ------------
 
 Random tests run on fixed seeds in each configuration. They mix small address pools, which force
-conflicts on one line and one set, with large pools, which force misses and victims. Backpressure
-is random on every core channel and every AXI channel, and errors are injected at low rates.
-Migration runs with random thresholds and rate limits, and with migration disabled.
+conflicts on one line and one set, with large pools, which force misses and victims. Every random
+run has random backpressure on every core channel and every AXI channel, stretches in which the
+AXI writes or write responses of one port and the responses of one core are held for 100 to 600
+cycles, SLVERR and DECERR on reads and writes, correctable data errors and tag parity errors armed
+in random banks, and resets at random cycles in mid-traffic. Uncorrectable data errors are left to
+the directed tests, because an L1 may keep a clean S copy of a line whose L2 copy a Downgrade's
+data has just poisoned, which the reference model cannot tell from a stale copy. Migration runs
+with its reset settings, and with migration disabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Option of ``random``
+     - Effect
+   * - ``+cycles=N``
+     - cycles of random traffic before the drain and the read-back
+   * - ``+shared=N``, ``+private=N``, ``+conflict=N``, ``+wide=N``
+     - lines in the pools shared by all cores, private to each core, in one set of one bank, and
+       spread with a stride of 7 lines
+   * - ``+backpressure``
+     - random ready and valid on every core and AXI channel
+   * - ``+stalls``
+     - held AXI writes or write responses and held core responses, in random stretches
+   * - ``+read_errors=N``, ``+write_errors=N``
+     - AXI read and write errors per thousand transactions
+   * - ``+inject=N``
+     - a correctable data error or a tag parity error armed in a random bank about every N
+       cycles
+   * - ``+resets=N``
+     - resets at random cycles in the middle half of the run
+   * - ``+migration=0``
+     - migration disabled
+   * - ``+cover_require=G,...``
+     - the run fails unless every cover point of the named groups was hit
+
+CI keeps its random runs short. ``dv/regress.list`` holds runs of 60,000 to 100,000 cycles on
+further seeds in every build, which require the cover points below.
 
 Targets
 -------
@@ -285,6 +440,50 @@ Cover points
      - the failing case of each row R1 to R14 and P1 to P6 of the Design Review chapter
    * - reset
      - reset with requests, snoops, fills, write-backs and migrations in flight
+
+The groups below are sampled at the ports by the coverage collector. Every run prints each point
+with its hit count, also when it fails, and ``+cover_require`` turns the listed groups into a
+check. The other groups of the table above are not sampled yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Point
+     - Hit when
+   * - ``state.REQUEST.OWN.OTHERS``
+     - a request is accepted with the requester's L1 in state OWN and the strongest state of the
+       other L1s OTHERS, for each of the 17 legal combinations
+   * - ``transient.miss``
+     - a request is accepted for a line whose AXI read is outstanding
+   * - ``transient.victim_writeback``
+     - a request is accepted for a line whose AXI write waits for its B response
+   * - ``transient.read_from_writeback_buffer``
+     - a read completes as served from memory with no AXI read of the line since its acceptance
+   * - ``transient.read_after_b``
+     - an AXI read is issued for a line that a request asked for while its write waited for B
+   * - ``transient.snoop_on_request``
+     - a snoop reaches a core with a request to the same line outstanding
+   * - ``transient.snoop_on_writeback``
+     - a snoop is answered from the data of a WriteBack in flight
+   * - ``transient.grant_lowered_to_s``, ``transient.grant_lowered_to_i``
+     - a ReadUnique or Upgrade completes in S, or a read completes in I
+   * - ``transient.sent_again_below_m``
+     - a ReadUnique or Upgrade sent again after a completion below M completes
+   * - ``full.reorder_buffer``
+     - a request waits for ready while 32 requests of its core are outstanding
+   * - ``full.writeback_line_buffers``
+     - a WriteBack waits for ready while four WriteBacks of its core are outstanding
+   * - ``full.miss_registers``
+     - as many AXI reads are outstanding for one bankset as it has miss-status registers
+   * - ``full.axi_writes``
+     - 16 writes of one port wait for their B responses
+   * - ``reset.traffic``
+     - a reset is asserted with requests outstanding
+
+The locator's transient states for parity eviction, maintenance and migration, and its conflict
+queue and credit pools, cannot be told apart at the ports. They are reached by the directed tests
+named above, but no cover point records them.
 
 Reset tests
 -----------
