@@ -268,9 +268,10 @@ when it never does.
        so no core can hold the line in S for an Upgrade when the Invalidate is sent.
    * - wb_credit
      - ``model_wb_credit``
-     - A set holds lines clean and dirty in the L2, written silently in E, unwritten in E and in M
-       at an L1. Twenty fills push them out while the AXI writes are held for 2,000 cycles, four
-       rounds in a row. Every written line reaches memory.
+     - Two sets of one bankset hold lines clean and dirty in the L2, written silently in E,
+       unwritten in E and in M at an L1. Twenty fills per set push them out while the AXI writes of
+       the port wait for AWREADY (even rounds) or for their B responses (odd rounds) for 2,000
+       cycles, four rounds in a row. Every written line reaches memory.
    * - migration_fence
      - ``model_migration_fence``
      - A hub line moves into the yard of core 0 while core 0 keeps loading and evicting it and core

@@ -160,15 +160,38 @@ class tb_test_model_wb_credit extends tb_test;
   endfunction
 
   virtual function void configure();
-    cfg.l1_lines = 32;
+    cfg.l1_lines = 40;
   endfunction
+
+  // clean in the L2, dirty in the L2, E at core 0 written and unwritten, M at core 1
+  task prepare(tb_addr_t lines[$], ref tb_addr_t written[$]);
+    tb_op op;
+    foreach (lines[index]) begin
+      case (index % 5)
+        0: make_resident(lines[index], 3);
+        1: begin
+          do_store(3, lines[index], op);
+          do_evict(3, lines[index], op, TB_PREFER_WRITEBACK);
+          written.push_back(lines[index]);
+        end
+        2: begin
+          do_load(0, lines[index], op);
+          do_store(0, lines[index], op);
+          written.push_back(lines[index]);
+        end
+        3: do_load(0, lines[index], op);
+        default: begin
+          do_store(1, lines[index], op);
+          written.push_back(lines[index]);
+        end
+      endcase
+    end
+  endtask
 
   task body();
     disable_migration();
     for (int round = 0; round < 4; round++) begin
-      tb_addr_t lines[$];
       tb_addr_t written[$];
-      tb_op op;
       int unsigned set;
       int unsigned set_index;
       int unsigned bank;
@@ -176,34 +199,22 @@ class tb_test_model_wb_credit extends tb_test;
       set = round % cfg.num_banksets;
       set_index = (round * 13 + 4) % cfg.bank_kb;
       bank = (round % 2 == 0) ? 2 % cfg.num_cores : cfg.num_cores;
-      set_lines(lines, set, set_index, bank, 2000 + round * 300, WAYS);
-      port = geometry.mem_port(lines[0]);
-
-      // clean in the L2, dirty in the L2, E at core 0 written and unwritten, M at core 1
-      foreach (lines[index]) begin
-        case (index % 5)
-          0: make_resident(lines[index], 3);
-          1: begin
-            do_store(3, lines[index], op);
-            do_evict(3, lines[index], op, TB_PREFER_WRITEBACK);
-          end
-          2: begin
-            do_load(0, lines[index], op);
-            do_store(0, lines[index], op);
-            written.push_back(lines[index]);
-          end
-          3: do_load(0, lines[index], op);
-          default: begin
-            do_store(1, lines[index], op);
-            written.push_back(lines[index]);
-          end
-        endcase
+      for (int offset = 0; offset < 2; offset++) begin
+        tb_addr_t lines[$];
+        set_lines(lines, set, (set_index + offset) % cfg.bank_kb, bank, 2000 + round * 300, WAYS);
+        prepare(lines, written);
       end
+      port = geometry.mem_port(written[0]);
 
-      env.memories[port].hold_writes = 1'b1;
-      fill_set(set, set_index, bank, 6000 + round * 300, WAYS + 4, 2);
+      // the writes wait for AWREADY in even rounds and for their B responses in odd rounds
+      if (round % 2 == 0) env.memories[port].hold_writes = 1'b1;
+      else env.memories[port].hold_responses = 1'b1;
+      for (int offset = 0; offset < 2; offset++) begin
+        fill_set(set, (set_index + offset) % cfg.bank_kb, bank, 6000 + round * 300, WAYS + 4, 2);
+      end
       env.wait_cycles(2000);
       env.memories[port].hold_writes = 1'b0;
+      env.memories[port].hold_responses = 1'b0;
       env.wait_idle();
 
       // the block may still hold write-backs in its buffer when the ports fall idle
