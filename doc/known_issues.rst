@@ -74,7 +74,12 @@ Failing tests
        ``model_release``, ``model_park``
      - Migration is not built yet. Each test first waits for a line to move into a yard by the
        migration policy and fails when it never does.
-   * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``, ``counters``
+   * - ``set_conflict``, ``set_conflict_small``, ``set_conflict_three``, ``set_conflict_quad``
+     - In the small build (seed 1) a ReadUnique of core 2 stays unanswered after core 3's
+       WriteBack of the same line meets an Invalidate in a set with more lines than ways. The
+       cause is not found yet and may be the hang of the random runs below.
+   * - ``random_*``, ``regress_random_*``, ``reset_traffic``, ``reset_traffic_small``,
+       ``reset_traffic_quad``, ``counters``
      - Under long random traffic with backpressure a request can stay unanswered until the
        watchdog fires (seen for a ReadShared and a ReadUnique in the small build). The cause is
        not found yet.
@@ -101,6 +106,9 @@ Weaknesses found by reading
    * - Cover points not observable at the ports
      - The locator's parity-eviction, maintenance and migrating states, its conflict queue and
        its credit pools have no cover point, because the ports cannot tell them apart.
+   * - Random runs with migration enabled
+     - Migration is enabled at reset and in every random run without ``+migration=0``, but the
+       migration engine is not built, so these runs exercise nothing of migration yet.
    * - Uncorrectable errors in random runs
      - Random runs inject correctable data errors and tag parity errors only. An L1 may keep a
        clean S copy of a line whose L2 copy a Downgrade's data write has just poisoned, which the
