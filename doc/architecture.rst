@@ -312,6 +312,14 @@ Each bank controller is one parameterized design. A yard bank has one sub-bank. 
 sub-banks, each with its own tag path, data array, fill buffers and transaction table, so each
 sub-bank accepts one request per cycle.
 
+A migration holds a way across several commands, so its lock is kept apart from the transaction
+table in a lock table of MIGRATION_SLOTS entries per sub-bank, each holding a set and a way. A
+locked way keeps its tag, data and directory fields, never matches a lookup and is never chosen as
+a victim, and an Unlock only clears the entry. Install data waits in a buffer of BANK_CMD_CREDITS
+lines per sub-bank, taken in command order. A LockVictim that finds no way it may choose is parked
+in the transaction table and tries again whenever an entry is released or a lock ends, so the
+commands behind it, among them the Install, Release or Unlock that frees a way, go on.
+
 Mesh fabric
 -----------
 

@@ -28,7 +28,8 @@ Architecture
        checked against the migration slots and miss-status registers and cancels a matching
        migration. A bank never chooses a locked way, and a Lock that does not find its line valid
        and unlocked is answered with Nack.
-     - none yet, because migration is not built
+     - bank side only: bank unit test (a locked way is never a victim, Nack for a locked or absent
+       line); the top-level case is not run yet
    * - R2
      - A core's near probe to its yard waits in the yard's queue while the line, just served from
        the hub, moves from the hub into that yard. The delayed probe hits again and grants M a
@@ -36,7 +37,8 @@ Architecture
      - critical
      - The line is fenced before it leaves its bank, so the adapter flushes its near probes for
        the line first (extended to every departure by P3).
-     - none yet, because migration is not built
+     - bank side only: bank unit test (fence count of every Lock and LockVictim, probes to a
+       locked line); the top-level case is not run yet
    * - R3
      - A victim whose L2 dirty bit is clear, but whose L1 owner holds it in E and has written it,
        is reported clean. Its write-back credit is reused, and the back-invalidation then returns
@@ -57,7 +59,8 @@ Architecture
        and the next Allocate to it waits forever.
      - major
      - A move with no victim sends Release, which invalidates and unlocks the source slot.
-     - none yet, because migration is not built
+     - bank side only: bank unit test (move into an empty hub way, then Release); the top-level
+       case is not run yet
    * - R6
      - With three banksets, bits [7:6] take four values, so two addresses share one bankset, set
        and tag.

@@ -16,11 +16,11 @@ Features not built
    * - Feature
      - State
    * - Migration
-     - The migration engine, the banks' Lock, LockVictim, Install, Release and Unlock handling,
-       migration candidates and the rate limiter are not built. Lines stay in their static bank.
-       The banks assert that no migration command arrives. The migration payoff target (at least
-       20% lower average latency for the apache-shaped workload, and the ocean-shaped comparison
-       with Equation 1) cannot be measured yet.
+     - The banks handle Lock, LockVictim, Install, Release and Unlock and raise candidates, which
+       the bank unit testbench checks. The migration engine, the locator's side and the rate
+       limiter are not built, so lines stay in their static bank at the top level. The migration
+       payoff target (at least 20% lower average latency for the apache-shaped workload, and the
+       ocean-shaped comparison with Equation 1) cannot be measured yet.
    * - Maintenance operations
      - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
        in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set

@@ -3,6 +3,7 @@
 module cm_bank
   import cm_pkg::*;
   import cm_bank_pkg::*;
+  import cm_reg_pkg::cm_config_t;
 #(
     parameter int unsigned NUM_CORES = 8,
     parameter int unsigned NUM_BANKSETS = 4,
@@ -15,6 +16,8 @@ module cm_bank
 
     input cm_bankset_t bankset_i,
     input cm_bank_t    bank_i,
+
+    input cm_config_t config_i,
 
     output logic [NUM_CLASSES-1:0] ep_tx_valid_o[SUBBANKS],
     output cm_flit_t ep_tx_flit_o[SUBBANKS][NUM_CLASSES],
@@ -90,6 +93,9 @@ module cm_bank
         .bankset_i          (bankset_i),
         .bank_i             (bank_i),
         .subbank_i          (cm_subbank_t'(subbank)),
+        .migration_enable_i (config_i.migration_enable),
+        .yard_threshold_i   (config_i.yard_threshold),
+        .hub_threshold_i    (config_i.hub_threshold),
         .tx_valid_o         (ep_tx_valid_o[subbank]),
         .tx_flit_o          (ep_tx_flit_o[subbank]),
         .tx_ready_i         (ep_tx_ready_i[subbank]),
@@ -171,9 +177,9 @@ module cm_bank
 
   assign parity_addr_o = parity_out[LADDR_W-1:0];
 
-  // shared event width
+  // shared event width, and the rate limiter settings are the migration engine's
   logic unused_parity;
-  assign unused_parity = parity_out[LADDR_W];
+  assign unused_parity = ^{parity_out[LADDR_W], config_i.rate_tokens, config_i.rate_period};
 
   `CM_ASSERT_INIT(bank_cores_valid, NUM_CORES <= MAX_CORES)
   `CM_ASSERT(bank_number_valid,

@@ -32,6 +32,11 @@ module cm_bank_decide
     input cm_entry_t                              free_index_i,
     input cm_bank_entry_t                         self_i,
 
+    input logic               migration_enable_i,
+    input logic         [1:0] yard_threshold_i,
+    input logic         [1:0] hub_threshold_i,
+    input cm_line_dir_t       install_i,
+
     output cm_ways_t plru_candidates_o,
     input  cm_way_t  plru_victim_i,
 
@@ -54,7 +59,12 @@ module cm_bank_decide
     output logic    parity_detect_o,
     output cm_way_t parity_way_o,
     output logic    parity_clear_o,
-    output logic    fill_release_o
+    output logic    fill_release_o,
+
+    output logic    lock_o,
+    output logic    unlock_o,
+    output cm_way_t lock_way_o,
+    output logic    install_take_o
 );
 
   localparam int unsigned SET_SHIFT = (SUBBANKS > 1) ? SUBBANK_W : 0;
@@ -79,6 +89,23 @@ module cm_bank_decide
     value.sticky = sticky;
     value.migration = migration;
     return value;
+  endfunction
+
+  function automatic cm_loc_msg_t victim_report(input cm_loc_msg_t base, input cm_way_t victim,
+                                                input cm_laddr_t victim_addr, input logic valid,
+                                                input cm_line_dir_t fields);
+    cm_loc_msg_t message;
+    message = base;
+    message.op = OP_VICTIM;
+    message.way = victim;
+    message.valid_line = valid;
+    if (valid) begin
+      message.addr = victim_addr;
+      message.state = fields.state;
+      message.dirty = fields.dirty;
+      message.sharers = fields.sharers;
+    end
+    return message;
   endfunction
 
   function automatic cm_way_t first_way(input cm_ways_t ways);
@@ -155,6 +182,33 @@ module cm_bank_decide
   assign others = current.sharers & ~self;
   assign survivors = others & self_i.keep;
 
+  // migration counter and sticky shared bit of a served access
+  logic           serve;
+  logic           hub_bank;
+  logic           policy_sticky;
+  logic     [1:0] policy_count;
+  logic           policy_candidate;
+  cm_bank_t       policy_destination;
+
+  assign hub_bank = (bank_i == cm_bank_t'(NUM_CORES));
+
+  cm_bank_policy #(
+      .NUM_CORES(NUM_CORES)
+  ) u_policy (
+      .bank_i          (bank_i),
+      .core_i          (request.core),
+      .sticky_i        (current.sticky),
+      .count_i         (current.migration),
+      .others_i        (others),
+      .enable_i        (migration_enable_i),
+      .yard_threshold_i(yard_threshold_i),
+      .hub_threshold_i (hub_threshold_i),
+      .sticky_o        (policy_sticky),
+      .count_o         (policy_count),
+      .candidate_o     (policy_candidate),
+      .destination_o   (policy_destination)
+  );
+
   always_comb begin
     cm_dir_t        dir;
     cm_sharers_t    remaining;
@@ -162,6 +216,8 @@ module cm_bank_decide
     cm_bank_entry_t entry;
     cm_mesi_e       grant;
     cm_laddr_t      victim_addr;
+    cm_line_dir_t   victim_fields;
+    logic           lock_fence;
 
     action_o = '0;
     action_o.set = set_i;
@@ -175,6 +231,10 @@ module cm_bank_decide
     action_o.loc_msg.mshr = request.mshr;
     action_o.loc_msg.fill = request.fill;
     action_o.mem_addr = request.addr;
+    action_o.mig_hdr.addr = request.addr;
+    action_o.mig_hdr.way = request.way;
+    action_o.mig_hdr.mshr = request.mshr;
+    action_o.mig_hdr.bank = bank_i;
     accept_o = pass_i.valid;
     reject_o = 1'b0;
     write_o = 1'b0;
@@ -190,6 +250,12 @@ module cm_bank_decide
     parity_way_o = first_way(way_parity_error_i);
     parity_clear_o = 1'b0;
     fill_release_o = 1'b0;
+    lock_o = 1'b0;
+    unlock_o = 1'b0;
+    lock_way_o = way;
+    install_take_o = 1'b0;
+    serve = 1'b0;
+    lock_fence = 1'b0;
 
     // entry written when the pass opens or continues a transaction
     entry = from_queue ? '0 : self_i;
@@ -203,6 +269,7 @@ module cm_bank_decide
     dir = current;
     remaining = '0;
     grant = MESI_I;
+    victim_fields = '0;
     victim_addr = addr_join(way_tag_i[victim_way], full_set, bankset_i, NUM_BANKSETS, BANK_KB);
 
     case (pass_i.step)
@@ -302,6 +369,7 @@ module cm_bank_decide
               endcase
               action_o.dir_write = (action_o.dir_row != dir_row_i);
               release_o = !from_queue && !open_entry;
+              serve = !open_entry;
             end
           end
 
@@ -393,14 +461,93 @@ module cm_bank_decide
             end
           end
 
+          OP_LOCK: begin
+            if (from_queue && line_match_i) begin
+              entry.state = ENTRY_WAIT;
+              entry.wait_on = line_tail_i;
+              open_entry = 1'b1;
+              attach_o = 1'b1;
+            end else if (hit[request.way]) begin
+              // the line stops being a copy here, and near probes already sent are flushed
+              lock_o = 1'b1;
+              lock_way_o = request.way;
+              lock_fence = 1'b1;
+            end else begin
+              action_o.mig_push = 1'b1;
+              action_o.mig_hdr.op = OP_NACK;
+              release_o = !from_queue;
+            end
+          end
+
+          OP_LOCK_VICTIM: begin
+            parity_detect_o = (way_parity_error_i != '0);
+            if (candidates == '0) begin
+              entry.state  = ENTRY_PARK;
+              entry.pinned = 1'b0;
+              open_entry   = 1'b1;
+            end else begin
+              dir = dir_row_i[victim_way];
+              victim_fields.state = dir.state;
+              victim_fields.sharers = dir.sharers;
+              victim_fields.dirty = dir.dirty;
+              lock_o = 1'b1;
+              lock_way_o = victim_way;
+              action_o.loc_push = 1'b1;
+              action_o.loc_msg = victim_report(action_o.loc_msg, victim_way, victim_addr,
+                                               way_valid_i[victim_way], victim_fields);
+              if (way_valid_i[victim_way]) begin
+                entry.victim_addr = victim_addr;
+                lock_fence = 1'b1;
+              end else begin
+                action_o.mig_push = 1'b1;
+                action_o.mig_hdr.op = OP_LOCK_DATA;
+                action_o.mig_hdr.way = victim_way;
+                release_o = !from_queue;
+              end
+            end
+          end
+
+          OP_INSTALL: begin
+            unlock_o = 1'b1;
+            install_take_o = 1'b1;
+            action_o.way = way;
+            action_o.tag_write = 1'b1;
+            action_o.tag_valid = 1'b1;
+            action_o.tag = tag;
+            action_o.dir_row[way] =
+                dir_value(install_i.state, install_i.sharers, install_i.dirty, hub_bank, 2'd0);
+            action_o.dir_write = 1'b1;
+            action_o.data_op = DATA_WRITE;
+            action_o.payload = PAYLOAD_INSTALL;
+            action_o.loc_push = 1'b1;
+            action_o.loc_msg.op = OP_CMD_DONE;
+            action_o.loc_msg.way = way;
+            touch_o = 1'b1;
+            touch_way_o = way;
+          end
+
+          OP_RELEASE, OP_UNLOCK: begin
+            // an Unlock leaves tag, data and directory as they were when the way was locked
+            unlock_o = 1'b1;
+            action_o.way = way;
+            if (request.op == OP_RELEASE) begin
+              action_o.tag_write = 1'b1;
+              action_o.dir_row[way] = '0;
+              action_o.dir_write = 1'b1;
+            end
+            action_o.loc_push = 1'b1;
+            action_o.loc_msg.op = OP_CMD_DONE;
+            action_o.loc_msg.way = way;
+          end
+
           default: begin
-            // migration commands are not served by this release
           end
         endcase
       end
 
       STEP_GRANT: begin
         // the snoop answers decided which other copies survive
+        serve = 1'b1;
         action_o.way = way;
         action_o.core_push = 1'b1;
         release_o = 1'b1;
@@ -430,6 +577,7 @@ module cm_bank_decide
       end
 
       STEP_PULL_WRITE: begin
+        serve = 1'b1;
         remaining = dir.sharers & ~self;
         action_o.way = way;
         action_o.dir_row[way] = dir_value(
@@ -517,6 +665,21 @@ module cm_bank_decide
         release_o = 1'b1;
       end
 
+      STEP_LOCK_DATA: begin
+        // fence answered, so the locked line leaves with its directory fields
+        action_o.way = way;
+        action_o.data_op = DATA_READ;
+        action_o.payload = PAYLOAD_RAM;
+        action_o.mig_push = 1'b1;
+        action_o.mig_hdr.op = OP_LOCK_DATA;
+        action_o.mig_hdr.addr = self_i.victim_addr;
+        action_o.mig_hdr.valid_line = 1'b1;
+        action_o.mig_hdr.state = current.state;
+        action_o.mig_hdr.sharers = current.sharers;
+        action_o.mig_hdr.dirty = current.dirty;
+        release_o = 1'b1;
+      end
+
       default: begin
         // parity eviction or maintenance after its write-back
         action_o.way = way;
@@ -534,6 +697,31 @@ module cm_bank_decide
       end
     endcase
 
+    // a locked valid line is fenced before its data leaves
+    if (lock_fence) begin
+      entry.req.way = lock_way_o;
+      entry.pinned = 1'b1;
+      entry.victim_valid = 1'b1;
+      entry.state = ENTRY_SNOOP;
+      entry.step = STEP_LOCK_DATA;
+      open_entry = 1'b1;
+      job_start_o = 1'b1;
+      job_o.fence = fence_targets;
+    end
+
+    if (serve) begin
+      action_o.dir_row[way].sticky = policy_sticky;
+      action_o.dir_row[way].migration = policy_count;
+      action_o.dir_write = action_o.dir_write || (action_o.dir_row != dir_row_i);
+      if (policy_candidate) begin
+        action_o.mig_push = 1'b1;
+        action_o.mig_hdr.op = OP_CANDIDATE;
+        action_o.mig_hdr.way = way;
+        action_o.mig_hdr.mshr = '0;
+        action_o.mig_hdr.bank = policy_destination;
+      end
+    end
+
     // a new transaction needs a free entry, and the last one is kept for near probes
     if (open_entry && from_queue && !room) begin
       reject_o = 1'b1;
@@ -547,8 +735,12 @@ module cm_bank_decide
       open_entry = 1'b0;
       action_o.core_push = 1'b0;
       action_o.loc_push = 1'b0;
+      action_o.mig_push = 1'b0;
       action_o.dir_write = 1'b0;
       action_o.data_op = DATA_NONE;
+      lock_o = 1'b0;
+      unlock_o = 1'b0;
+      install_take_o = 1'b0;
     end
 
     job_o.addr = entry.victim_addr;
@@ -568,6 +760,9 @@ module cm_bank_decide
     parity_detect_o = pass_i.valid && parity_detect_o;
     parity_clear_o = pass_i.valid && parity_clear_o;
     fill_release_o = pass_i.valid && fill_release_o;
+    lock_o = pass_i.valid && lock_o;
+    unlock_o = pass_i.valid && unlock_o;
+    install_take_o = pass_i.valid && install_take_o;
     reject_o = pass_i.valid && reject_o;
   end
 
@@ -578,7 +773,8 @@ module cm_bank_decide
   logic        m_granted;
   logic        allocating;
   logic        granting_unique;
-  logic        migration_command;
+  logic        choosing_victim;
+  logic        migration_release;
 
   assign written_state = action_o.dir_row[action_o.way].state;
   assign written_sharers = action_o.dir_row[action_o.way].sharers;
@@ -587,19 +783,25 @@ module cm_bank_decide
   assign allocating = pass_i.valid && pass_i.step == STEP_REQUEST && request.op == OP_ALLOCATE;
   assign granting_unique = pass_i.valid && pass_i.step == STEP_GRANT &&
       request.req != REQ_READ_SHARED;
-  assign migration_command = pass_i.valid && pass_i.step == STEP_REQUEST &&
-      (request.op == OP_LOCK || request.op == OP_LOCK_VICTIM || request.op == OP_INSTALL ||
-       request.op == OP_RELEASE || request.op == OP_UNLOCK);
+  assign choosing_victim = pass_i.valid && pass_i.step == STEP_REQUEST &&
+      (request.op == OP_ALLOCATE || request.op == OP_LOCK_VICTIM) && candidates != '0;
+  assign migration_release = pass_i.valid && pass_i.step == STEP_REQUEST &&
+      (request.op == OP_INSTALL || request.op == OP_RELEASE || request.op == OP_UNLOCK);
 
   `CM_ASSERT(decide_fence_targets, fence_targets != '0)
   `CM_ASSERT(decide_one_copy_per_set, pass_i.valid |-> $onehot0(tag_match))
   `CM_ASSERT(decide_single_owner, owner_written |-> $onehot(written_sharers))
   `CM_ASSERT(decide_no_m_with_sharers, m_granted |-> written_sharers == self)
   `CM_ASSERT(decide_victim_unlocked,
-             allocating && accept_o |-> !locked_i[victim_way] && !busy_i[victim_way])
+             choosing_victim && accept_o |-> !locked_i[victim_way] && !busy_i[victim_way])
+  `CM_ASSERT_NEVER(decide_locked_hit, pass_i.valid && serve && locked_i[way])
+  `CM_ASSERT(decide_release_locked,
+             migration_release |-> locked_i[request.way] && !busy_i[request.way])
+  `CM_ASSERT(decide_release_from_queue, migration_release |-> from_queue && accept_o)
+  `CM_ASSERT_NEVER(decide_lock_unlocked_line,
+                   lock_o && (locked_i[lock_way_o] || busy_i[lock_way_o]))
   `CM_ASSERT(decide_allocate_absent, allocating |-> hit == '0)
   `CM_ASSERT(decide_grant_no_survivor, granting_unique |-> survivors == '0)
-  `CM_ASSERT_NEVER(decide_migration_command, migration_command)
   `CM_ASSERT_NEVER(decide_reject_from_table, reject_o && !from_queue)
 
 endmodule

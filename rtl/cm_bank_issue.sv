@@ -23,6 +23,7 @@ module cm_bank_issue
     input logic [$clog2(CORE_QUEUE_DEPTH+1)-1:0] core_count_i,
     input logic [ $clog2(LOC_QUEUE_DEPTH+1)-1:0] loc_count_i,
     input logic [ $clog2(MEM_QUEUE_DEPTH+1)-1:0] mem_count_i,
+    input logic [ $clog2(MIG_QUEUE_DEPTH+1)-1:0] mig_count_i,
     input logic                                  data_stage_valid_i,
     input logic                                  data_stage_tag_write_i,
     input logic                                  send_stage_valid_i,
@@ -97,7 +98,8 @@ module cm_bank_issue
   assign inflight = INFLIGHT_W'(pass_s2_q.valid) + INFLIGHT_W'(data_stage_valid_i) +
       INFLIGHT_W'(send_stage_valid_i);
   assign room = (32'(core_count_i) + 32'(inflight) < CORE_QUEUE_DEPTH) &&
-      (32'(loc_count_i) + 32'(inflight) < LOC_QUEUE_DEPTH);
+      (32'(loc_count_i) + 32'(inflight) < LOC_QUEUE_DEPTH) &&
+      (32'(mig_count_i) + 32'(inflight) < MIG_QUEUE_DEPTH);
   assign mem_room = (32'(mem_count_i) + 32'(inflight) < MEM_QUEUE_DEPTH);
 
   // the tag macros have one port, so a tag write in the data stage holds issue for a cycle

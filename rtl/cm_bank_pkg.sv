@@ -28,6 +28,7 @@ package cm_bank_pkg;
   localparam int unsigned CORE_QUEUE_DEPTH = 4;
   localparam int unsigned LOC_QUEUE_DEPTH = 4;
   localparam int unsigned MEM_QUEUE_DEPTH = 2;
+  localparam int unsigned MIG_QUEUE_DEPTH = 4;
 
   typedef logic [ENTRY_W-1:0] cm_entry_t;
   typedef logic [MAX_SET_W-1:0] cm_set_t;
@@ -74,7 +75,8 @@ package cm_bank_pkg;
     STEP_WRITEBACK = 3'd3,
     STEP_VICTIM_DONE = 3'd4,
     STEP_INSTALL = 3'd5,
-    STEP_CMD_DONE = 3'd6
+    STEP_CMD_DONE = 3'd6,
+    STEP_LOCK_DATA = 3'd7
   } cm_bank_step_e;
 
   typedef enum logic [2:0] {
@@ -84,7 +86,8 @@ package cm_bank_pkg;
     ENTRY_SNOOP  = 3'd3,
     ENTRY_PULL   = 3'd4,
     ENTRY_WBACK  = 3'd5,
-    ENTRY_FILL   = 3'd6
+    ENTRY_FILL   = 3'd6,
+    ENTRY_PARK   = 3'd7
   } cm_entry_state_e;
 
   typedef struct packed {
@@ -117,11 +120,12 @@ package cm_bank_pkg;
   } cm_data_op_e;
 
   // where message data and written data come from
-  typedef enum logic [1:0] {
-    PAYLOAD_RAM = 2'd0,
-    PAYLOAD_LINE = 2'd1,
-    PAYLOAD_FILL = 2'd2,
-    PAYLOAD_POISON = 2'd3
+  typedef enum logic [2:0] {
+    PAYLOAD_RAM = 3'd0,
+    PAYLOAD_LINE = 3'd1,
+    PAYLOAD_FILL = 3'd2,
+    PAYLOAD_POISON = 3'd3,
+    PAYLOAD_INSTALL = 3'd4
   } cm_payload_e;
 
   typedef struct packed {
@@ -160,6 +164,32 @@ package cm_bank_pkg;
     cm_line_t  data;
   } cm_mem_msg_t;
 
+  // message to the migration engine; data only for OP_LOCK_DATA of a valid line
+  typedef struct packed {
+    cm_op_e op;
+    cm_laddr_t addr;
+    cm_way_t way;
+    cm_mshr_t mshr;
+    cm_bank_t bank;
+    logic valid_line;
+    cm_mesi_e state;
+    cm_sharers_t sharers;
+    logic dirty;
+  } cm_mig_hdr_t;
+
+  typedef struct packed {
+    cm_mig_hdr_t hdr;
+    cm_beats_t poison;
+    cm_line_t data;
+  } cm_mig_msg_t;
+
+  // directory fields that travel with a line
+  typedef struct packed {
+    cm_mesi_e state;
+    cm_sharers_t sharers;
+    logic dirty;
+  } cm_line_dir_t;
+
   // decision carried from the tag stage through the data stages
   typedef struct packed {
     logic valid;
@@ -178,6 +208,8 @@ package cm_bank_pkg;
     cm_loc_msg_t loc_msg;
     logic mem_push;
     cm_laddr_t mem_addr;
+    logic mig_push;
+    cm_mig_hdr_t mig_hdr;
   } cm_bank_action_t;
 
   // the part of a decision that the last stage still needs
@@ -191,6 +223,8 @@ package cm_bank_pkg;
     cm_loc_msg_t loc_msg;
     logic mem_push;
     cm_laddr_t mem_addr;
+    logic mig_push;
+    cm_mig_hdr_t mig_hdr;
   } cm_bank_send_t;
 
   // coherence engine job

@@ -16,6 +16,10 @@ module cm_bank_subbank
     input cm_bank_t    bank_i,
     input cm_subbank_t subbank_i,
 
+    input logic       migration_enable_i,
+    input logic [1:0] yard_threshold_i,
+    input logic [1:0] hub_threshold_i,
+
     output logic     [NUM_CLASSES-1:0] tx_valid_o,
     output cm_flit_t                   tx_flit_o [NUM_CLASSES],
     input  logic     [NUM_CLASSES-1:0] tx_ready_i,
@@ -64,6 +68,7 @@ module cm_bank_subbank
   logic    pull_valid;
   logic    fill_valid;
   logic    ack_valid;
+  logic    install_write;
 
   always_comb begin
     rx_fields.op = rx_flit_i.hdr.op;
@@ -80,7 +85,9 @@ module cm_bank_subbank
   assign rx_request = rx_valid_i && rx_flit_i.hdr.cls == CLASS_REQ;
   assign rx_response = rx_valid_i && rx_flit_i.hdr.cls == CLASS_RSP;
   assign near_push = rx_request && rx_flit_i.hdr.op == OP_REQ_NEAR;
-  assign cmd_push = rx_request && rx_flit_i.hdr.op != OP_REQ_NEAR;
+  assign install_write = rx_request && rx_flit_i.hdr.op == OP_INSTALL;
+  assign cmd_push = rx_request && rx_flit_i.hdr.op != OP_REQ_NEAR &&
+      !(install_write && !rx_flit_i.hdr.last);
   assign answer_valid = rx_response && (rx_flit_i.hdr.op == OP_SNP_RSP || rx_flit_i.hdr.op == OP_FENCE_ACK);
   assign pull_valid = rx_response && rx_flit_i.hdr.op == OP_WB_DATA;
   assign fill_valid = rx_response && rx_flit_i.hdr.op == OP_FILL;
@@ -133,6 +140,7 @@ module cm_bank_subbank
   logic            [$clog2(CORE_QUEUE_DEPTH+1)-1:0] core_count;
   logic            [ $clog2(LOC_QUEUE_DEPTH+1)-1:0] loc_count;
   logic            [ $clog2(MEM_QUEUE_DEPTH+1)-1:0] mem_count;
+  logic            [ $clog2(MIG_QUEUE_DEPTH+1)-1:0] mig_count;
 
   cm_bank_issue #(
       .NEAR_DEPTH(NEAR_DEPTH)
@@ -151,6 +159,7 @@ module cm_bank_subbank
       .core_count_i          (core_count),
       .loc_count_i           (loc_count),
       .mem_count_i           (mem_count),
+      .mig_count_i           (mig_count),
       .data_stage_valid_i    (action_s3_q.valid),
       .data_stage_tag_write_i(action_s3_q.tag_write),
       .send_stage_valid_i    (send_s4_q.valid),
@@ -200,10 +209,22 @@ module cm_bank_subbank
 
   assign init_done_o = init_done;
 
+  // migration locks and Install data
+  logic                                   lock;
+  logic                                   unlock;
+  cm_way_t                                lock_way;
+  logic                                   install_take;
+  cm_line_dir_t                           install_fields;
+  cm_line_dir_t                           install_arrival;
+  cm_line_t                               install_data;
+  cm_beats_t                              install_poison;
+
   // transaction table
   logic                                   line_match;
   cm_entry_t                              line_tail;
   cm_ways_t                               locked;
+  cm_ways_t                               table_locked;
+  cm_ways_t                               migration_locked;
   cm_ways_t                               busy;
   logic           [$clog2(ENTRIES+1)-1:0] free_count;
   cm_entry_t                              free_index;
@@ -228,7 +249,7 @@ module cm_bank_subbank
       .query_self_i      (pass_s2_q.entry),
       .line_match_o      (line_match),
       .line_tail_o       (line_tail),
-      .locked_o          (locked),
+      .locked_o          (table_locked),
       .busy_o            (busy),
       .free_count_o      (free_count),
       .free_index_o      (free_index),
@@ -256,7 +277,39 @@ module cm_bank_subbank
       .pull_last_i       (pull_valid && rx_flit_i.hdr.last),
       .ack_i             (ack_valid),
       .ack_addr_i        (rx_flit_i.hdr.addr),
-      .fill_ready_i      (fill_ready)
+      .fill_ready_i      (fill_ready),
+      .wake_i            (unlock)
+  );
+
+  assign locked = table_locked | migration_locked;
+
+  assign install_arrival.state = rx_flit_i.hdr.state;
+  assign install_arrival.sharers = rx_flit_i.hdr.sharers;
+  assign install_arrival.dirty = rx_flit_i.hdr.dirty;
+
+  cm_bank_migration u_migration (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .query_set_i(cm_set_t'(local_set(pass_s2_q.req.addr))),
+      .locked_o(migration_locked),
+      .lock_i(lock),
+      .lock_set_i(cm_set_t'(local_set(pass_s2_q.req.addr))),
+      .lock_way_i(lock_way),
+      .unlock_i(unlock),
+      .unlock_set_i(cm_set_t'(local_set(pass_s2_q.req.addr))),
+      .unlock_way_i(pass_s2_q.req.way),
+      .install_write_i(install_write),
+      .install_beat_i(rx_flit_i.hdr.beat),
+      .install_last_i(rx_flit_i.hdr.last),
+      .install_data_i(rx_flit_i.data),
+      .install_poison_i(rx_flit_i.hdr.poison),
+      .install_fields_i(install_arrival),
+      .install_read_i  (pass_s2_q.valid && pass_s2_q.source == SOURCE_CMD &&
+                        pass_s2_q.req.op == OP_INSTALL),
+      .install_take_i(install_take),
+      .install_fields_o(install_fields),
+      .install_data_o(install_data),
+      .install_poison_o(install_poison)
   );
 
   // pseudo-LRU
@@ -301,6 +354,10 @@ module cm_bank_subbank
       .free_count_i      (free_count),
       .free_index_i      (free_index),
       .self_i            (self_entry),
+      .migration_enable_i(migration_enable_i),
+      .yard_threshold_i  (yard_threshold_i),
+      .hub_threshold_i   (hub_threshold_i),
+      .install_i         (install_fields),
       .plru_candidates_o (plru_candidates),
       .plru_victim_i     (plru_victim),
       .action_o          (action_s2),
@@ -319,7 +376,11 @@ module cm_bank_subbank
       .parity_detect_o   (parity_detect),
       .parity_way_o      (parity_way),
       .parity_clear_o    (parity_clear),
-      .fill_release_o    (fill_release)
+      .fill_release_o    (fill_release),
+      .lock_o            (lock),
+      .unlock_o          (unlock),
+      .lock_way_o        (lock_way),
+      .install_take_o    (install_take)
   );
 
   // line buffers for snoop and Pull data, one per entry, and the fill buffers
@@ -419,10 +480,26 @@ module cm_bank_subbank
     send_s3.loc_msg = action_s3_q.loc_msg;
     send_s3.mem_push = action_s3_q.mem_push;
     send_s3.mem_addr = action_s3_q.mem_addr;
+    send_s3.mig_push = action_s3_q.mig_push;
+    send_s3.mig_hdr = action_s3_q.mig_hdr;
   end
 
-  assign buffer_data_s3 = (action_s3_q.payload == PAYLOAD_FILL) ? fill_data : line_data;
-  assign buffer_poison_s3 = (action_s3_q.payload == PAYLOAD_FILL) ? fill_poison : line_poison;
+  always_comb begin
+    case (action_s3_q.payload)
+      PAYLOAD_FILL: begin
+        buffer_data_s3   = fill_data;
+        buffer_poison_s3 = fill_poison;
+      end
+      PAYLOAD_INSTALL: begin
+        buffer_data_s3   = install_data;
+        buffer_poison_s3 = install_poison;
+      end
+      default: begin
+        buffer_data_s3   = line_data;
+        buffer_poison_s3 = line_poison;
+      end
+    endcase
+  end
   assign data_write = action_s3_q.valid && action_s3_q.data_op == DATA_WRITE;
 
   cm_bank_data #(
@@ -458,6 +535,7 @@ module cm_bank_subbank
   logic         ram_read_s4;
   cm_core_msg_t core_msg;
   cm_mem_msg_t  mem_msg;
+  cm_mig_msg_t  mig_msg;
 
   assign ram_read_s4 = send_s4_q.valid && send_s4_q.data_op == DATA_READ;
 
@@ -485,11 +563,44 @@ module cm_bank_subbank
     mem_msg.addr = send_s4_q.mem_addr;
     mem_msg.data = payload_data;
     mem_msg.poison = payload_poison;
+    mig_msg.hdr = send_s4_q.mig_hdr;
+    mig_msg.data = send_s4_q.mig_hdr.valid_line ? payload_data : '0;
+    mig_msg.poison = send_s4_q.mig_hdr.valid_line ? payload_poison : '0;
   end
 
   assign ecc_valid_o = ram_read_s4 && (correctable || uncorrectable);
   assign ecc_uncorrectable_o = uncorrectable;
-  assign ecc_addr_o = send_s4_q.mem_push ? send_s4_q.mem_addr : send_s4_q.core_hdr.addr;
+
+  always_comb begin
+    ecc_addr_o = send_s4_q.core_hdr.addr;
+    if (send_s4_q.mem_push) begin
+      ecc_addr_o = send_s4_q.mem_addr;
+    end else if (send_s4_q.mig_push) begin
+      ecc_addr_o = send_s4_q.mig_hdr.addr;
+    end
+  end
+
+  // messages to the migration engine
+  logic     mig_valid;
+  cm_flit_t mig_flit;
+  logic     mig_last;
+  logic     mig_take;
+
+  cm_bank_migration_tx #(
+      .NUM_CORES(NUM_CORES)
+  ) u_migration_tx (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .bankset_i(bankset_i),
+      .bank_i   (bank_i),
+      .push_i   (send_s4_q.valid && send_s4_q.mig_push),
+      .msg_i    (mig_msg),
+      .count_o  (mig_count),
+      .valid_o  (mig_valid),
+      .flit_o   (mig_flit),
+      .last_o   (mig_last),
+      .take_i   (mig_take)
+  );
 
   // output queues
   cm_bank_tx #(
@@ -510,6 +621,10 @@ module cm_bank_subbank
       .mem_count_o        (mem_count),
       .credit_i           (cmd_commit),
       .credit_addr_i      (pass_s2_q.req.addr),
+      .mig_valid_i        (mig_valid),
+      .mig_flit_i         (mig_flit),
+      .mig_last_i         (mig_last),
+      .mig_take_o         (mig_take),
       .parity_detect_i    (parity_detect),
       .parity_addr_i      (pass_s2_q.req.addr),
       .parity_set_i       (cm_set_t'(local_set(pass_s2_q.req.addr))),
@@ -529,13 +644,12 @@ module cm_bank_subbank
 
   // checks
   logic rx_subbank_ok;
-  logic migration_command;
   logic request_known;
 
-  assign migration_command = rx_flit_i.hdr.op inside {OP_LOCK, OP_LOCK_VICTIM, OP_INSTALL,
-                                                      OP_RELEASE, OP_UNLOCK};
   assign request_known = rx_flit_i.hdr.op inside {OP_REQ_NEAR, OP_REQ_FWD, OP_ALLOCATE,
-                                                  OP_PARITY_EVICT, OP_MAINT_WAY};
+                                                  OP_PARITY_EVICT, OP_MAINT_WAY, OP_LOCK,
+                                                  OP_LOCK_VICTIM, OP_INSTALL, OP_RELEASE,
+                                                  OP_UNLOCK};
 
   assign rx_subbank_ok = (SUBBANKS == 1) || (addr_subbank(
       rx_flit_i.hdr.addr, NUM_BANKSETS, BANK_KB
@@ -549,7 +663,9 @@ module cm_bank_subbank
   `CM_ASSERT(subbank_rx_response_known,
              rx_response |-> (answer_valid || pull_valid || fill_valid || ack_valid))
   `CM_ASSERT(subbank_pull_matched, pull_valid |-> pull_match)
-  `CM_ASSERT_NEVER(subbank_migration_command, rx_request && migration_command)
+  `CM_ASSERT_NEVER(
+      subbank_install_without_lock,
+      pass_s2_q.valid && pass_s2_q.source == SOURCE_CMD && pass_s2_q.req.op == OP_INSTALL && !migration_locked[pass_s2_q.req.way])
   `CM_ASSERT(subbank_request_op, rx_request |-> request_known)
   `CM_ASSERT_NEVER(subbank_reject_and_release, reject && table_release)
 

@@ -25,6 +25,11 @@ module cm_bank_tx
     input logic      credit_i,
     input cm_laddr_t credit_addr_i,
 
+    input  logic     mig_valid_i,
+    input  cm_flit_t mig_flit_i,
+    input  logic     mig_last_i,
+    output logic     mig_take_o,
+
     input  logic      parity_detect_i,
     input  cm_laddr_t parity_addr_i,
     input  cm_set_t   parity_set_i,
@@ -45,14 +50,15 @@ module cm_bank_tx
 
   localparam int unsigned CREDIT_COUNT_W = $clog2(BANK_CMD_CREDITS + 1);
 
-  typedef enum logic [1:0] {
-    RSP_CORE = 2'd0,
-    RSP_LOCATOR = 2'd1,
-    RSP_CREDIT = 2'd2,
-    RSP_PARITY = 2'd3
+  typedef enum logic [2:0] {
+    RSP_CORE = 3'd0,
+    RSP_LOCATOR = 3'd1,
+    RSP_CREDIT = 3'd2,
+    RSP_PARITY = 3'd3,
+    RSP_MIGRATION = 3'd4
   } rsp_source_e;
 
-  localparam int unsigned RSP_SOURCES = 4;
+  localparam int unsigned RSP_SOURCES = 5;
 
   // endpoint ids
   cm_ep_t self_ep;
@@ -216,7 +222,7 @@ module cm_bank_tx
   cm_flit_t                      credit_flit;
   cm_flit_t                      parity_flit;
 
-  assign rsp_request = {pending_q, credit_q != '0, loc_valid, core_valid};
+  assign rsp_request = {mig_valid_i, pending_q, credit_q != '0, loc_valid, core_valid};
 
   cm_rr_arbiter #(
       .N(RSP_SOURCES)
@@ -335,6 +341,11 @@ module cm_bank_tx
         rsp_flit_o  = parity_flit;
         rsp_last    = 1'b1;
       end
+      RSP_MIGRATION: begin
+        rsp_valid_o = mig_valid_i;
+        rsp_flit_o  = mig_flit_i;
+        rsp_last    = mig_last_i;
+      end
       default: begin
         rsp_valid_o = core_valid;
         rsp_flit_o  = core_flit;
@@ -348,6 +359,7 @@ module cm_bank_tx
   assign loc_pop = rsp_take && source == RSP_LOCATOR;
   assign credit_pop = rsp_take && source == RSP_CREDIT;
   assign parity_pop = rsp_take && source == RSP_PARITY;
+  assign mig_take_o = rsp_take && source == RSP_MIGRATION;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -51,7 +51,8 @@ module cm_bank_txn_table
     input  logic                           pull_last_i,
     input  logic                           ack_i,
     input  cm_laddr_t                      ack_addr_i,
-    input  logic        [FILL_BUFFERS-1:0] fill_ready_i
+    input  logic        [FILL_BUFFERS-1:0] fill_ready_i,
+    input  logic                           wake_i
 );
 
   localparam int unsigned SET_SHIFT = (SUBBANKS > 1) ? SUBBANK_W : 0;
@@ -193,6 +194,12 @@ module cm_bank_txn_table
             end
             ENTRY_FILL: begin
               if (fill_ready_i[entry_q[entry].req.fill]) begin
+                entry_q[entry].state <= ENTRY_READY;
+              end
+            end
+            ENTRY_PARK: begin
+              // a victim choice that found no free way tries again once any way may have freed
+              if (release_i || wake_i) begin
                 entry_q[entry].state <= ENTRY_READY;
               end
             end

@@ -37,6 +37,9 @@ rtl/cm_bank_data.sv
 rtl/cm_bank_buffer.sv
 rtl/cm_bank_fill_buffer.sv
 rtl/cm_bank_txn_table.sv
+rtl/cm_bank_policy.sv
+rtl/cm_bank_migration.sv
+rtl/cm_bank_migration_tx.sv
 rtl/cm_bank_decide.sv
 rtl/cm_bank_tx.sv
 rtl/cm_bank_event.sv

@@ -15,6 +15,7 @@ rtl/cm_secded_decode.sv
 rtl/cm_secded_beat_encode.sv
 rtl/cm_secded_beat_decode.sv
 rtl/cm_bank_pkg.sv
+rtl/cm_reg_pkg.sv
 rtl/cm_bank_queue.sv
 rtl/cm_bank_issue.sv
 rtl/cm_bank_plru.sv
@@ -23,6 +24,9 @@ rtl/cm_bank_data.sv
 rtl/cm_bank_buffer.sv
 rtl/cm_bank_fill_buffer.sv
 rtl/cm_bank_txn_table.sv
+rtl/cm_bank_policy.sv
+rtl/cm_bank_migration.sv
+rtl/cm_bank_migration_tx.sv
 rtl/cm_bank_decide.sv
 rtl/cm_bank_tx.sv
 rtl/cm_bank_event.sv

@@ -14,7 +14,9 @@ module tb_bank;
   localparam int unsigned SETS = BANK_KB;
   localparam int unsigned LOCATOR = NUM_CORES;
   localparam int unsigned MEMORY = NUM_CORES + 1;
-  localparam int unsigned AGENTS = NUM_CORES + 2;
+  localparam int unsigned MIGRATION = NUM_CORES + 2;
+  localparam int unsigned AGENTS = NUM_CORES + 3;
+  localparam int unsigned SLOTS = MIGRATION_SLOTS;
   localparam int unsigned KEYS = AGENTS * NUM_CLASSES;
   localparam int unsigned TXNS = 32;
   localparam int unsigned MAX_OUTSTANDING = 6;
@@ -25,6 +27,7 @@ module tb_bank;
   localparam cm_ep_t HUB_EP = ep_bank(cm_bank_t'(HUB), cm_bankset_t'(BANKSET), NUM_CORES);
   localparam cm_ep_t LOCATOR_EP = ep_locator(cm_bankset_t'(BANKSET));
   localparam cm_ep_t MEMORY_EP = ep_mem(bankset_mem_port(cm_bankset_t'(BANKSET)));
+  localparam cm_ep_t MIGRATION_EP = ep_migration(cm_bankset_t'(BANKSET));
 
   // clock, reset and the two banks
 
@@ -33,33 +36,34 @@ module tb_bank;
 
   always #5 clk = !clk;
 
-  logic       [NUM_CLASSES-1:0] tx_valid         [         EPS];
-  cm_flit_t                     tx_flit          [         EPS] [NUM_CLASSES];
-  logic       [NUM_CLASSES-1:0] tx_ready         [         EPS];
-  logic                         rx_valid         [         EPS];
-  cm_flit_t                     rx_flit          [         EPS];
-  logic       [NUM_CLASSES-1:0] rx_ready         [         EPS];
+  logic                   [NUM_CLASSES-1:0] tx_valid         [         EPS];
+  cm_flit_t                                 tx_flit          [         EPS] [NUM_CLASSES];
+  logic                   [NUM_CLASSES-1:0] tx_ready         [         EPS];
+  logic                                     rx_valid         [         EPS];
+  cm_flit_t                                 rx_flit          [         EPS];
+  logic                   [NUM_CLASSES-1:0] rx_ready         [         EPS];
 
-  logic       [NUM_CLASSES-1:0] yard_tx_valid    [           1];
-  cm_flit_t                     yard_tx_flit     [           1] [NUM_CLASSES];
-  logic       [NUM_CLASSES-1:0] yard_tx_ready    [           1];
-  logic                         yard_rx_valid    [           1];
-  cm_flit_t                     yard_rx_flit     [           1];
-  logic       [NUM_CLASSES-1:0] yard_rx_ready    [           1];
-  logic       [NUM_CLASSES-1:0] hub_tx_valid     [HUB_SUBBANKS];
-  cm_flit_t                     hub_tx_flit      [HUB_SUBBANKS] [NUM_CLASSES];
-  logic       [NUM_CLASSES-1:0] hub_tx_ready     [HUB_SUBBANKS];
-  logic                         hub_rx_valid     [HUB_SUBBANKS];
-  cm_flit_t                     hub_rx_flit      [HUB_SUBBANKS];
-  logic       [NUM_CLASSES-1:0] hub_rx_ready     [HUB_SUBBANKS];
+  logic                   [NUM_CLASSES-1:0] yard_tx_valid    [           1];
+  cm_flit_t                                 yard_tx_flit     [           1] [NUM_CLASSES];
+  logic                   [NUM_CLASSES-1:0] yard_tx_ready    [           1];
+  logic                                     yard_rx_valid    [           1];
+  cm_flit_t                                 yard_rx_flit     [           1];
+  logic                   [NUM_CLASSES-1:0] yard_rx_ready    [           1];
+  logic                   [NUM_CLASSES-1:0] hub_tx_valid     [HUB_SUBBANKS];
+  cm_flit_t                                 hub_tx_flit      [HUB_SUBBANKS] [NUM_CLASSES];
+  logic                   [NUM_CLASSES-1:0] hub_tx_ready     [HUB_SUBBANKS];
+  logic                                     hub_rx_valid     [HUB_SUBBANKS];
+  cm_flit_t                                 hub_rx_flit      [HUB_SUBBANKS];
+  logic                   [NUM_CLASSES-1:0] hub_rx_ready     [HUB_SUBBANKS];
 
-  logic                         init_done        [           2];
-  logic                         ecc_valid        [           2];
-  logic                         ecc_uncorrectable[           2];
-  cm_laddr_t                    ecc_addr         [           2];
-  logic                         parity_valid     [           2];
-  cm_laddr_t                    parity_addr      [           2];
-  cm_inject_t                   inject           [           2];
+  logic                                     init_done        [           2];
+  logic                                     ecc_valid        [           2];
+  logic                                     ecc_uncorrectable[           2];
+  cm_laddr_t                                ecc_addr         [           2];
+  logic                                     parity_valid     [           2];
+  cm_laddr_t                                parity_addr      [           2];
+  cm_inject_t                               inject           [           2];
+  cm_reg_pkg::cm_config_t                   bank_config;
 
   cm_bank #(
       .NUM_CORES   (NUM_CORES),
@@ -71,6 +75,7 @@ module tb_bank;
       .rst_ni             (rst_n),
       .bankset_i          (cm_bankset_t'(BANKSET)),
       .bank_i             (cm_bank_t'(0)),
+      .config_i           (bank_config),
       .ep_tx_valid_o      (yard_tx_valid),
       .ep_tx_flit_o       (yard_tx_flit),
       .ep_tx_ready_i      (yard_tx_ready),
@@ -96,6 +101,7 @@ module tb_bank;
       .rst_ni             (rst_n),
       .bankset_i          (cm_bankset_t'(BANKSET)),
       .bank_i             (cm_bank_t'(HUB)),
+      .config_i           (bank_config),
       .ep_tx_valid_o      (hub_tx_valid),
       .ep_tx_flit_o       (hub_tx_flit),
       .ep_tx_ready_i      (hub_tx_ready),
@@ -174,6 +180,7 @@ module tb_bank;
       bit        miss;
       bit        beat_open;
       int        retries;
+      bit        others;
       int        issued;
       cm_op_e    final_op;
       cm_mesi_e  final_state;
@@ -203,9 +210,43 @@ module tb_bank;
     } far_t;
 
     typedef struct {
-      cm_flit_t flit;
-      int       not_before;
+      cm_flit_t  flit;
+      int        not_before;
+      bit        has_data;
+      cm_line_t  data;
+      cm_beats_t poison;
     } command_t;
+
+    // one answer to a Lock or LockVictim as the migration engine sees it
+    typedef struct {
+      int        ep;
+      int        cycle;
+      cm_flit_t  head;
+      cm_line_t  data;
+      cm_beats_t poison;
+    } lock_answer_t;
+
+    // a migration slot, driven by the directed tests in the roles of locator and engine
+    typedef struct {
+      bit           active;
+      cm_laddr_t    line;
+      int           source;
+      int           source_way;
+      int           target;
+      bit           victim_in;
+      int           target_way;
+      bit           victim_valid;
+      cm_laddr_t    victim;
+      bit           source_answered;
+      bit           source_locked;
+      lock_answer_t source_data;
+      bit           target_answered;
+      lock_answer_t target_data;
+      int           dones;
+      int           dones_expected;
+      bit           random;
+      bit           doomed_victim;
+    } migration_t;
 
     typedef struct {
       int        core;
@@ -221,110 +262,132 @@ module tb_bank;
     } snoop_t;
 
     typedef enum int {
-      TRANSIENT_MISS   = 1,
+      TRANSIENT_MISS = 1,
       TRANSIENT_VICTIM = 2,
       TRANSIENT_PARITY = 3,
-      TRANSIENT_MAINT  = 4
+      TRANSIENT_MAINT = 4,
+      TRANSIENT_MIGRATING = 5
     } transient_e;
 
-    int         cycle;
-    int         seed;
-    int         stretch;
-    int         errors;
+    int                     cycle;
+    int                     seed;
+    int                     stretch;
+    int                     errors;
 
     // delivery queues, ordered per source, destination and class
-    timed_t     to_bank                  [       EPS] [        KEYS] [   $];
-    int         to_bank_last             [       EPS] [        KEYS];
-    timed_t     from_bank                [       EPS] [        KEYS] [   $];
-    int         from_bank_last           [       EPS] [        KEYS];
-    timed_t     locator_to_core          [ NUM_CORES] [           $];
-    cm_flit_t   presented                [       EPS];
-    bit         presenting               [       EPS];
+    timed_t                 to_bank                  [       EPS] [        KEYS] [     $];
+    int                     to_bank_last             [       EPS] [        KEYS];
+    timed_t                 from_bank                [       EPS] [        KEYS] [     $];
+    int                     from_bank_last           [       EPS] [        KEYS];
+    timed_t                 locator_to_core          [ NUM_CORES] [           $];
+    cm_flit_t               presented                [       EPS];
+    bit                     presenting               [       EPS];
 
     // memory, golden copy and L1 caches
-    cm_line_t   memory_data              [cm_laddr_t];
-    cm_beats_t  memory_poison            [cm_laddr_t];
-    cm_line_t   golden_data              [cm_laddr_t];
-    cm_beats_t  golden_poison            [cm_laddr_t];
-    cm_mesi_e   l1_state                 [ NUM_CORES] [  cm_laddr_t];
-    cm_line_t   l1_data                  [ NUM_CORES] [  cm_laddr_t];
-    cm_beats_t  l1_poison                [ NUM_CORES] [  cm_laddr_t];
-    bit         l1_writeback             [ NUM_CORES] [  cm_laddr_t];
+    cm_line_t               memory_data              [cm_laddr_t];
+    cm_beats_t              memory_poison            [cm_laddr_t];
+    cm_line_t               golden_data              [cm_laddr_t];
+    cm_beats_t              golden_poison            [cm_laddr_t];
+    cm_mesi_e               l1_state                 [ NUM_CORES] [  cm_laddr_t];
+    cm_line_t               l1_data                  [ NUM_CORES] [  cm_laddr_t];
+    cm_beats_t              l1_poison                [ NUM_CORES] [  cm_laddr_t];
+    bit                     l1_writeback             [ NUM_CORES] [  cm_laddr_t];
 
     // adapters
-    request_t   requests                 [ NUM_CORES] [        TXNS];
-    int         yard_credits;
-    int         hub_credits              [ NUM_CORES] [HUB_SUBBANKS];
-    directed_t  directed_queue           [ NUM_CORES] [           $];
-    snoop_t     held_snoops              [ NUM_CORES] [           $];
-    snoop_t     fences                   [ NUM_CORES] [           $];
-    int         near_seen                [       EPS] [   NUM_CORES] [TXNS];
-    bit         latency_seen             [       EPS] [   NUM_CORES] [TXNS];
+    request_t               requests                 [ NUM_CORES] [        TXNS];
+    int                     yard_credits;
+    int                     hub_credits              [ NUM_CORES] [HUB_SUBBANKS];
+    directed_t              directed_queue           [ NUM_CORES] [           $];
+    snoop_t                 held_snoops              [ NUM_CORES] [           $];
+    snoop_t                 fences                   [ NUM_CORES] [           $];
+    int                     near_seen                [       EPS] [   NUM_CORES] [  TXNS];
+    bit                     latency_seen             [       EPS] [   NUM_CORES] [  TXNS];
 
     // locator model
-    int         resident_ep              [cm_laddr_t];
-    int         resident_way             [cm_laddr_t];
-    bit         way_used                 [       EPS] [        SETS] [WAYS];
-    cm_laddr_t  way_line                 [       EPS] [        SETS] [WAYS];
-    bit         way_reserved             [       EPS] [        SETS] [WAYS];
-    transient_e transient                [cm_laddr_t];
-    far_t       conflicts                [         $];
-    far_t       far_queue                [         $];
-    far_t       miss_queue               [         $];
-    command_t   commands                 [       EPS] [           $];
-    int         command_credits          [       EPS];
-    bit         fill_free                [       EPS] [FILL_BUFFERS];
-    bit         victim_pending           [       EPS] [        SETS];
-    mshr_t      mshrs                    [     MSHRS];
-    snoop_t     victim_reports           [         $];
-    int         victim_report_due        [         $];
-    bit         written_back             [cm_laddr_t];
-    int         write_count              [cm_laddr_t];
-    int         maint_kind               [cm_laddr_t];
+    int                     resident_ep              [cm_laddr_t];
+    int                     resident_way             [cm_laddr_t];
+    bit                     way_used                 [       EPS] [        SETS] [  WAYS];
+    cm_laddr_t              way_line                 [       EPS] [        SETS] [  WAYS];
+    bit                     way_reserved             [       EPS] [        SETS] [  WAYS];
+    transient_e             transient                [cm_laddr_t];
+    far_t                   conflicts                [         $];
+    far_t                   far_queue                [         $];
+    far_t                   miss_queue               [         $];
+    command_t               commands                 [       EPS] [           $];
+    int                     command_credits          [       EPS];
+    bit                     fill_free                [       EPS] [FILL_BUFFERS];
+    bit                     victim_pending           [       EPS] [        SETS];
+    mshr_t                  mshrs                    [     MSHRS];
+    snoop_t                 victim_reports           [         $];
+    int                     victim_report_due        [         $];
+    bit                     written_back             [cm_laddr_t];
+    int                     write_count              [cm_laddr_t];
+    int                     maint_kind               [cm_laddr_t];
 
     // last answer of each core
-    cm_op_e     last_op                  [ NUM_CORES];
-    cm_mesi_e   last_state               [ NUM_CORES];
-    bit         last_pulled              [ NUM_CORES];
+    cm_op_e                 last_op                  [ NUM_CORES];
+    cm_mesi_e               last_state               [ NUM_CORES];
+    bit                     last_pulled              [ NUM_CORES];
+    int                     last_served_ep           [ NUM_CORES];
+
+    // migration engine model and the migration policy of the specification
+    cm_reg_pkg::cm_config_t config_out;
+    migration_t             migrations               [     SLOTS];
+    int                     lock_victim_slot         [       EPS] [        SETS];
+    bit                     way_locked               [       EPS] [        SETS] [  WAYS];
+    cm_flit_t               lock_flits               [       EPS] [           $];
+    snoop_t                 candidates_seen          [         $];
+    snoop_t                 candidates_expected      [         $];
+    bit                     policy_checking;
+    bit                     plru_checking;
+    int                     plru_expected;
+    bit                     line_sticky              [cm_laddr_t];
+    int                     line_count               [cm_laddr_t];
+    bit                     plru_tree                [       EPS] [        SETS] [WAYS-1];
+    int                     nacks;
+    int                     commits;
+    int                     cancels;
 
     // memory write assembly and armed injections
-    cm_flit_t   write_beat0              [       EPS];
-    bit         write_open               [       EPS];
-    cm_inject_t inject_pending           [         2];
+    cm_flit_t               write_beat0              [       EPS];
+    bit                     write_open               [       EPS];
+    cm_inject_t             inject_pending           [         2];
 
     // test knobs
-    int         force_bank;
-    int         ready_percent;
-    int         max_delay;
-    int         memory_latency;
-    int         allocate_delay;
-    int         slow_core;
-    int         slow_cycles;
-    int         victim_delay;
-    bit         random_traffic;
-    int         random_percent;
-    cm_laddr_t  pool                     [         $];
+    int                     force_bank;
+    int                     ready_percent;
+    int                     max_delay;
+    int                     memory_latency;
+    int                     allocate_delay;
+    int                     slow_core;
+    int                     slow_cycles;
+    int                     victim_delay;
+    bit                     random_traffic;
+    bit                     force_forward;
+    bit                     random_migrations;
+    int                     random_percent;
+    cm_laddr_t              pool                     [         $];
 
     // observations
-    int         yard_latency_min;
-    int         yard_latency_max;
-    int         hub_latency_min;
-    int         hub_latency_max;
-    int         latency_samples;
-    int         retry_count;
-    int         parity_reports;
-    int         parity_events;
-    int         ecc_events;
-    int         ecc_uncorrectable_events;
-    cm_laddr_t  last_ecc_addr;
-    int         completed;
-    int         writebacks;
-    int         stale_acks;
-    int         downgrades;
-    int         fences_answered;
+    int                     yard_latency_min;
+    int                     yard_latency_max;
+    int                     hub_latency_min;
+    int                     hub_latency_max;
+    int                     latency_samples;
+    int                     retry_count;
+    int                     parity_reports;
+    int                     parity_events;
+    int                     ecc_events;
+    int                     ecc_uncorrectable_events;
+    cm_laddr_t              last_ecc_addr;
+    int                     completed;
+    int                     writebacks;
+    int                     stale_acks;
+    int                     downgrades;
+    int                     fences_answered;
 
-    cm_laddr_t  trace_addr;
-    bit         tracing;
+    cm_laddr_t              trace_addr;
+    bit                     tracing;
 
     function void trace(input cm_laddr_t addr, input string message);
       if (tracing && addr == trace_addr) begin
@@ -548,6 +611,7 @@ module tb_bank;
       requests[core][txn].req = req;
       requests[core][txn].addr = addr;
       requests[core][txn].issued = cycle;
+      requests[core][txn].others = other_holders(core, addr);
 
       flit = new_flit(CLASS_REQ, ep_core(cm_core_t'(core)), HUB_EP, OP_REQ_NEAR, addr);
       flit.hdr.req = req;
@@ -785,6 +849,7 @@ module tb_bank;
             requests[core][txn].final_op = OP_RSP_DATA;
             requests[core][txn].final_state = flit.hdr.state;
             requests[core][txn].miss = flit.hdr.miss;
+            served(ep, core, txn);
             apply_answer(core, txn);
           end
         end
@@ -801,6 +866,9 @@ module tb_bank;
           end
           if (!requests[core][txn].pulled) begin
             stale_acks += int'(requests[core][txn].req == REQ_WRITEBACK);
+          end
+          if (ep >= 0) begin
+            served(ep, core, txn);
           end
           apply_answer(core, txn);
         end
@@ -915,6 +983,324 @@ module tb_bank;
       endcase
     endfunction
 
+    // migration policy of the specification: where a line belongs and when it becomes a candidate
+
+    function bit other_holders(input int core, input cm_laddr_t addr);
+      for (int other = 0; other < NUM_CORES; other++) begin
+        if (other != core && state_of(other, addr) != MESI_I) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void policy_reset(input cm_laddr_t addr, input bit sticky);
+      line_sticky[addr] = sticky;
+      line_count[addr]  = 0;
+    endfunction
+
+    function void policy_access(input int ep, input cm_laddr_t addr, input int core,
+                                input bit others);
+      bit shared;
+      bit home;
+      int threshold;
+      snoop_t expected;
+      if (!line_sticky.exists(addr)) begin
+        policy_reset(addr, 1'b0);
+      end
+      shared = line_sticky[addr] || others;
+      line_sticky[addr] = shared;
+      home = (ep != 0) ? shared : (!shared && core == 0);
+      if (home) begin
+        line_count[addr] = 0;
+        return;
+      end
+      threshold = int'((ep != 0) ? config_out.hub_threshold : config_out.yard_threshold);
+      threshold = (threshold == 0) ? 1 : threshold;
+      line_count[addr]++;
+      if (line_count[addr] >= threshold) begin
+        line_count[addr] = 0;
+        if (config_out.migration_enable && policy_checking) begin
+          expected.ep = ep;
+          expected.flit = new_flit(CLASS_RSP, endpoint_id(ep), MIGRATION_EP, OP_CANDIDATE, addr);
+          expected.flit.hdr.way = cm_way_t'(resident_way[addr]);
+          expected.flit.hdr.bank = shared ? cm_bank_t'(HUB) : cm_bank_t'(core);
+          candidates_expected.push_back(expected);
+        end
+      end
+    endfunction
+
+    // reference tree pseudo-LRU: each node points at its less recently used half
+    function void plru_touch(input int ep, input int set, input int way);
+      int node;
+      bit upper;
+      node = 0;
+      for (int level = 0; level < WAY_W; level++) begin
+        upper = way[WAY_W-1-level];
+        plru_tree[ep][set][node] = !upper;
+        node = 2 * node + (upper ? 2 : 1);
+      end
+    endfunction
+
+    function int plru_victim(input int ep, input int set, input bit [WAYS-1:0] allowed);
+      int node;
+      int low;
+      int size;
+      bit upper;
+      bit lower_ok;
+      bit upper_ok;
+      node = 0;
+      low  = 0;
+      size = WAYS;
+      for (int level = 0; level < WAY_W; level++) begin
+        size = size / 2;
+        lower_ok = 1'b0;
+        upper_ok = 1'b0;
+        for (int way = 0; way < size; way++) begin
+          lower_ok = lower_ok || allowed[low+way];
+          upper_ok = upper_ok || allowed[low+size+way];
+        end
+        upper = plru_tree[ep][set][node];
+        if (upper && !upper_ok) begin
+          upper = 1'b0;
+        end else if (!upper && !lower_ok) begin
+          upper = 1'b1;
+        end
+        low  = upper ? low + size : low;
+        node = 2 * node + (upper ? 2 : 1);
+      end
+      return low;
+    endfunction
+
+    // a served access as the bank's migration counter and replacement see it
+    function void served(input int ep, input int core, input int txn);
+      cm_laddr_t addr;
+      addr = requests[core][txn].addr;
+      last_served_ep[core] = ep;
+      if (requests[core][txn].allocated || !resident_ep.exists(addr)) begin
+        return;
+      end
+      if (requests[core][txn].req inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
+        plru_touch(ep, set_of(addr), resident_way[addr]);
+      end
+      policy_access(ep, addr, core, requests[core][txn].others);
+    endfunction
+
+    // migration engine model
+
+    function int slot_of(input cm_flit_t flit);
+      int slot;
+      slot = int'(flit.hdr.mshr);
+      if (slot >= SLOTS || !migrations[slot].active) begin
+        fail($sformatf("answer %0d names an idle migration slot %0d", flit.hdr.op, slot));
+        return -1;
+      end
+      return slot;
+    endfunction
+
+    function cm_bank_t bank_number(input int ep);
+      return (ep == 0) ? cm_bank_t'(0) : cm_bank_t'(HUB);
+    endfunction
+
+    function void lock_answer(input lock_answer_t answer);
+      int slot;
+      cm_flit_t head;
+      head = answer.head;
+      slot = slot_of(head);
+      if (slot < 0) begin
+        return;
+      end
+      if (head.hdr.bank != bank_number(answer.ep)) begin
+        fail("lock answer does not carry its bank number");
+      end
+      if (answer.ep == migrations[slot].source && !migrations[slot].source_answered &&
+          head.hdr.addr == migrations[slot].line) begin
+        migrations[slot].source_answered = 1'b1;
+        migrations[slot].source_locked = (head.hdr.op == OP_LOCK_DATA);
+        migrations[slot].source_data = answer;
+        if (head.hdr.way != cm_way_t'(migrations[slot].source_way)) begin
+          fail("lock answer names another way");
+        end
+        if (head.hdr.op == OP_NACK) begin
+          nacks++;
+        end else begin
+          check_lock_data(answer, migrations[slot].line);
+          way_locked[answer.ep][set_of(head.hdr.addr)][head.hdr.way] = 1'b1;
+        end
+      end else if (answer.ep == migrations[slot].target && !migrations[slot].target_answered) begin
+        migrations[slot].target_answered = 1'b1;
+        migrations[slot].target_data = answer;
+        if (head.hdr.op != OP_LOCK_DATA) begin
+          fail("LockVictim answered without lock data");
+        end else if (head.hdr.valid_line) begin
+          check_lock_data(answer, head.hdr.addr);
+        end else if (answer.data != '0 || answer.poison != '0 ||
+                     head.hdr.addr != migrations[slot].line) begin
+          fail("lock data of an empty way is not empty or names another line");
+        end
+      end else begin
+        fail($sformatf("unexpected lock answer from endpoint %0d", answer.ep));
+      end
+    endfunction
+
+    // lock data carries the one valid copy: golden data, and every L1 holder in the sharers
+    function void check_lock_data(input lock_answer_t answer, input cm_laddr_t addr);
+      bit owned;
+      owned = 1'b0;
+      if (answer.head.hdr.addr != addr) begin
+        fail($sformatf("lock data for %h, expected %h", answer.head.hdr.addr, addr));
+      end
+      check_line("lock data", addr, answer.data, answer.poison);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (state_of(core, addr) != MESI_I && !answer.head.hdr.sharers[core]) begin
+          fail($sformatf("lock data of %h misses the sharer bit of core %0d", addr, core));
+        end
+        owned = owned || mesi_owned(state_of(core, addr));
+      end
+      if (owned && !mesi_owned(answer.head.hdr.state)) begin
+        fail("lock data state below the owner's state");
+      end
+      if (!answer.head.hdr.dirty && answer.poison == '0 && !owned &&
+          (memory_data[addr] != answer.data || memory_poison[addr] != '0)) begin
+        fail("lock data clean but newer than memory");
+      end
+    endfunction
+
+    function void migration_receive(input int ep, input cm_flit_t flit);
+      lock_answer_t answer;
+      case (flit.hdr.op)
+        OP_CANDIDATE: begin
+          snoop_t seen;
+          seen.ep   = ep;
+          seen.flit = flit;
+          candidates_seen.push_back(seen);
+          if (!config_out.migration_enable) begin
+            fail("candidate raised while migration is disabled");
+          end
+        end
+        OP_NACK: begin
+          answer.ep = ep;
+          answer.cycle = cycle;
+          answer.head = flit;
+          answer.data = '0;
+          answer.poison = '0;
+          lock_answer(answer);
+        end
+        OP_LOCK_DATA: begin
+          lock_flits[ep].push_back(flit);
+          if (!flit.hdr.last) begin
+            return;
+          end
+          answer.ep = ep;
+          answer.cycle = cycle;
+          answer.head = flit;
+          if (lock_flits[ep].size() != BEATS) begin
+            fail($sformatf("lock data in %0d flits", lock_flits[ep].size()));
+          end
+          foreach (lock_flits[ep][index]) begin
+            if (index < BEATS) begin
+              answer.data[index]   = lock_flits[ep][index].data;
+              answer.poison[index] = lock_flits[ep][index].hdr.poison;
+            end
+            if (lock_flits[ep][index].hdr.beat != 1'(index) ||
+                lock_flits[ep][index].hdr.addr != flit.hdr.addr ||
+                lock_flits[ep][index].hdr.state != flit.hdr.state ||
+                lock_flits[ep][index].hdr.sharers != flit.hdr.sharers ||
+                lock_flits[ep][index].hdr.valid_line != flit.hdr.valid_line) begin
+              fail("lock data flits do not belong together");
+            end
+          end
+          lock_flits[ep].delete();
+          lock_answer(answer);
+        end
+        default: fail($sformatf("unexpected op %0d to the migration engine", flit.hdr.op));
+      endcase
+    endfunction
+
+    // the victim report of a LockVictim
+    function void migration_victim(input int ep, input cm_flit_t flit, input int slot);
+      int set;
+      int way;
+      bit [WAYS-1:0] allowed;
+      bit empty_way;
+      set = set_of(migrations[slot].line);
+      way = int'(flit.hdr.way);
+      lock_victim_slot[ep][set] = -1;
+      if (int'(flit.hdr.mshr) != slot || flit.hdr.bank != bank_number(ep)) begin
+        fail("victim report of a LockVictim without its slot or bank");
+      end
+      if (way_locked[ep][set][way] || way_reserved[ep][set][way]) begin
+        fail($sformatf("LockVictim chose the locked way %0d", way));
+      end
+      empty_way = 1'b0;
+      for (int index = 0; index < WAYS; index++) begin
+        allowed[index] = !way_locked[ep][set][index] && !way_reserved[ep][set][index];
+        empty_way = empty_way || (allowed[index] && !way_used[ep][set][index]);
+      end
+      if (empty_way != !flit.hdr.valid_line || (empty_way && way_used[ep][set][way])) begin
+        fail("LockVictim did not take an empty way first");
+      end
+      if (!empty_way && plru_checking && way != plru_victim(ep, set, allowed)) begin
+        fail($sformatf(
+             "LockVictim chose way %0d, pseudo-LRU way is %0d", way, plru_victim(ep, set, allowed)
+             ));
+      end
+      if (flit.hdr.valid_line && way_line[ep][set][way] != flit.hdr.addr) begin
+        fail("LockVictim reported a line the way does not hold");
+      end
+      migrations[slot].victim_in = 1'b1;
+      migrations[slot].target_way = way;
+      migrations[slot].victim_valid = flit.hdr.valid_line;
+      migrations[slot].victim = flit.hdr.addr;
+      way_locked[ep][set][way] = 1'b1;
+      if (flit.hdr.valid_line) begin
+        if (transient.exists(flit.hdr.addr)) begin
+          migrations[slot].doomed_victim = 1'b1;
+        end else begin
+          transient[flit.hdr.addr] = TRANSIENT_MIGRATING;
+        end
+      end
+    endfunction
+
+    function bit migration_done(input int ep, input cm_flit_t flit);
+      int slot;
+      slot = int'(flit.hdr.mshr);
+      if (slot >= SLOTS || !migrations[slot].active ||
+          migrations[slot].dones >= migrations[slot].dones_expected) begin
+        return 1'b0;
+      end
+      if (flit.hdr.dirty || flit.hdr.bank != bank_number(ep)) begin
+        fail("migration command done with dirty set or without its bank");
+      end
+      way_locked[ep][set_of(flit.hdr.addr)][flit.hdr.way] = 1'b0;
+      migrations[slot].dones++;
+      return 1'b1;
+    endfunction
+
+    function cm_flit_t migration_command(input int ep, input cm_op_e op, input cm_laddr_t addr,
+                                         input int way, input int slot);
+      cm_flit_t flit;
+      flit = new_flit(CLASS_REQ, LOCATOR_EP, endpoint_id(ep), op, addr);
+      flit.hdr.way = cm_way_t'(way);
+      flit.hdr.mshr = cm_mshr_t'(slot);
+      flit.hdr.bank = bank_number(ep);
+      return flit;
+    endfunction
+
+    function void send_install(input int ep, input int slot, input cm_laddr_t addr, input int way,
+                               input lock_answer_t answer);
+      command_t command;
+      command.flit = migration_command(ep, OP_INSTALL, addr, way, slot);
+      command.flit.hdr.state = answer.head.hdr.state;
+      command.flit.hdr.sharers = answer.head.hdr.sharers;
+      command.flit.hdr.dirty = answer.head.hdr.dirty;
+      command.not_before = cycle;
+      command.has_data = 1'b1;
+      command.data = answer.data;
+      command.poison = answer.poison;
+      commands[ep].push_back(command);
+    endfunction
+
     // locator model
 
     function void send_command(input int ep, input cm_flit_t flit, input int hold);
@@ -934,7 +1320,7 @@ module tb_bank;
         return;
       end
       requests[far.core][far.txn].far_pending = 1'b0;
-      if (transient.exists(far.addr)) begin
+      if (transient.exists(far.addr) && !(force_forward && resident_ep.exists(far.addr))) begin
         conflicts.push_back(far);
       end else if (resident_ep.exists(far.addr)) begin
         ep = resident_ep[far.addr];
@@ -986,7 +1372,7 @@ module tb_bank;
       cm_flit_t flit;
       ep  = (force_bank >= 0) ? bank_ep(force_bank, far.addr) : bank_ep(pick(0, 1) * HUB, far.addr);
       set = set_of(far.addr);
-      if (victim_pending[ep][set]) begin
+      if (victim_pending[ep][set] || lock_victim_slot[ep][set] >= 0) begin
         return 1'b0;
       end
       fill = -1;
@@ -1050,6 +1436,10 @@ module tb_bank;
       int way;
       bit empty_way;
       mshr = int'(flit.hdr.mshr);
+      if (lock_victim_slot[ep][set_of(flit.hdr.addr)] >= 0) begin
+        migration_victim(ep, flit, lock_victim_slot[ep][set_of(flit.hdr.addr)]);
+        return;
+      end
       if (!mshrs[mshr].active || mshrs[mshr].ep != ep || mshrs[mshr].way >= 0) begin
         fail("victim report for an unknown allocation");
         return;
@@ -1059,12 +1449,15 @@ module tb_bank;
       victim_pending[ep][set] = 1'b0;
       mshrs[mshr].way = way;
       mshrs[mshr].victim_valid = flit.hdr.valid_line;
-      if (way_reserved[ep][set][way]) begin
-        fail("victim way already being filled");
+      if (way_reserved[ep][set][way] || way_locked[ep][set][way]) begin
+        fail("victim way already being filled or locked");
       end
+      plru_touch(ep, set, way);
+      policy_reset(mshrs[mshr].addr, 1'b0);
       empty_way = 1'b0;
       for (int index = 0; index < WAYS; index++) begin
-        if (!way_used[ep][set][index] && !way_reserved[ep][set][index]) begin
+        if (!way_used[ep][set][index] && !way_reserved[ep][set][index] &&
+            !way_locked[ep][set][index]) begin
           empty_way = 1'b1;
         end
       end
@@ -1176,6 +1569,9 @@ module tb_bank;
         end
         OP_CMD_DONE: begin
           int set;
+          if (migration_done(ep, flit)) begin
+            return;
+          end
           line = flit.hdr.addr;
           set  = set_of(line);
           if (!transient.exists(
@@ -1227,8 +1623,14 @@ module tb_bank;
       for (int ep = 0; ep < EPS; ep++) begin
         if (commands[ep].size() != 0 && command_credits[ep] > 0 &&
           commands[ep][0].not_before <= cycle) begin
+          command_t command;
+          command = commands[ep].pop_front();
           command_credits[ep]--;
-          send_to_bank(ep, LOCATOR, commands[ep].pop_front().flit, delay());
+          if (command.has_data) begin
+            send_line(ep, LOCATOR, command.flit, command.data, command.poison, delay());
+          end else begin
+            send_to_bank(ep, LOCATOR, command.flit, delay());
+          end
         end
       end
     endfunction
@@ -1366,6 +1768,8 @@ module tb_bank;
             agent = LOCATOR;
           end else if (flit.hdr.dst == MEMORY_EP) begin
             agent = MEMORY;
+          end else if (flit.hdr.dst == MIGRATION_EP) begin
+            agent = MIGRATION;
           end else begin
             fail($sformatf("flit to unknown endpoint %0d", flit.hdr.dst));
             continue;
@@ -1402,6 +1806,8 @@ module tb_bank;
               locator_receive(ep, flit);
             end else if (agent == MEMORY) begin
               memory_receive(ep, flit);
+            end else if (agent == MIGRATION) begin
+              migration_receive(ep, flit);
             end else if (flit.hdr.cls == CLASS_SNP) begin
               core_snoop(agent, ep, flit);
             end else begin
@@ -1476,8 +1882,19 @@ module tb_bank;
           return 1'b0;
         end
       end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (migrations[slot].active && migrations[slot].random) begin
+          return 1'b0;
+        end
+      end
+      // a line held by a migration stays transient until the test commits or cancels it
+      foreach (transient[addr]) begin
+        if (transient[addr] != TRANSIENT_MIGRATING) begin
+          return 1'b0;
+        end
+      end
       return far_queue.size() == 0 && miss_queue.size() == 0 && conflicts.size() == 0 &&
-        victim_reports.size() == 0 && transient.size() == 0;
+        victim_reports.size() == 0;
     endfunction
 
     // directed sequences
@@ -1961,6 +2378,511 @@ module tb_bank;
       run(3, REQ_READ_SHARED, addr);
     endtask
 
+    // migration: the test plays the locator and the migration engine
+
+    function void migration_start(input int slot, input cm_laddr_t line, input int source,
+                                  input int way, input int target);
+      migrations[slot] = '{default: '0};
+      migrations[slot].active = 1'b1;
+      migrations[slot].line = line;
+      migrations[slot].source = source;
+      migrations[slot].source_way = way;
+      migrations[slot].target = target;
+      transient[line] = TRANSIENT_MIGRATING;
+      send_command(source, migration_command(source, OP_LOCK, line, way, slot), 0);
+      if (target >= 0) begin
+        lock_victim_slot[target][set_of(line)] = slot;
+        send_command(target, migration_command(target, OP_LOCK_VICTIM, line, 0, slot), 0);
+      end
+    endfunction
+
+    function void migrate_start(input int slot, input cm_laddr_t line, input int target_bank);
+      migration_start(slot, line, resident_ep[line], resident_way[line], bank_ep(target_bank, line
+                      ));
+    endfunction
+
+    task migration_wait_locked(input int slot);
+      int start;
+      start = cycle;
+      while (!migrations[slot].source_answered || (migrations[slot].target >= 0 &&
+             (!migrations[slot].target_answered || !migrations[slot].victim_in))) begin
+        @(tick);
+        if (cycle - start > REQUEST_TIMEOUT) begin
+          fail($sformatf("migration slot %0d never locked", slot));
+          return;
+        end
+      end
+    endtask
+
+    task migration_wait_done(input int slot);
+      int start;
+      start = cycle;
+      while (migrations[slot].dones < migrations[slot].dones_expected) begin
+        @(tick);
+        if (cycle - start > REQUEST_TIMEOUT) begin
+          fail($sformatf("migration slot %0d commands never done", slot));
+          break;
+        end
+      end
+      migrations[slot].active = 1'b0;
+    endtask
+
+    function void place(input int ep, input int way, input cm_laddr_t line, input bit valid);
+      way_used[ep][set_of(line)][way] = valid;
+      way_line[ep][set_of(line)][way] = line;
+      if (valid) begin
+        resident_ep[line]  = ep;
+        resident_way[line] = way;
+        policy_reset(line, ep != 0);
+        plru_touch(ep, set_of(line), way);
+      end
+    endfunction
+
+    // Install both lines, or the moving line and a Release when the victim way was empty
+    function void commit_now(input int slot);
+      migration_t m;
+      m = migrations[slot];
+      if (!m.source_locked || !m.target_answered) begin
+        fail("commit without both lock answers");
+        return;
+      end
+      send_install(m.target, slot, m.line, m.target_way, m.source_data);
+      if (m.victim_valid) begin
+        send_install(m.source, slot, m.victim, m.source_way, m.target_data);
+      end else begin
+        send_command(m.source, migration_command(m.source, OP_RELEASE, m.line, m.source_way, slot),
+                     0);
+      end
+      migrations[slot].dones_expected = 2;
+      commits++;
+      resident_ep.delete(m.line);
+      way_used[m.source][set_of(m.line)][m.source_way] = 1'b0;
+      place(m.target, m.target_way, m.line, 1'b1);
+      transient.delete(m.line);
+      if (m.victim_valid) begin
+        place(m.source, m.source_way, m.victim, 1'b1);
+        transient.delete(m.victim);
+        replay(m.victim);
+      end
+      replay(m.line);
+    endfunction
+
+    // Unlock every way that answered with lock data
+    function void cancel_now(input int slot);
+      migration_t m;
+      m = migrations[slot];
+      if (m.target >= 0) begin
+        send_command(m.target, migration_command(
+                     m.target, OP_UNLOCK, m.target_data.head.hdr.addr, m.target_way, slot), 0);
+        migrations[slot].dones_expected++;
+      end
+      if (m.source_locked) begin
+        send_command(m.source, migration_command(m.source, OP_UNLOCK, m.line, m.source_way, slot),
+                     0);
+        migrations[slot].dones_expected++;
+      end
+      if (!m.doomed_victim) begin
+        transient.delete(m.victim);
+        replay(m.victim);
+      end
+      transient.delete(m.line);
+      replay(m.line);
+      cancels++;
+    endfunction
+
+    task migration_commit(input int slot);
+      migration_wait_locked(slot);
+      commit_now(slot);
+      migration_wait_done(slot);
+    endtask
+
+    task migration_cancel(input int slot);
+      migration_wait_locked(slot);
+      cancel_now(slot);
+      migration_wait_done(slot);
+    endtask
+
+    function bit queued_for(input cm_laddr_t addr);
+      foreach (conflicts[index]) begin
+        if (conflicts[index].addr == addr) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // random migrations beside random traffic, committed or cancelled as a locator would
+    function void migration_step();
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        migration_t m;
+        m = migrations[slot];
+        if (!m.active || !m.random) begin
+          continue;
+        end
+        if (m.dones_expected != 0) begin
+          if (m.dones == m.dones_expected) begin
+            migrations[slot].active = 1'b0;
+          end
+        end else if (m.source_answered && m.target_answered && m.victim_in) begin
+          if (!m.source_locked || m.doomed_victim || queued_for(
+                  m.line
+              ) || (m.victim_valid && queued_for(
+                  m.victim
+              )) || chance(
+                  30
+              )) begin
+            cancel_now(slot);
+          end else begin
+            commit_now(slot);
+          end
+        end
+      end
+      if (random_migrations && chance(3) && pool.size() != 0) begin
+        cm_laddr_t line;
+        int slot;
+        int source;
+        int target;
+        int set;
+        line = pool[pick(0, pool.size()-1)];
+        slot = -1;
+        for (int index = 0; index < SLOTS; index++) begin
+          if (!migrations[index].active && slot < 0) begin
+            slot = index;
+          end
+        end
+        if (slot < 0 || !resident_ep.exists(
+                line
+            ) || transient.exists(
+                line
+            ) || queued_for(
+                line
+            )) begin
+          return;
+        end
+        source = resident_ep[line];
+        target = (source == 0) ? hub_ep(line) : 0;
+        set = set_of(line);
+        if (victim_pending[source][set] || victim_pending[target][set] ||
+            lock_victim_slot[target][set] >= 0) begin
+          return;
+        end
+        migrate_start(slot, line, (target == 0) ? 0 : HUB);
+        migrations[slot].random = 1'b1;
+      end
+    endfunction
+
+    task expect_served(input string what, input int core, input int ep);
+      if (last_served_ep[core] != ep) begin
+        fail($sformatf(
+             "%s: core %0d served by endpoint %0d, expected %0d",
+             what,
+             core,
+             last_served_ep[core],
+             ep
+             ));
+      end
+    endtask
+
+    task expect_fences(input string what, input int start, input int expected);
+      if (fences_answered - start != expected) begin
+        fail($sformatf(
+             "%s: %0d fences answered, expected %0d", what, fences_answered - start, expected));
+      end
+    endtask
+
+    // one line of a set made resident in order, so the reference pseudo-LRU sees every touch
+    task fill_in_order(input int bank, input int set, input int first_tag, input int lines);
+      int saved;
+      saved = force_bank;
+      force_bank = bank;
+      for (int index = 0; index < lines; index++) begin
+        run(1 + index % 3, REQ_READ_SHARED, make_addr(set, first_tag + index));
+        run(1 + index % 3, REQ_EVICT, make_addr(set, first_tag + index));
+      end
+      force_bank = saved;
+    endtask
+
+    task directed_migration();
+      cm_laddr_t line;
+      cm_laddr_t other;
+      cm_laddr_t victim;
+      int fences;
+      int previous;
+      int hub_fences;
+      int saved;
+      int way;
+      hub_fences = NUM_CORES;
+      saved = force_bank;
+
+      // move from the yard into an empty hub way, with the owner's state carried along
+      line = make_addr(0, 3000);
+      make_resident(0, line);
+      run(2, REQ_READ_SHARED, line);
+      expect_served("line in its static yard", 2, 0);
+      fences = fences_answered;
+      migrate_start(0, line, HUB);
+      migration_wait_locked(0);
+      expect_fences("Lock in the yard", fences, 1);
+      if (migrations[0].victim_valid || migrations[0].target_data.head.hdr.valid_line) begin
+        fail("empty hub set gave a valid victim");
+      end
+      if (migrations[0].source_data.head.hdr.state != MESI_E ||
+          migrations[0].source_data.head.hdr.sharers != core_bit(
+              cm_core_t'(2)
+          )) begin
+        fail("lock data does not carry the directory of the line");
+      end
+      migration_commit(0);
+      run(3, REQ_READ_SHARED, line);
+      expect_answer("read after the move", 3, OP_RSP_DATA, MESI_S);
+      expect_served("moved line", 3, hub_ep(line));
+      expect_state("directory moved with the line", 2, line, MESI_S);
+      run(0, REQ_READ_SHARED, line);
+      expect_served("moved line, core of the old yard", 0, hub_ep(line));
+
+      // a full hub set: the pseudo-LRU hub line spills to the yard slot the new line leaves
+      fill_in_order(HUB, 24, 3100, WAYS);
+      line = make_addr(24, 3200);
+      make_resident(0, line);
+      run(1, REQ_READ_SHARED, line);
+      run(2, REQ_READ_SHARED, line);
+      fences = fences_answered;
+      plru_checking = 1'b1;
+      migrate_start(1, line, HUB);
+      migration_wait_locked(1);
+      plru_checking = 1'b0;
+      expect_fences("Lock in the yard and LockVictim in the hub", fences, 1 + hub_fences);
+      if (!migrations[1].victim_valid) begin
+        fail("full hub set gave no victim");
+      end
+      victim = migrations[1].victim;
+      migration_commit(1);
+      run(3, REQ_READ_UNIQUE, line);
+      expect_answer("write after the swap", 3, OP_RSP_DATA, MESI_M);
+      expect_served("swapped line", 3, hub_ep(line));
+      expect_state("sharers invalidated from the hub", 1, line, MESI_I);
+      store(3, line);
+      run(0, REQ_READ_SHARED, victim);
+      expect_served("spilled hub line", 0, 0);
+      run(0, REQ_EVICT, victim);
+
+      // a locked way is never the victim, and a Lock of a locked or absent line is refused
+      other = make_addr(24, 3201);
+      make_resident(0, other);
+      way = plru_victim(hub_ep(other), 24, '1);
+      victim = way_line[hub_ep(other)][24][way];
+      migration_start(1, victim, hub_ep(other), way, -1);
+      migration_wait_locked(1);
+      plru_checking = 1'b1;
+      migrate_start(2, other, HUB);
+      migration_wait_locked(2);
+      plru_checking = 1'b0;
+      if (migrations[2].target_way == way) begin
+        fail("LockVictim took the way locked by another migration");
+      end
+      previous = nacks;
+      migration_start(3, victim, hub_ep(other), way, -1);
+      migration_wait_locked(3);
+      migrations[3].active = 1'b0;
+      transient[victim] = TRANSIENT_MIGRATING;
+      migration_start(3, make_addr(24, 3299), hub_ep(other), 5, -1);
+      migration_wait_locked(3);
+      migrations[3].active = 1'b0;
+      transient.delete(make_addr(24, 3299));
+      if (nacks - previous != 2) begin
+        fail("Lock of a locked line and of an absent line must be refused");
+      end
+      migration_cancel(2);
+      migration_cancel(1);
+      run(2, REQ_READ_SHARED, victim);
+      expect_answer("read after Unlock", 2, OP_RSP_DATA, MESI_E);
+      expect_served("line unlocked in place", 2, hub_ep(other));
+      run(2, REQ_READ_SHARED, other);
+      expect_served("line unlocked in its yard", 2, 0);
+
+      // a Lock waits for the open transaction of its line
+      line = make_addr(8, 3300);
+      force_bank = HUB;
+      run(1, REQ_READ_UNIQUE, line);
+      force_bank = saved;
+      store(1, line);
+      slow_core   = 1;
+      slow_cycles = 200;
+      request(2, REQ_READ_SHARED, line);
+      wait_cycles(20);
+      migrate_start(0, line, 0);
+      migration_wait_locked(0);
+      slow_core = -1;
+      if (last_op[2] != OP_RSP_DATA || state_of(2, line) != MESI_S) begin
+        fail("Lock answered before the open transaction of its line ended");
+      end
+      if (!migrations[0].source_data.head.hdr.dirty) begin
+        fail("lock data after a dirty snoop answer is not dirty");
+      end
+      migration_commit(0);
+      wait_quiet();
+      run(3, REQ_READ_UNIQUE, line);
+      expect_answer("write after the move to the yard", 3, OP_RSP_DATA, MESI_M);
+      expect_served("line moved to the yard", 3, 0);
+      run(3, REQ_WRITEBACK, line);
+
+      // near probes miss and forwarded requests retry while the line is locked
+      line = make_addr(15, 3400);
+      make_resident(0, line);
+      migrate_start(0, line, HUB);
+      migration_wait_locked(0);
+      previous = retry_count;
+      force_forward = 1'b1;
+      request(2, REQ_READ_SHARED, line);
+      while (retry_count == previous) begin
+        @(tick);
+      end
+      force_forward = 1'b0;
+      request(0, REQ_READ_UNIQUE, line);
+      wait_cycles(100);
+      if (outstanding(0) == 0 || outstanding(2) == 0) begin
+        fail("a request to a locked line completed before the commit");
+      end
+      migration_commit(0);
+      wait_quiet();
+      if (!((last_served_ep[0] == hub_ep(line)) && (last_served_ep[2] == hub_ep(line)))) begin
+        fail("requests held by the migration were not served at the new location");
+      end
+      run(0, REQ_WRITEBACK, line);
+    endtask
+
+    // accesses by one core, each read followed by its Evict or WriteBack
+    task use_line(input int core, input cm_laddr_t line, input int times, input bit write);
+      for (int index = 0; index < times; index++) begin
+        run(core, write ? REQ_READ_UNIQUE : REQ_READ_SHARED, line);
+        run(core, write ? REQ_WRITEBACK : REQ_EVICT, line);
+      end
+    endtask
+
+    task share_line(input cm_laddr_t line, input int first, input int second);
+      run(first, REQ_READ_SHARED, line);
+      run(second, REQ_READ_SHARED, line);
+      run(first, REQ_EVICT, line);
+      run(second, REQ_EVICT, line);
+    endtask
+
+    // candidates at the thresholds, compared with the policy model
+    task directed_candidates();
+      cm_laddr_t line;
+      policy_checking = 1'b1;
+      config_out.migration_enable = 1'b1;
+      config_out.yard_threshold = 2'd2;
+      config_out.hub_threshold = 2'd3;
+      wait_cycles(2);
+
+      // private to another core in the yard, then shared
+      line = make_addr(16, 3500);
+      make_resident(0, line);
+      use_line(2, line, 3, 1'b0);
+      share_line(line, 1, 3);
+      use_line(0, line, 2, 1'b0);
+
+      // private in the hub, and shared in the hub where it belongs
+      line = make_addr(16, 3501);
+      make_resident(HUB, line);
+      use_line(3, line, 4, 1'b1);
+      share_line(line, 1, 2);
+      use_line(0, line, 3, 1'b0);
+
+      // lines that migrations installed: the hub one keeps its sticky bit, the yard one loses it
+      use_line(0, make_addr(0, 3000), 3, 1'b0);
+      use_line(2, make_addr(8, 3300), 2, 1'b0);
+
+      // a threshold of 0 acts as 1
+      config_out.yard_threshold = 2'd0;
+      wait_cycles(2);
+      use_line(2, line, 1, 1'b0);
+      line = make_addr(16, 3502);
+      make_resident(0, line);
+      use_line(2, line, 1, 1'b0);
+
+      config_out = '0;
+      policy_checking = 1'b0;
+      wait_cycles(2);
+      if (candidates_seen.size() != candidates_expected.size()) begin
+        fail($sformatf(
+             "%0d candidates raised, the policy expects %0d",
+             candidates_seen.size(),
+             candidates_expected.size()
+             ));
+      end
+      for (
+          int index = 0;
+          index < candidates_seen.size() && index < candidates_expected.size();
+          index++
+      ) begin
+        if (candidates_seen[index].ep != candidates_expected[index].ep ||
+            candidates_seen[index].flit.hdr.addr != candidates_expected[index].flit.hdr.addr ||
+            candidates_seen[index].flit.hdr.way != candidates_expected[index].flit.hdr.way ||
+            candidates_seen[index].flit.hdr.bank != candidates_expected[index].flit.hdr.bank) begin
+          fail($sformatf(
+               "candidate %0d: %h way %0d to bank %0d from %0d, expected %h way %0d to bank %0d from %0d",
+               index,
+               candidates_seen[index].flit.hdr.addr,
+               candidates_seen[index].flit.hdr.way,
+               candidates_seen[index].flit.hdr.bank,
+               candidates_seen[index].ep,
+               candidates_expected[index].flit.hdr.addr,
+               candidates_expected[index].flit.hdr.way,
+               candidates_expected[index].flit.hdr.bank,
+               candidates_expected[index].ep
+               ));
+        end
+      end
+      if (candidates_expected.size() == 0) begin
+        fail("the candidate sequence expects no candidate at all");
+      end
+      $display("candidates %0d, as the policy model expects", candidates_seen.size());
+      candidates_seen.delete();
+      candidates_expected.delete();
+    endtask
+
+    // data errors on a line while it is locked
+    task directed_migration_ecc();
+      cm_laddr_t line;
+      int previous;
+      int previous_bad;
+
+      line = make_addr(19, 3600);
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_DATA_SINGLE, bit_index: 9'd77};
+      wait_cycles(2);
+      make_resident(0, line);
+      check_flip(line, 0, 77, 1'b0);
+      previous = ecc_events;
+      migrate_start(0, line, HUB);
+      migration_commit(0);
+      if (ecc_events - previous != 1 || last_ecc_addr != line) begin
+        fail($sformatf("correctable error on a locked line logged %0d times", ecc_events - previous
+             ));
+      end
+      run(2, REQ_READ_SHARED, line);
+      expect_served("corrected line after the move", 2, hub_ep(line));
+      if (ecc_events - previous != 1) begin
+        fail("moved line still holds the error");
+      end
+      run(2, REQ_EVICT, line);
+
+      line = make_addr(23, 3600);
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_DATA_DOUBLE, bit_index: 9'd300};
+      wait_cycles(2);
+      make_resident(0, line);
+      golden_poison[line][1] = 1'b1;
+      previous_bad = ecc_uncorrectable_events;
+      migrate_start(0, line, HUB);
+      migration_commit(0);
+      if (ecc_uncorrectable_events - previous_bad != 1) begin
+        fail("uncorrectable error on a locked line not logged");
+      end
+      run(3, REQ_READ_SHARED, line);
+      expect_answer("poisoned line after the move", 3, OP_RSP_DATA, MESI_E);
+      run(3, REQ_EVICT, line);
+    endtask
+
     // hub hits back to back on one sub-bank, and the hit latency
     bit hub_issue;
     int rejects;
@@ -2013,9 +2935,16 @@ module tb_bank;
         pool.push_back(make_addr(pick(0, sets - 1) * 4 + 2 + (index % 2), 2000 + pick(0, 40)));
       end
       random_traffic = 1'b1;
+      random_migrations = 1'b1;
+      config_out.migration_enable = 1'b1;
+      config_out.yard_threshold = 2'(pick(0, 3));
+      config_out.hub_threshold = 2'(pick(0, 3));
       wait_cycles(cycles);
       random_traffic = 1'b0;
+      random_migrations = 1'b0;
       wait_quiet();
+      config_out = '0;
+      candidates_seen.delete();
     endtask
 
     // final checks: every line reads back its golden copy and every credit is home
@@ -2108,6 +3037,7 @@ module tb_bank;
             bit_index: INJECT_BIT_W'(pick(0, 2 * DATA_W - 1))
         };
       end
+      migration_step();
       locator_step();
       memory_step();
       choose_inputs();
@@ -2170,6 +3100,23 @@ module tb_bank;
       end
       inject_pending[0] = '0;
       inject_pending[1] = '0;
+      config_out = '0;
+      policy_checking = 1'b0;
+      plru_checking = 1'b0;
+      nacks = 0;
+      commits = 0;
+      cancels = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        migrations[slot] = '{default: '0};
+      end
+      for (int ep = 0; ep < EPS; ep++) begin
+        for (int set = 0; set < SETS; set++) begin
+          lock_victim_slot[ep][set] = -1;
+        end
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        last_served_ep[core] = -1;
+      end
       inject_out[0] = '0;
       inject_out[1] = '0;
       probe_request = 1'b0;
@@ -2186,6 +3133,8 @@ module tb_bank;
       slow_cycles = 0;
       victim_delay = 0;
       random_traffic = 1'b0;
+      force_forward = 1'b0;
+      random_migrations = 1'b0;
       random_percent = 20;
       yard_latency_min = 1000;
       yard_latency_max = 0;
@@ -2231,6 +3180,11 @@ module tb_bank;
       directed_ecc();
       directed_parity();
       directed_maintenance();
+      directed_migration();
+      directed_migration_ecc();
+      directed_candidates();
+      $display("migrations committed %0d, cancelled %0d, Locks refused %0d", commits, cancels,
+               nacks);
       $display("directed cases done at cycle %0d", cycle);
 
       ready_percent = 70;
@@ -2302,8 +3256,9 @@ module tb_bank;
       rx_flit[ep]  <= env.presented[ep];
       tx_ready[ep] <= env.tx_ready[ep];
     end
-    inject[0] <= env.inject_out[0];
-    inject[1] <= env.inject_out[1];
+    inject[0]   <= env.inject_out[0];
+    bank_config <= env.config_out;
+    inject[1]   <= env.inject_out[1];
   end
 
   // stored codewords, read for the injection checks
@@ -2342,8 +3297,9 @@ module tb_bank;
       rx_flit[ep]  = '0;
       tx_ready[ep] = '0;
     end
-    inject[0] = '0;
-    inject[1] = '0;
+    inject[0]   = '0;
+    inject[1]   = '0;
+    bank_config = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     env.main();
