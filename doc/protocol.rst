@@ -128,31 +128,31 @@ a line.
      - 4
      - req
      - locator to source bank
-     - addr, way
+     - addr, way, bank, mshr (slot)
      - 1
    * - OP_LOCK_VICTIM
      - 5
      - req
      - locator to destination bank
-     - addr (of the moving line)
+     - addr (of the moving line), bank, mshr (slot)
      - 1
    * - OP_INSTALL
      - 6
      - req
      - locator to bank
-     - addr, way, state, sharers, dirty, poison, data
+     - addr, way, bank, mshr (slot), state, sharers, dirty, poison, data
      - 2
    * - OP_RELEASE
      - 7
      - req
      - locator to source bank
-     - addr, way
+     - addr, way, bank, mshr (slot)
      - 1
    * - OP_UNLOCK
      - 8
      - req
      - locator to bank
-     - addr, way
+     - addr, way, bank, mshr (slot)
      - 1
    * - OP_PARITY_EVICT
      - 9
@@ -296,13 +296,13 @@ a line.
      - 39
      - rsp
      - bank to migration engine
-     - addr, way, valid_line, state, sharers, dirty, poison, data
+     - addr, way, bank, mshr (slot), valid_line, state, sharers, dirty, poison, data
      - 2
    * - OP_NACK
      - 40
      - rsp
      - bank to migration engine
-     - addr, way
+     - addr, way, bank, mshr (slot)
      - 1
    * - OP_CANDIDATE
      - 41
@@ -314,7 +314,7 @@ a line.
      - 42
      - rsp
      - bank to locator
-     - addr, way, dirty
+     - addr, way, dirty, and bank and mshr (slot) for a migration command
      - 1
    * - OP_MAINT_DONE
      - 43
@@ -688,6 +688,100 @@ Hub spill
 
 When the destination is the hub and its set holds no invalid way, the victim is the hub set's
 pseudo-LRU line. It spills to the yard slot that A leaves and loses its sticky shared bit.
+
+Migration fields
+~~~~~~~~~~~~~~~~
+
+Every migration command carries the migration slot number in ``mshr`` and the number of the bank it
+is addressed to in ``bank``. Every answer to a migration command (OP_LOCK_DATA, OP_NACK, the OP_VICTIM
+that answers a LockVictim and the OP_CMD_DONE that answers an Install, Release or Unlock) copies
+``mshr`` from the command and carries the answering bank's own number in ``bank``. The locator tells
+these answers from those of fills, parity evictions and maintenance by its own state. At most one
+victim choice is pending per bank and set, so an OP_VICTIM belongs to the LockVictim or the Allocate
+pending in its bank and set. A migration way receives no other command while its slot waits for
+its OP_CMD_DONE, so the first OP_CMD_DONE from that bank, set and way belongs to the slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Message
+     - Contents
+   * - OP_CANDIDATE
+     - ``addr`` and ``way`` of the line in the sending bank, and ``bank`` = the destination (the
+       hub bank NUM_CORES for a shared line, the accessing core's yard bank for a private line).
+       The source bank is given by ``src``.
+   * - OP_LOCK
+     - ``addr`` = A and ``way`` = A's way in X.
+   * - OP_LOCK_VICTIM
+     - ``addr`` = A, whose set index selects the set. ``way`` is 0.
+   * - OP_VICTIM (LockVictim)
+     - as for an Allocate: ``addr`` = B, or A when the chosen way is empty, ``way``,
+       ``valid_line``, ``state``, ``sharers`` and ``dirty`` of B.
+   * - OP_LOCK_DATA
+     - two flits to ``ep_migration`` of the bankset, beat 0 first. ``addr`` is the locked line (A,
+       B, or A for an empty way), ``way`` the locked way, ``valid_line`` = 0 for an empty way.
+       ``state``, ``sharers`` and ``dirty`` are the same in both flits, ``poison`` belongs to the
+       beat. An empty way sends zero data.
+   * - OP_NACK
+     - ``addr`` = A and ``way`` from the Lock.
+   * - OP_INSTALL
+     - two flits from the locator, beat 0 first. ``addr`` is the line installed, ``way`` the locked
+       way, ``state``, ``sharers`` and ``dirty`` from the line's lock data, ``poison`` and data of
+       the beat. The two flits leave the locator back to back, but near probes and other request
+       flits may reach the bank between them. An Install takes one command credit.
+   * - OP_RELEASE
+     - ``addr`` = A and ``way`` = A's way in X.
+   * - OP_UNLOCK
+     - ``addr`` and ``way`` of the locked way, as in its OP_LOCK_DATA.
+   * - OP_CMD_DONE
+     - ``addr`` and ``way`` of the command, ``dirty`` = 0.
+
+The banks and the migration engines read the migration settings from the control registers as
+``cm_config_t`` (``config_i``). A bank raises candidates only while MIGRATION.ENABLE is 1, with
+YARD_THRESHOLD in a yard bank and HUB_THRESHOLD in a hub bank, where a threshold of 0 acts as 1. A
+bank never raises a candidate whose destination is its own bank. One enable covers both directions.
+
+The migration engine takes only response-class messages from the mesh and sends none. Its Install
+data reaches the banks through the locator. When the locator commits, it reads the directory fields
+and both beats of each line from the engine's line buffer on the direct ports below and sends them
+in the Install flits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Port
+     - Direction
+     - Meaning
+   * - start
+     - engine to locator
+     - valid and ready, with the slot, A, X, A's way in X and Z
+   * - start answer
+     - locator to engine
+     - one cycle, the slot and whether the start was taken or refused
+   * - locked
+     - engine to locator
+     - one cycle when both lock answers of a slot are in, with whether X answered OP_LOCK_DATA
+   * - cancel
+     - locator to engine
+     - one cycle when a taken migration is cancelled before its commit
+   * - done
+     - locator to engine
+     - one cycle when every Install, Release or Unlock of the slot is answered, with whether the
+       migration committed. The engine frees the slot and its line buffers.
+   * - buffer read
+     - locator from engine
+     - slot, line (moving line or victim) and beat in, lock data fields, beat data and poison out,
+       without a register
+
+The locator sends OP_LOCK and OP_LOCK_VICTIM back to back once no victim choice is pending in the
+set of X or of Z and command credits for X and Z are available. A slot that is cancelled before
+then sends neither and is done at once. The locator commits a slot when the engine has reported it locked with OP_LOCK_DATA from X, the
+victim report of its LockVictim has arrived, the slot is not cancelled, and command credits for X
+and Z are available. A slot whose victim report names a line that is transient or migrating in
+another slot is cancelled. A cancelled slot waits for its locked report, then sends OP_UNLOCK to Z
+and, when X answered OP_LOCK_DATA, to X.
 
 Errors
 ------
