@@ -5,6 +5,7 @@ rtl/cm_ram_pkg.sv
 rtl/cm_mesh_pkg.sv
 rtl/cm_bank_pkg.sv
 rtl/cm_locator_pkg.sv
+rtl/cm_migration_pkg.sv
 rtl/cm_mem_if_pkg.sv
 rtl/cm_core_port_pkg.sv
 rtl/cm_reg_pkg.sv
@@ -50,7 +51,9 @@ rtl/cm_locator_parity.sv
 rtl/cm_locator_credits.sv
 rtl/cm_locator_cmd.sv
 rtl/cm_locator_lookup.sv
+rtl/cm_locator_migration.sv
 rtl/cm_locator.sv
+rtl/cm_migration_engine.sv
 rtl/cm_mem_if_tx.sv
 rtl/cm_mem_if_read.sv
 rtl/cm_mem_if_wb.sv

@@ -220,6 +220,7 @@ module cm_l2_top
   cm_fill_sent_t                                   fill_sent             [   MEM_PORTS];
   logic                    [MAX_BANKSETS-1:0][1:0] wb_credit             [   MEM_PORTS];
   cm_config_t                                      config_out;
+  logic                    [MAX_BANKSETS-1:0]      migration_drop;
 
   cm_bank_pkg::cm_inject_t                         inject                [NUM_BANKSETS] [BANKS];
 
@@ -324,6 +325,25 @@ module cm_l2_top
     if (bankset < NUM_BANKSETS) begin : g_present
       localparam logic MEM_PORT = bankset_mem_port(cm_bankset_t'(bankset));
 
+      // migration control between the engine and its locator
+      logic                           start_valid;
+      cm_migration_pkg::cm_mig_start_t start;
+      logic                           start_ready;
+      logic                           answer_valid;
+      cm_migration_pkg::cm_mig_slot_t answer_slot;
+      logic                           answer_taken;
+      logic                           locked_valid;
+      cm_migration_pkg::cm_mig_slot_t locked_slot;
+      logic                           locked_source;
+      cm_migration_pkg::cm_mig_mask_t cancel;
+      logic                           done_valid;
+      cm_migration_pkg::cm_mig_slot_t done_slot;
+      logic                           done_committed;
+      cm_migration_pkg::cm_mig_slot_t read_slot;
+      cm_migration_pkg::cm_mig_line_e read_line;
+      logic                           read_beat;
+      cm_migration_pkg::cm_mig_beat_t read_beat_data;
+
       cm_bank #(
           .NUM_CORES   (NUM_CORES),
           .NUM_BANKSETS(NUM_BANKSETS),
@@ -364,11 +384,62 @@ module cm_l2_top
           .ep_rx_valid_i       (locator_rx_valid[bankset]),
           .ep_rx_flit_i        (locator_rx_flit[bankset]),
           .ep_rx_ready_o       (locator_rx_ready[bankset]),
+          .mig_start_valid_i   (start_valid),
+          .mig_start_i         (start),
+          .mig_start_ready_o   (start_ready),
+          .mig_answer_valid_o  (answer_valid),
+          .mig_answer_slot_o   (answer_slot),
+          .mig_answer_taken_o  (answer_taken),
+          .mig_locked_valid_i  (locked_valid),
+          .mig_locked_slot_i   (locked_slot),
+          .mig_locked_source_i (locked_source),
+          .mig_cancel_o        (cancel),
+          .mig_done_valid_o    (done_valid),
+          .mig_done_slot_o     (done_slot),
+          .mig_done_committed_o(done_committed),
+          .mig_read_slot_o     (read_slot),
+          .mig_read_line_o     (read_line),
+          .mig_read_beat_o     (read_beat),
+          .mig_read_i          (read_beat_data),
           .fill_sent_i         (fill_sent[MEM_PORT]),
           .wb_credit_i         (wb_credit[MEM_PORT][bankset]),
           .init_done_o         (locator_init_done[bankset]),
           .parity_fatal_valid_o(locator_fatal_valid[bankset]),
           .parity_fatal_addr_o (locator_fatal_addr[bankset])
+      );
+
+      cm_migration_engine #(
+          .NUM_CORES   (NUM_CORES),
+          .NUM_BANKSETS(NUM_BANKSETS)
+      ) u_migration (
+          .clk_i           (clk_i),
+          .rst_ni          (rst_n),
+          .bankset_i       (cm_bankset_t'(bankset)),
+          .config_i        (config_out),
+          .ep_tx_valid_o   (migration_tx_valid[bankset]),
+          .ep_tx_flit_o    (migration_tx_flit[bankset]),
+          .ep_tx_ready_i   (migration_tx_ready[bankset]),
+          .ep_rx_valid_i   (migration_rx_valid[bankset]),
+          .ep_rx_flit_i    (migration_rx_flit[bankset]),
+          .ep_rx_ready_o   (migration_rx_ready[bankset]),
+          .start_valid_o   (start_valid),
+          .start_o         (start),
+          .start_ready_i   (start_ready),
+          .answer_valid_i  (answer_valid),
+          .answer_slot_i   (answer_slot),
+          .answer_taken_i  (answer_taken),
+          .locked_valid_o  (locked_valid),
+          .locked_slot_o   (locked_slot),
+          .locked_source_o (locked_source),
+          .cancel_i        (cancel),
+          .done_valid_i    (done_valid),
+          .done_slot_i     (done_slot),
+          .done_committed_i(done_committed),
+          .read_slot_i     (read_slot),
+          .read_line_i     (read_line),
+          .read_beat_i     (read_beat),
+          .read_o          (read_beat_data),
+          .drop_o          (migration_drop[bankset])
       );
     end else begin : g_absent
       for (genvar subbank = 0; subbank < HUB_SUBBANKS; subbank++) begin : g_subbank
@@ -380,16 +451,13 @@ module cm_l2_top
       end
       assign locator_tx_valid[bankset] = '0;
       assign locator_rx_ready[bankset] = '0;
+      assign migration_tx_valid[bankset] = '0;
+      assign migration_rx_ready[bankset] = '0;
+      assign migration_drop[bankset] = 1'b0;
       for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
         assign locator_tx_flit[bankset][class_index] = '0;
+        assign migration_tx_flit[bankset][class_index] = '0;
       end
-    end
-
-    // the migration engines are not part of this build and send nothing
-    assign migration_tx_valid[bankset] = '0;
-    assign migration_rx_ready[bankset] = 3'b100;
-    for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_migration
-      assign migration_tx_flit[bankset][class_index] = '0;
     end
   end
 
@@ -523,10 +591,9 @@ module cm_l2_top
 
   assign init_done_o = init_done_q;
 
-  // nothing in this build reads the configuration or the migration endpoint outputs
+  // candidate drops are seen by coverage only
   logic unused_top;
-  assign unused_top = ^{config_out, migration_tx_ready[0], migration_rx_valid[0],
-                        migration_rx_flit[0]};
+  assign unused_top = ^{migration_drop};
 
   `CM_ASSERT_INIT(top_cores_valid, NUM_CORES == 4 || NUM_CORES == 8)
   `CM_ASSERT_INIT(top_banksets_valid, NUM_BANKSETS >= 2 && NUM_BANKSETS <= MAX_BANKSETS)

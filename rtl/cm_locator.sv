@@ -3,6 +3,7 @@
 module cm_locator
   import cm_pkg::*;
   import cm_locator_pkg::*;
+  import cm_migration_pkg::*;
 #(
     parameter int unsigned NUM_CORES    = 8,
     parameter int unsigned NUM_BANKSETS = 4,
@@ -21,6 +22,24 @@ module cm_locator
     input  cm_flit_t                        ep_rx_flit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          [NUM_CLASSES-1:0] ep_rx_ready_o,
+    // migration engine of the bankset
+    input  logic                            mig_start_valid_i,
+    input  cm_mig_start_t                   mig_start_i,
+    output logic                            mig_start_ready_o,
+    output logic                            mig_answer_valid_o,
+    output cm_mig_slot_t                    mig_answer_slot_o,
+    output logic                            mig_answer_taken_o,
+    input  logic                            mig_locked_valid_i,
+    input  cm_mig_slot_t                    mig_locked_slot_i,
+    input  logic                            mig_locked_source_i,
+    output cm_mig_mask_t                    mig_cancel_o,
+    output logic                            mig_done_valid_o,
+    output cm_mig_slot_t                    mig_done_slot_o,
+    output logic                            mig_done_committed_o,
+    output cm_mig_slot_t                    mig_read_slot_o,
+    output cm_mig_line_e                    mig_read_line_o,
+    output logic                            mig_read_beat_o,
+    input  cm_mig_beat_t                    mig_read_i,
     input  cm_fill_sent_t                   fill_sent_i,
     input  logic          [            1:0] wb_credit_i,
     output logic                            init_done_o,
@@ -72,6 +91,8 @@ module cm_locator
   logic                                                   credit_fill;
   cm_loc_target_t                                         credit_target;
   logic                                                   victim;
+  logic                                                   victim_alloc;
+  cm_bank_t                                               response_bank;
   logic                                                   victim_done;
   logic                                                   parity_report;
   logic                                                   cmd_done;
@@ -166,6 +187,42 @@ module cm_locator
   cm_core_t                                               owed_core;
   logic                                                   owed_sent;
 
+  logic                                                   migrate_valid;
+  cm_loc_op_t                                             migrate_op;
+  logic                                                   migrate_take;
+  logic                                                   decide_valid;
+  cm_mig_slot_t                                           decide_slot;
+  logic                                                   decide_taken;
+  cm_laddr_t                                              decide_line;
+  cm_bank_t                                               decide_bank;
+  cm_way_t                                                decide_way;
+  logic                                                   access_cancel;
+  cm_mig_slot_t                                           access_cancel_slot;
+  cm_mig_mask_t                                           mig_migrating;
+  cm_mig_mask_t                                           mig_moving_active;
+  cm_laddr_t                                              mig_moving_line          [MIGRATION_SLOTS];
+  cm_mig_mask_t                                           mig_victim_active;
+  cm_laddr_t                                              mig_victim_line          [MIGRATION_SLOTS];
+  cm_mig_mask_t                                           mig_end_event;
+  logic           [   NUM_MSHRS-1:0]                      mshr_choice_pending;
+  logic           [   NUM_MSHRS-1:0]                      mshr_blocked;
+  logic                                                   mig_victim_own;
+  logic                                                   mig_cmd_done_own;
+  logic                                                   mig_commit;
+  logic           [       SET_W-1:0]                      mig_commit_set;
+  cm_bank_t                                               mig_commit_moving_bank;
+  cm_way_t                                                mig_commit_moving_way;
+  logic           [       TAG_W-1:0]                      mig_commit_moving_tag;
+  cm_bank_t                                               mig_commit_victim_bank;
+  cm_way_t                                                mig_commit_victim_way;
+  logic                                                   mig_commit_victim_valid;
+  logic           [       TAG_W-1:0]                      mig_commit_victim_tag;
+  logic                                                   mig_cmd_valid;
+  cm_flit_t                                               mig_cmd_flit;
+  cm_loc_target_t                                         mig_cmd_target;
+  logic                                                   mig_cmd_credit;
+  logic                                                   mig_cmd_ready;
+
   // receive side
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,12 +311,16 @@ module cm_locator
       cm_bank_t'(NUM_CORES), response_q.addr, NUM_CORES, NUM_BANKSETS, BANK_KB
   );
   assign victim = response_valid_q && response_q.op == OP_VICTIM;
+  assign victim_alloc = victim && !mig_victim_own;
+  assign response_bank = (response_q.src == ep_hub(bankset_i)) ? cm_bank_t'(NUM_CORES) :
+      cm_bank_t'(ep_owner_core(response_q.src));
   assign victim_done = response_valid_q && response_q.op == OP_VICTIM_DONE;
   assign parity_report = response_valid_q && response_q.op == OP_PARITY_ERR;
   assign cmd_done = response_valid_q && response_q.op == OP_CMD_DONE;
 
   // write-back credit returns
-  assign wb_return_own = (victim && !response_q.valid_line) || (victim_done && !response_q.dirty);
+  assign wb_return_own = (victim_alloc && !response_q.valid_line) ||
+      (victim_done && !response_q.dirty);
   assign wb_return = WB_RETURN_W'(wb_credit_i) + WB_RETURN_W'(wb_return_own);
 
   assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == bankset_i;
@@ -269,13 +330,20 @@ module cm_locator
   assign victim_line = mshr_line[MSHR_INDEX_W'(response_q.mshr)];
 
   always_comb begin
-    table_write = victim || parity_clear;
+    table_write = victim_alloc || parity_clear || mig_commit;
     table_write_set = parity_clear_set;
     table_write_bank = parity_clear_bank;
     table_write_way = parity_clear_way;
     table_write_valid = 1'b0;
     table_write_tag = '0;
-    if (victim) begin
+    if (mig_commit) begin
+      table_write_set   = mig_commit_set;
+      table_write_bank  = mig_commit_moving_bank;
+      table_write_way   = mig_commit_moving_way;
+      table_write_valid = 1'b1;
+      table_write_tag   = mig_commit_moving_tag;
+    end
+    if (victim_alloc) begin
       table_write_set   = set_t'(addr_set(victim_line, NUM_BANKSETS, BANK_KB));
       table_write_bank  = mshr_bank[MSHR_INDEX_W'(response_q.mshr)];
       table_write_way   = response_q.way;
@@ -302,7 +370,12 @@ module cm_locator
       .write_bank_i  (table_write_bank),
       .write_way_i   (table_write_way),
       .write_valid_i (table_write_valid),
-      .write_tag_i   (table_write_tag)
+      .write_tag_i   (table_write_tag),
+      .pair_i        (mig_commit),
+      .pair_bank_i   (mig_commit_victim_bank),
+      .pair_way_i    (mig_commit_victim_way),
+      .pair_valid_i  (mig_commit_victim_valid),
+      .pair_tag_i    (mig_commit_victim_tag)
   );
 
   assign init_done_o = init_done;
@@ -324,6 +397,9 @@ module cm_locator
       .replay_index_i            (replay_index),
       .replay_op_i               (replay_op),
       .replay_take_o             (replay_take),
+      .migrate_valid_i           (migrate_valid),
+      .migrate_op_i              (migrate_op),
+      .migrate_take_o            (migrate_take),
       .request_valid_i           (request_valid),
       .request_op_i              (request_op),
       .request_take_o            (request_take),
@@ -339,9 +415,21 @@ module cm_locator
       .mshr_victim_i             (mshr_victim),
       .slot_valid_i              (slot_valid),
       .slot_line_i               (slot_line),
-      .victim_event_i            (victim && response_q.valid_line),
+      .victim_event_i            (victim_alloc && response_q.valid_line),
       .victim_event_addr_i       (response_q.addr),
       .victim_event_mshr_i       (response_q.mshr),
+      .moving_active_i           (mig_moving_active),
+      .moving_line_i             (mig_moving_line),
+      .mig_victim_active_i       (mig_victim_active),
+      .mig_victim_line_i         (mig_victim_line),
+      .decide_valid_o            (decide_valid),
+      .decide_slot_o             (decide_slot),
+      .decide_taken_o            (decide_taken),
+      .decide_line_o             (decide_line),
+      .decide_bank_o             (decide_bank),
+      .decide_way_o              (decide_way),
+      .access_cancel_o           (access_cancel),
+      .access_cancel_slot_o      (access_cancel_slot),
       .mshr_free_any_i           (mshr_free_any),
       .mshr_free_index_i         (mshr_free_index),
       .mshr_alloc_o              (mshr_alloc),
@@ -392,6 +480,8 @@ module cm_locator
       .victim_active_o    (mshr_victim_active),
       .victim_o           (mshr_victim),
       .bank_o             (mshr_bank),
+      .choice_pending_o   (mshr_choice_pending),
+      .blocked_i          (mshr_blocked),
       .cmd_available_i    (cmd_available),
       .fill_available_i   (fill_available),
       .wb_available_i     (wb_available),
@@ -404,7 +494,7 @@ module cm_locator
       .issue_bank_o       (issue_bank),
       .issue_target_o     (issue_target),
       .issue_ready_i      (issue_ready),
-      .victim_i           (victim),
+      .victim_i           (victim_alloc),
       .victim_mshr_i      (response_q.mshr),
       .victim_valid_line_i(response_q.valid_line),
       .victim_addr_i      (response_q.addr),
@@ -429,6 +519,8 @@ module cm_locator
       .mshr_free_event_i   (mshr_free_event),
       .victim_end_event_i  (victim_end_event),
       .parity_end_event_i  (parity_end_event),
+      .migration_active_i  (mig_migrating),
+      .migration_end_event_i(mig_end_event),
       .lookup_line_i       (conflict_line),
       .has_line_o          (conflict_has_line),
       .free_count_o        (conflict_free),
@@ -469,7 +561,7 @@ module cm_locator
       .start_way_i  (slot_start_way),
       .slot_valid_o (slot_valid),
       .slot_line_o  (slot_line),
-      .done_i       (cmd_done),
+      .done_i       (cmd_done && !mig_cmd_done_own),
       .done_addr_i  (response_q.addr),
       .done_way_i   (response_q.way),
       .end_event_o  (parity_end_event),
@@ -508,6 +600,85 @@ module cm_locator
       .owed_sent_i         (owed_sent)
   );
 
+  cm_locator_migration #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .NUM_MSHRS   (NUM_MSHRS)
+  ) u_migration (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .bankset_i            (bankset_i),
+      .start_valid_i        (mig_start_valid_i),
+      .start_i              (mig_start_i),
+      .start_ready_o        (mig_start_ready_o),
+      .answer_valid_o       (mig_answer_valid_o),
+      .answer_slot_o        (mig_answer_slot_o),
+      .answer_taken_o       (mig_answer_taken_o),
+      .locked_valid_i       (mig_locked_valid_i),
+      .locked_slot_i        (mig_locked_slot_i),
+      .locked_source_i      (mig_locked_source_i),
+      .cancel_o             (mig_cancel_o),
+      .done_valid_o         (mig_done_valid_o),
+      .done_slot_o          (mig_done_slot_o),
+      .done_committed_o     (mig_done_committed_o),
+      .read_slot_o          (mig_read_slot_o),
+      .read_line_o          (mig_read_line_o),
+      .read_beat_o          (mig_read_beat_o),
+      .read_i               (mig_read_i),
+      .op_valid_o           (migrate_valid),
+      .op_o                 (migrate_op),
+      .op_take_i            (migrate_take),
+      .decide_valid_i       (decide_valid),
+      .decide_slot_i        (decide_slot),
+      .decide_taken_i       (decide_taken),
+      .decide_line_i        (decide_line),
+      .decide_bank_i        (decide_bank),
+      .decide_way_i         (decide_way),
+      .migrating_o          (mig_migrating),
+      .moving_active_o      (mig_moving_active),
+      .moving_line_o        (mig_moving_line),
+      .victim_active_o      (mig_victim_active),
+      .victim_line_o        (mig_victim_line),
+      .end_event_o          (mig_end_event),
+      .access_cancel_i      (access_cancel),
+      .access_cancel_slot_i (access_cancel_slot),
+      .mshr_valid_i         (mshr_valid),
+      .mshr_line_i          (mshr_line),
+      .mshr_victim_active_i (mshr_victim_active),
+      .mshr_victim_i        (mshr_victim),
+      .mshr_bank_i          (mshr_bank),
+      .mshr_choice_pending_i(mshr_choice_pending),
+      .mshr_blocked_o       (mshr_blocked),
+      .parity_valid_i       (slot_valid),
+      .parity_line_i        (slot_line),
+      .victim_i             (victim),
+      .answer_bank_i        (response_bank),
+      .answer_addr_i        (response_q.addr),
+      .answer_way_i         (response_q.way),
+      .answer_valid_line_i  (response_q.valid_line),
+      .answer_mshr_i        (response_q.mshr),
+      .victim_own_o         (mig_victim_own),
+      .cmd_done_i           (cmd_done),
+      .cmd_done_own_o       (mig_cmd_done_own),
+      .table_busy_i         (victim_alloc || parity_clear),
+      .commit_o             (mig_commit),
+      .commit_set_o         (mig_commit_set),
+      .commit_moving_bank_o (mig_commit_moving_bank),
+      .commit_moving_way_o  (mig_commit_moving_way),
+      .commit_moving_tag_o  (mig_commit_moving_tag),
+      .commit_victim_bank_o (mig_commit_victim_bank),
+      .commit_victim_way_o  (mig_commit_victim_way),
+      .commit_victim_valid_o(mig_commit_victim_valid),
+      .commit_victim_tag_o  (mig_commit_victim_tag),
+      .cmd_available_i      (cmd_available),
+      .cmd_valid_o          (mig_cmd_valid),
+      .cmd_flit_o           (mig_cmd_flit),
+      .cmd_target_o         (mig_cmd_target),
+      .cmd_credit_o         (mig_cmd_credit),
+      .cmd_ready_i          (mig_cmd_ready)
+  );
+
   cm_locator_cmd #(
       .NUM_CORES(NUM_CORES)
   ) u_cmd (
@@ -518,6 +689,11 @@ module cm_locator
       .lookup_hdr_i     (cmd_hdr),
       .lookup_target_i  (cmd_target),
       .lookup_ready_o   (cmd_ready),
+      .mig_valid_i      (mig_cmd_valid),
+      .mig_flit_i       (mig_cmd_flit),
+      .mig_target_i     (mig_cmd_target),
+      .mig_credit_i     (mig_cmd_credit),
+      .mig_ready_o      (mig_cmd_ready),
       .issue_valid_i    (issue_valid),
       .issue_index_i    (issue_index),
       .issue_addr_i     (issue_addr),
@@ -570,6 +746,7 @@ module cm_locator
              ) && 32'(ep_owner_core(response_q.src)) < NUM_CORES && response_q.src == ep_yard(
              ep_owner_core(response_q.src), bankset_i)) || response_q.src == ep_hub(bankset_i)))
   `CM_ASSERT(locator_parity_report_bank, parity_report |-> (32'(response_q.bank) < BANKS))
-  `CM_ASSERT_NEVER(locator_table_write_collision, victim && parity_clear)
+  `CM_ASSERT_NEVER(locator_table_write_collision, victim_alloc && parity_clear)
+  `CM_ASSERT_NEVER(locator_commit_collision, mig_commit && (victim_alloc || parity_clear))
 
 endmodule

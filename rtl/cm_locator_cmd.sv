@@ -17,6 +17,13 @@ module cm_locator_cmd
     input  cm_loc_target_t lookup_target_i,
     output logic           lookup_ready_o,
 
+    // migration commands, ahead of everything but the second half of a miss
+    input  logic           mig_valid_i,
+    input  cm_flit_t       mig_flit_i,
+    input  cm_loc_target_t mig_target_i,
+    input  logic           mig_credit_i,
+    output logic           mig_ready_o,
+
     // misses ready to go
     input  logic           issue_valid_i,
     input  cm_mshr_t       issue_index_i,
@@ -59,11 +66,11 @@ module cm_locator_cmd
 
   typedef logic [TARGET_INDEX_W-1:0] target_index_t;
 
-  logic    request_in_valid;
-  logic    request_in_ready;
-  cm_hdr_t request_in_hdr;
-  logic    request_out_valid;
-  cm_hdr_t request_out_hdr;
+  logic     request_in_valid;
+  logic     request_in_ready;
+  cm_flit_t request_in_flit;
+  logic     request_out_valid;
+  cm_flit_t request_out_flit;
   logic    response_in_valid;
   logic    response_in_ready;
   cm_hdr_t response_in_hdr;
@@ -135,19 +142,24 @@ module cm_locator_cmd
 
   always_comb begin
     request_in_valid = 1'b0;
-    request_in_hdr = lookup_hdr_i;
+    request_in_flit = '{hdr: lookup_hdr_i, data: '0};
     lookup_ready_o = 1'b0;
     issue_ready_o = 1'b0;
+    mig_ready_o = 1'b0;
     pending_d = pending_q;
     prefer_lookup_d = prefer_lookup_q;
 
     if (pending_q) begin
       request_in_valid = 1'b1;
-      request_in_hdr = pending_hdr_q;
+      request_in_flit.hdr = pending_hdr_q;
       pending_d = !request_in_ready;
+    end else if (mig_valid_i) begin
+      request_in_valid = 1'b1;
+      request_in_flit = mig_flit_i;
+      mig_ready_o = request_in_ready;
     end else if (issue_win) begin
       request_in_valid = 1'b1;
-      request_in_hdr = read_hdr;
+      request_in_flit.hdr = read_hdr;
       issue_ready_o = request_in_ready;
       pending_d = request_in_ready;
       prefer_lookup_d = request_in_ready || prefer_lookup_q;
@@ -175,23 +187,30 @@ module cm_locator_cmd
   end
 
   // miss credits taken together
-  assign cmd_take_o = issue_ready_o || lookup_ready_o;
-  assign cmd_take_target_o = issue_ready_o ? issue_target_i : lookup_target_i;
+  assign cmd_take_o = issue_ready_o || lookup_ready_o || (mig_ready_o && mig_credit_i);
+  always_comb begin
+    cmd_take_target_o = lookup_target_i;
+    if (issue_ready_o) begin
+      cmd_take_target_o = issue_target_i;
+    end else if (mig_ready_o) begin
+      cmd_take_target_o = mig_target_i;
+    end
+  end
   assign fill_take_o = issue_ready_o;
   assign wb_take_o = issue_ready_o || (lookup_ready_o && lookup_evict);
 
   cm_fifo #(
-      .T    (cm_hdr_t),
+      .T    (cm_flit_t),
       .DEPTH(QUEUE_DEPTH)
   ) u_request_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (request_in_valid),
       .in_ready_o (request_in_ready),
-      .in_data_i  (request_in_hdr),
+      .in_data_i  (request_in_flit),
       .out_valid_o(request_out_valid),
       .out_ready_i(ep_tx_ready_i[CLASS_REQ]),
-      .out_data_o (request_out_hdr),
+      .out_data_o (request_out_flit),
       /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -222,24 +241,26 @@ module cm_locator_cmd
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // no snoops, no data
+  // no snoops, and data only in Installs
   always_comb begin
     ep_tx_valid_o = '0;
     ep_tx_valid_o[CLASS_REQ] = request_out_valid;
     ep_tx_valid_o[CLASS_RSP] = response_out_valid;
-    ep_tx_flit_o[CLASS_REQ] = '{hdr: request_out_hdr, data: '0};
+    ep_tx_flit_o[CLASS_REQ] = request_out_flit;
     ep_tx_flit_o[CLASS_SNP] = '0;
     ep_tx_flit_o[CLASS_RSP] = '{hdr: response_out_hdr, data: '0};
   end
 
   `CM_ASSERT_KNOWN(cmd_control_known, {lookup_valid_i, issue_valid_i, ack_valid_i, owed_valid_i})
-  `CM_ASSERT_NEVER(cmd_two_takes, issue_ready_o && lookup_ready_o)
+  `CM_ASSERT_ONEHOT0(cmd_two_takes, {issue_ready_o, lookup_ready_o, mig_ready_o})
+  `CM_ASSERT(cmd_mig_has_credit,
+             (mig_ready_o && mig_credit_i) |-> cmd_available_i[target_index_t'(mig_target_i)])
   `CM_ASSERT(cmd_lookup_has_credit,
              lookup_ready_o |-> cmd_available_i[target_index_t'(lookup_target_i)])
-  `CM_ASSERT(cmd_request_class, request_in_valid |-> (request_in_hdr.cls == CLASS_REQ))
+  `CM_ASSERT(cmd_request_class, request_in_valid |-> (request_in_flit.hdr.cls == CLASS_REQ))
   `CM_ASSERT(cmd_response_class, response_in_valid |-> (response_in_hdr.cls == CLASS_RSP))
   `CM_ASSERT_HANDSHAKE(cmd_tx_request, ep_tx_valid_o[CLASS_REQ], ep_tx_ready_i[CLASS_REQ],
-                       request_out_hdr)
+                       request_out_flit)
   `CM_ASSERT_HANDSHAKE(cmd_tx_response, ep_tx_valid_o[CLASS_RSP], ep_tx_ready_i[CLASS_RSP],
                        response_out_hdr)
 

@@ -3,6 +3,7 @@
 module cm_locator_conflict
   import cm_pkg::*;
   import cm_locator_pkg::*;
+  import cm_migration_pkg::*;
 #(
     parameter int unsigned NUM_MSHRS = 16
 ) (
@@ -17,6 +18,8 @@ module cm_locator_conflict
     input logic [   NUM_MSHRS-1:0] mshr_free_event_i,
     input logic [   NUM_MSHRS-1:0] victim_end_event_i,
     input logic [PARITY_SLOTS-1:0] parity_end_event_i,
+    input cm_mig_mask_t            migration_active_i,
+    input cm_mig_mask_t            migration_end_event_i,
 
     // membership of the line in the action stage
     input  cm_laddr_t                lookup_line_i,
@@ -92,6 +95,10 @@ module cm_locator_conflict
       WAIT_PARITY: begin
         result = !parity_valid_i[cm_loc_slot_t'(wait_tag.index)] ||
                  parity_end_event_i[cm_loc_slot_t'(wait_tag.index)];
+      end
+      WAIT_MIGRATION: begin
+        result = !migration_active_i[cm_mig_slot_t'(wait_tag.index)] ||
+                 migration_end_event_i[cm_mig_slot_t'(wait_tag.index)];
       end
       WAIT_MSHR_FREE: begin
         result = mshr_free_any_i || (mshr_free_event_i != '0);

@@ -3,6 +3,7 @@
 module cm_locator_lookup
   import cm_pkg::*;
   import cm_locator_pkg::*;
+  import cm_migration_pkg::*;
 #(
     parameter  int unsigned NUM_CORES    = 8,
     parameter  int unsigned NUM_BANKSETS = 4,
@@ -25,6 +26,9 @@ module cm_locator_lookup
     input  cm_loc_entry_t replay_index_i,
     input  cm_loc_op_t    replay_op_i,
     output logic          replay_take_o,
+    input  logic          migrate_valid_i,
+    input  cm_loc_op_t    migrate_op_i,
+    output logic          migrate_take_o,
     input  logic          request_valid_i,
     input  cm_loc_op_t    request_op_i,
     output logic          request_take_o,
@@ -47,6 +51,20 @@ module cm_locator_lookup
     input logic                         victim_event_i,
     input cm_laddr_t                    victim_event_addr_i,
     input cm_mshr_t                     victim_event_mshr_i,
+    input cm_mig_mask_t                 moving_active_i,
+    input cm_laddr_t                    moving_line_i       [MIGRATION_SLOTS],
+    input cm_mig_mask_t                 mig_victim_active_i,
+    input cm_laddr_t                    mig_victim_line_i   [MIGRATION_SLOTS],
+
+    // migration starts decided, and migrations cancelled by an access
+    output logic         decide_valid_o,
+    output cm_mig_slot_t decide_slot_o,
+    output logic         decide_taken_o,
+    output cm_laddr_t    decide_line_o,
+    output cm_bank_t     decide_bank_o,
+    output cm_way_t      decide_way_o,
+    output logic         access_cancel_o,
+    output cm_mig_slot_t access_cancel_slot_o,
 
     // miss registers
     input  logic       mshr_free_any_i,
@@ -123,6 +141,8 @@ module cm_locator_lookup
   logic                                 s1_transient;
   cm_loc_wait_t                         s1_wait;
   cm_loc_result_e                       s1_result;
+  logic                                 s1_migrating;
+  cm_mig_slot_t                         s1_migrating_slot;
   logic                                 s1_copy_error;
   cm_laddr_t                            s1_copy_error_line;
 
@@ -135,6 +155,9 @@ module cm_locator_lookup
   cm_bank_t                             s2_bank_q;
   cm_way_t                              s2_way_q;
   cm_loc_wait_t                         s2_wait_q;
+  logic                                 s2_migrating_q;
+  cm_mig_slot_t                         s2_migrating_slot_q;
+  logic                                 s2_migrate_taken;
   logic                                 s2_done;
   logic                                 s2_new_request;
   logic                                 s2_join;
@@ -159,6 +182,7 @@ module cm_locator_lookup
     parity_take_o = 1'b0;
     replay_take_o = 1'b0;
     request_take_o = 1'b0;
+    migrate_take_o = 1'b0;
     s0_op = request_op_i;
     s0_replay = 1'b0;
     if (s0_open) begin
@@ -169,13 +193,16 @@ module cm_locator_lookup
         replay_take_o = 1'b1;
         s0_op = replay_op_i;
         s0_replay = 1'b1;
+      end else if (migrate_valid_i) begin
+        migrate_take_o = 1'b1;
+        s0_op = migrate_op_i;
       end else if (request_valid_i && conflict_free_i >= space_needed) begin
         request_take_o = 1'b1;
       end
     end
   end
 
-  assign s0_issue = parity_take_o || replay_take_o || request_take_o;
+  assign s0_issue = parity_take_o || replay_take_o || migrate_take_o || request_take_o;
 
   // A held compare stage reads its set again because the array output lasts one cycle.
   assign table_read_o = s0_issue || (s1_valid_q && !s1_advance && !table_write_i);
@@ -274,8 +301,33 @@ module cm_locator_lookup
     end
   end
 
+  // migrating lines, with the start decided in the action stage
   always_comb begin
-    if (s1_op_q.kind == LOC_OP_PARITY) begin
+    s1_migrating = 1'b0;
+    s1_migrating_slot = '0;
+    for (int unsigned slot = 0; slot < MIGRATION_SLOTS; slot++) begin
+      if ((moving_active_i[slot] && moving_line_i[slot] == s1_line) ||
+          (mig_victim_active_i[slot] && mig_victim_line_i[slot] == s1_line)) begin
+        s1_migrating = 1'b1;
+        s1_migrating_slot = cm_mig_slot_t'(slot);
+      end
+    end
+    if (s2_migrate_taken && s2_op_q.addr == s1_line) begin
+      s1_migrating = 1'b1;
+      s1_migrating_slot = cm_mig_slot_t'(s2_op_q.txn);
+    end
+  end
+
+  always_comb begin
+    if (s1_op_q.kind == LOC_OP_MIGRATE) begin
+      if (s1_hit[s1_op_q.bank][s1_op_q.way] && !s1_transient && !s1_migrating) begin
+        s1_result = RESULT_MIGRATE;
+      end else begin
+        s1_result = RESULT_REFUSE;
+      end
+    end else if (s1_migrating) begin
+      s1_result = (s1_op_q.kind == LOC_OP_PARITY) ? RESULT_DROP : RESULT_WAIT;
+    end else if (s1_op_q.kind == LOC_OP_PARITY) begin
       if (!s1_entry_valid || s1_entry_error || s1_transient) begin
         s1_result = RESULT_DROP;
       end else begin
@@ -343,9 +395,23 @@ module cm_locator_lookup
       s2_result_q <= s1_result;
       s2_bank_q <= (s1_op_q.kind == LOC_OP_PARITY) ? s1_op_q.bank : s1_hit_bank;
       s2_way_q <= (s1_op_q.kind == LOC_OP_PARITY) ? s1_op_q.way : s1_hit_way;
-      s2_wait_q <= s1_wait;
+      s2_wait_q <= s1_migrating ? '{kind: WAIT_MIGRATION, index: cm_mshr_t'(s1_migrating_slot)} :
+          s1_wait;
+      s2_migrating_q <= s1_migrating && s1_op_q.kind != LOC_OP_MIGRATE;
+      s2_migrating_slot_q <= s1_migrating_slot;
     end
   end
+
+  // A start is refused when requests for its line are queued, so that none is overtaken.
+  assign s2_migrate_taken = s2_valid_q && s2_result_q == RESULT_MIGRATE && !conflict_has_line_i;
+  assign decide_valid_o = s2_valid_q && s2_op_q.kind == LOC_OP_MIGRATE;
+  assign decide_slot_o = cm_mig_slot_t'(s2_op_q.txn);
+  assign decide_taken_o = s2_migrate_taken;
+  assign decide_line_o = s2_op_q.addr;
+  assign decide_bank_o = s2_op_q.bank;
+  assign decide_way_o = s2_op_q.way;
+  assign access_cancel_o = s2_valid_q && s2_done && s2_migrating_q;
+  assign access_cancel_slot_o = s2_migrating_slot_q;
 
   // A new request for a line with queued operations always goes behind them.
   assign conflict_line_o = s2_op_q.addr;

@@ -25,6 +25,8 @@ module cm_locator_mshr
     output logic      [NUM_MSHRS-1:0] victim_active_o,
     output cm_laddr_t                 victim_o       [NUM_MSHRS],
     output cm_bank_t                  bank_o         [NUM_MSHRS],
+    output logic      [NUM_MSHRS-1:0] choice_pending_o,
+    input  logic      [NUM_MSHRS-1:0] blocked_i,
 
     // Allocate and MEM_READ issue
     input  logic           [TARGETS-1:0] cmd_available_i,
@@ -129,12 +131,15 @@ module cm_locator_mshr
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
-      ready[entry] = valid_q[entry] && !issued_q[entry] && !set_pending[entry] &&
+      ready[entry] = valid_q[entry] && !issued_q[entry] && !set_pending[entry] && !blocked_i[entry] &&
                      cmd_available_i[target_index_t'(target_q[entry])] &&
                      fill_available_i[target_index_t'(target_q[entry])] &&
                      wb_available_i;
     end
   end
+
+  // Allocates sent and not yet answered with a victim
+  assign choice_pending_o = valid_q & issued_q & ~reported_q;
 
   cm_rr_arbiter #(
       .N(NUM_MSHRS)

@@ -27,7 +27,8 @@ package cm_locator_pkg;
   // operations that travel through the lookup pipeline
   typedef enum logic [1:0] {
     LOC_OP_REQUEST = 2'd0,
-    LOC_OP_PARITY  = 2'd1
+    LOC_OP_PARITY  = 2'd1,
+    LOC_OP_MIGRATE = 2'd2
   } cm_loc_kind_e;
 
   typedef struct packed {
@@ -46,7 +47,8 @@ package cm_locator_pkg;
     WAIT_MSHR_VICTIM = 3'd1,
     WAIT_PARITY = 3'd2,
     WAIT_MSHR_FREE = 3'd3,
-    WAIT_NONE = 3'd4
+    WAIT_NONE = 3'd4,
+    WAIT_MIGRATION = 3'd5
   } cm_loc_wait_e;
 
   typedef struct packed {
@@ -61,7 +63,9 @@ package cm_locator_pkg;
     RESULT_STALE = 3'd2,
     RESULT_WAIT = 3'd3,
     RESULT_EVICT = 3'd4,
-    RESULT_DROP = 3'd5
+    RESULT_DROP = 3'd5,
+    RESULT_MIGRATE = 3'd6,
+    RESULT_REFUSE = 3'd7
   } cm_loc_result_e;
 
   function automatic int unsigned loc_targets(input int unsigned num_cores);

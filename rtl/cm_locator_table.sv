@@ -23,7 +23,13 @@ module cm_locator_table
     input  cm_bank_t                                  write_bank_i,
     input  cm_way_t                                   write_way_i,
     input  logic                                      write_valid_i,
-    input  logic     [TAG_W-1:0]                      write_tag_i
+    input  logic     [TAG_W-1:0]                      write_tag_i,
+    // second entry of the same set, written by a migration commit
+    input  logic                                      pair_i,
+    input  cm_bank_t                                  pair_bank_i,
+    input  cm_way_t                                   pair_way_i,
+    input  logic                                      pair_valid_i,
+    input  logic     [TAG_W-1:0]                      pair_tag_i
 );
 
   localparam int unsigned SETS = BANK_KB;
@@ -41,6 +47,7 @@ module cm_locator_table
   set_t   sweep_set_q;
   set_t   read_set_q;
   entry_t write_entry;
+  entry_t pair_entry;
   entry_t clear_entry;
 
   // init sweep
@@ -70,12 +77,16 @@ module cm_locator_table
   assign write_entry.valid = write_valid_i;
   assign write_entry.tag = write_tag_i;
   assign write_entry.parity = ^{write_valid_i, write_tag_i};
+  assign pair_entry.valid = pair_valid_i;
+  assign pair_entry.tag = pair_tag_i;
+  assign pair_entry.parity = ^{pair_valid_i, pair_tag_i};
   assign clear_entry = '0;
 
   // One array per bank and way lets a single entry be written without a mask.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar way = 0; way < WAYS; way++) begin : g_way
       logic   selected;
+      logic   pair_selected;
       logic   enable;
       logic   write;
       set_t   addr;
@@ -83,12 +94,14 @@ module cm_locator_table
       entry_t rdata;
       entry_t entry;
 
-      assign selected = write_i && (write_bank_i == cm_bank_t'(bank)) &&
-                        (write_way_i == cm_way_t'(way));
+      assign pair_selected = pair_i && (pair_bank_i == cm_bank_t'(bank)) &&
+                             (pair_way_i == cm_way_t'(way));
+      assign selected = pair_selected || (write_i && (write_bank_i == cm_bank_t'(bank)) &&
+                        (write_way_i == cm_way_t'(way)));
       assign write = !init_done_q || selected;
       assign enable = write || read_i;
       assign addr = !init_done_q ? sweep_set_q : (selected ? write_set_i : read_set_i);
-      assign wdata = !init_done_q ? clear_entry : write_entry;
+      assign wdata = !init_done_q ? clear_entry : (pair_selected ? pair_entry : write_entry);
 
       cm_ram_1p #(
           .DEPTH(SETS),
@@ -103,7 +116,7 @@ module cm_locator_table
       );
 
       // write bypass
-      assign entry = (selected && (write_set_i == read_set_q)) ? write_entry : rdata;
+      assign entry = (selected && (write_set_i == read_set_q)) ? wdata : rdata;
 
       assign valid_o[bank][way] = entry.valid;
       assign tag_o[bank][way] = entry.tag;
@@ -117,5 +130,7 @@ module cm_locator_table
   `CM_ASSERT_NEVER(table_write_during_sweep, write_i && !init_done_q)
   `CM_ASSERT_NEVER(table_read_write_collision, read_i && write_i)
   `CM_ASSERT(table_write_bank_range, write_i |-> (32'(write_bank_i) < BANKS))
+  `CM_ASSERT(table_pair_with_write, pair_i |-> (write_i && pair_bank_i != write_bank_i &&
+                                    32'(pair_bank_i) < BANKS))
 
 endmodule
