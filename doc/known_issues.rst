@@ -16,11 +16,21 @@ Features not built
    * - Feature
      - State
    * - Migration
-     - The migration engine, the banks' Lock, LockVictim, Install, Release and Unlock handling,
-       migration candidates and the rate limiter are not built. Lines stay in their static bank.
-       The banks assert that no migration command arrives. The migration payoff target (at least
-       20% lower average latency for the apache-shaped workload, and the ocean-shaped comparison
-       with Equation 1) cannot be measured yet.
+     - The migration engine (candidate queue of four, token bucket, four slots with two line
+       buffers each) and the locator's side (starts looked up in order with requests, refusal,
+       Lock and LockVictim, cancellation by a demand request or a victim report, commit with both
+       table entries rewritten in one cycle, Unlock after cancellation or Nack) are built and
+       wired into the top level. The banks' side (candidates, Lock, LockVictim, lock data, Nack,
+       Install, Release, Unlock) is not built, so no bank raises a candidate and lines stay in
+       their static bank. The banks do not yet take ``config_i``. A maintenance operation does not
+       cancel a migration, because the maintenance engine is not built, and a tag parity report
+       for a migrating line is dropped like one for any other transient line. The migration
+       payoff target (at least 20% lower average latency for the apache-shaped workload, and the
+       ocean-shaped comparison with Equation 1) cannot be measured yet.
+   * - Migration tests
+     - The engine has a unit testbench (``migration``). The locator's unit testbench does not
+       drive migration starts, and no top-level migration test exists yet, so the locator's
+       migration logic has been linted and elaborated but not simulated.
    * - Maintenance operations
      - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
        in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set

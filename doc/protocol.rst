@@ -742,6 +742,10 @@ The banks and the migration engines read the migration settings from the control
 YARD_THRESHOLD in a yard bank and HUB_THRESHOLD in a hub bank, where a threshold of 0 acts as 1. A
 bank never raises a candidate whose destination is its own bank. One enable covers both directions.
 
+The engine takes a token when it accepts a candidate into its queue, so a start that the locator
+refuses has spent its token. The queue holds four candidates. A candidate waits there until a slot
+is free, and the engine asks the locator to start in queue order.
+
 The migration engine takes only response-class messages from the mesh and sends none. Its Install
 data reaches the banks through the locator. When the locator commits, it reads the directory fields
 and both beats of each line from the engine's line buffer on the direct ports below and sends them

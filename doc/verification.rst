@@ -59,8 +59,16 @@ The reference model and the scoreboard check the following on every run.
   before it.
 
 Unit testbenches cover the infrastructure modules, the mesh, the bank controller, the locator, the
-memory interface and the maintenance unit. Each has its own reference model and follows the same
-conventions.
+memory interface, the maintenance unit and the migration engine. Each has its own reference model
+and follows the same conventions.
+
+The migration engine's testbench plays the locator and the banks. It checks drops with the engine
+disabled, with an empty token bucket and with a full candidate queue, counts starts against a
+token-bucket model under a steady stream of candidates (within one token, because the refill phase
+is not specified), checks that starts follow accepted candidates in order and name a free slot, and
+runs migrations with every order of the two lock answers, interleaved beats, a Nack, an empty
+victim way and a cancellation. The line buffers must return the lock fields, data and poison that
+the banks sent, and a fifth candidate must wait until one of four open slots is freed.
 
 Configurations
 --------------
