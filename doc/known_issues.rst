@@ -16,11 +16,21 @@ Features not built
    * - Feature
      - State
    * - Migration
-     - The banks handle Lock, LockVictim, Install, Release and Unlock and raise candidates, which
-       the bank unit testbench checks. The migration engine, the locator's side and the rate
-       limiter are not built, so lines stay in their static bank at the top level. The migration
-       payoff target (at least 20% lower average latency for the apache-shaped workload, and the
-       ocean-shaped comparison with Equation 1) cannot be measured yet.
+     - The migration engine (candidate queue of four, token bucket, four slots with two line
+       buffers each), the locator's side (starts looked up in order with requests, refusal,
+       Lock and LockVictim, cancellation by a demand request or a victim report, commit with both
+       table entries rewritten in one cycle, Unlock after cancellation or Nack) and the banks'
+       side (candidates, Lock, LockVictim, lock data, Nack, Install, Release, Unlock) are built
+       and wired into the top level. A maintenance operation does not cancel a migration, because
+       the maintenance engine is not built, and a tag parity report for a migrating line is
+       dropped like one for any other transient line. The migration payoff target (at least 20%
+       lower average latency for the apache-shaped workload, and the ocean-shaped comparison with
+       Equation 1) cannot be measured yet.
+   * - Migration tests
+     - The engine has a unit testbench (``migration``) and the banks' side is tested in the bank
+       unit testbench. The locator's unit testbench does not drive migration starts, and no
+       top-level migration test exists yet, so the locator's migration logic has been linted and
+       elaborated but not simulated.
    * - Maintenance operations
      - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
        in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set
