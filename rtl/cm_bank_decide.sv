@@ -376,7 +376,10 @@ module cm_bank_decide
           OP_ALLOCATE: begin
             parity_detect_o = (way_parity_error_i != '0);
             if (candidates == '0) begin
-              reject_o = 1'b1;
+              // set aside, because the command that frees a way may be queued behind it
+              entry.state  = ENTRY_PARK;
+              entry.pinned = 1'b0;
+              open_entry   = 1'b1;
             end else begin
               dir = dir_row_i[victim_way];
               entry.req.way = victim_way;

@@ -1150,12 +1150,15 @@ module tb_bank;
       if (answer.head.hdr.addr != addr) begin
         fail($sformatf("lock data for %h, expected %h", answer.head.hdr.addr, addr));
       end
-      check_line("lock data", addr, answer.data, answer.poison);
       for (int core = 0; core < NUM_CORES; core++) begin
         if (state_of(core, addr) != MESI_I && !answer.head.hdr.sharers[core]) begin
           fail($sformatf("lock data of %h misses the sharer bit of core %0d", addr, core));
         end
         owned = owned || mesi_owned(state_of(core, addr));
+      end
+      // an E or M owner may hold newer data than the L2 copy
+      if (!owned) begin
+        check_line("lock data", addr, answer.data, answer.poison);
       end
       if (owned && !mesi_owned(answer.head.hdr.state)) begin
         fail("lock data state below the owner's state");
@@ -3201,6 +3204,8 @@ module tb_bank;
       $display("fences %0d, parity reports %0d, ecc events %0d (%0d uncorrectable)",
                fences_answered, parity_reports, ecc_events, ecc_uncorrectable_events);
       $display("same-line waits %0d, heads held for a full table %0d", waits, rejects);
+      $display("migrations committed %0d, cancelled %0d, Locks refused %0d in all", commits,
+               cancels, nacks);
       if (errors != 0) begin
         $fatal(1, "%0d errors", errors);
       end
