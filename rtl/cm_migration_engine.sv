@@ -119,6 +119,7 @@ module cm_migration_engine
   cm_mig_slot_t                           locked_slot_q;
   logic                                   locked_source_q;
 
+  cm_bank_t                               rx_bank;
   cm_mig_slot_t                           rx_slot;
   cm_mig_line_e                           rx_line;
   logic                                   rx_lock_data;
@@ -143,7 +144,9 @@ module cm_migration_engine
   assign rx_lock_data = ep_rx_valid_i && rx_hdr.op == OP_LOCK_DATA;
   assign rx_nack = ep_rx_valid_i && rx_hdr.op == OP_NACK;
   assign rx_slot = cm_mig_slot_t'(rx_hdr.mshr);
-  assign rx_line = (rx_hdr.bank == source_q[rx_slot]) ? LINE_MOVING : LINE_VICTIM;
+  assign rx_bank = (rx_hdr.src == ep_hub(bankset_i)) ? cm_bank_t'(NUM_CORES) :
+      cm_bank_t'(ep_owner_core(rx_hdr.src));
+  assign rx_line = (rx_bank == source_q[rx_slot]) ? LINE_MOVING : LINE_VICTIM;
 
   always_comb begin
     rx_lock.addr = rx_hdr.addr;
@@ -199,8 +202,7 @@ module cm_migration_engine
     candidate.line = rx_hdr.addr;
     candidate.way = rx_hdr.way;
     candidate.destination = rx_hdr.bank;
-    candidate.source = (rx_hdr.src == ep_hub(bankset_i)) ? cm_bank_t'(NUM_CORES) :
-        cm_bank_t'(ep_owner_core(rx_hdr.src));
+    candidate.source = rx_bank;
   end
 
   assign candidate_push = rx_candidate && config_i.migration_enable && candidate_ready &&
@@ -391,6 +393,7 @@ module cm_migration_engine
   `CM_ASSERT(engine_answer_open_slot, rx_answer |-> (state_q[rx_slot] == SLOT_LOCKING ||
                                       state_q[rx_slot] == SLOT_STARTING))
   `CM_ASSERT_NEVER(engine_nack_from_destination, rx_nack && rx_line != LINE_MOVING)
+  `CM_ASSERT(engine_answer_bank, rx_answer |-> (rx_hdr.bank == rx_bank))
   `CM_ASSERT_NEVER(engine_beat_twice, rx_lock_data && beats_q[rx_slot][rx_line][rx_hdr.beat])
   `CM_ASSERT(engine_answer_for_starting, answer_valid_i |-> (state_q[answer_slot_i] ==
                                          SLOT_STARTING))
