@@ -70,6 +70,16 @@ runs migrations with every order of the two lock answers, interleaved beats, a N
 victim way and a cancellation. The line buffers must return the lock fields, data and poison that
 the banks sent, and a fifth candidate must wait until one of four open slots is freed.
 
+The bank controller's testbench plays the locator and the migration engine for the migration
+commands. Its directed cases move a line into an empty hub way, swap a line into a full hub set
+whose pseudo-LRU line spills to the yard, lock a way and check that a LockVictim in the same set
+never takes it, refuse a Lock of a locked and of an absent line, hold a Lock behind a snoop that
+is still open, answer near probes to a locked line with Miss and forwarded ones with Retry until
+the commit, and lock lines that carry a correctable and an uncorrectable data error. Expected lock
+data, victim ways and candidates come from the testbench's own data, replacement and migration
+counter models. During the random phases it also starts migrations at random and commits or
+cancels them as a locator would.
+
 Configurations
 --------------
 
