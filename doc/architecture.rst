@@ -318,6 +318,14 @@ as gone. With four-entry queues and three stages after issue, a stream of hits t
 flit is then issued every cycle while the response link takes a flit every cycle, and a stream of
 data hits keeps the link busy once the queue has filled.
 
+A migration holds a way across several commands, so its lock is kept apart from the transaction
+table in a lock table of MIGRATION_SLOTS entries per sub-bank, each holding a set and a way. A
+locked way keeps its tag, data and directory fields, never matches a lookup and is never chosen as
+a victim, and an Unlock only clears the entry. Install data waits in a buffer of BANK_CMD_CREDITS
+lines per sub-bank, taken in command order. A LockVictim that finds no way it may choose is parked
+in the transaction table and tries again whenever an entry is released or a lock ends, so the
+commands behind it, among them the Install, Release or Unlock that frees a way, go on.
+
 Mesh fabric
 -----------
 

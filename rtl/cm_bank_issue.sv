@@ -25,6 +25,7 @@ module cm_bank_issue
     input logic [ $clog2(MEM_QUEUE_DEPTH+1)-1:0] mem_count_i,
     input logic                                  core_pop_i,
     input logic                                  loc_pop_i,
+    input logic [ $clog2(MIG_QUEUE_DEPTH+1)-1:0] mig_count_i,
     input logic                                  data_stage_valid_i,
     input logic                                  data_stage_tag_write_i,
     input logic                                  send_stage_valid_i,
@@ -100,7 +101,8 @@ module cm_bank_issue
       INFLIGHT_W'(send_stage_valid_i);
   // a message that leaves a queue in this cycle frees its place for the pass issued now
   assign room = (32'(core_count_i) - 32'(core_pop_i) + 32'(inflight) < CORE_QUEUE_DEPTH) &&
-      (32'(loc_count_i) - 32'(loc_pop_i) + 32'(inflight) < LOC_QUEUE_DEPTH);
+      (32'(loc_count_i) - 32'(loc_pop_i) + 32'(inflight) < LOC_QUEUE_DEPTH) &&
+      (32'(mig_count_i) + 32'(inflight) < MIG_QUEUE_DEPTH);
   assign mem_room = (32'(mem_count_i) + 32'(inflight) < MEM_QUEUE_DEPTH);
 
   // the tag macros have one port, so a tag write in the data stage holds issue for a cycle
