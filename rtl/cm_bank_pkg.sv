@@ -2,22 +2,6 @@ package cm_bank_pkg;
 
   import cm_pkg::*;
 
-  // error injection from maintenance
-  typedef enum logic [1:0] {
-    INJECT_DATA_SINGLE = 2'd0,
-    INJECT_DATA_DOUBLE = 2'd1,
-    INJECT_TAG_PARITY  = 2'd2
-  } cm_inject_e;
-
-  localparam int unsigned INJECT_BIT_W = 9;
-
-  // one-shot flip on the next data write or tag install of the bank, bit_index over both beats
-  typedef struct packed {
-    logic valid;
-    cm_inject_e kind;
-    logic [INJECT_BIT_W-1:0] bit_index;
-  } cm_inject_t;
-
   // sub-bank resources
   localparam int unsigned ENTRIES = TXN_TABLE_DEPTH;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);

@@ -203,25 +203,25 @@ module cm_l2_top
   );
 
   // sidebands
-  logic                                            init_done_q;
-  cm_event_t                                       core_event            [   NUM_CORES];
-  logic                                            bank_init_done        [NUM_BANKSETS] [BANKS];
-  logic                                            locator_init_done     [NUM_BANKSETS];
-  logic                                            bank_ecc_valid        [NUM_BANKSETS] [BANKS];
-  logic                                            bank_ecc_uncorrectable[NUM_BANKSETS] [BANKS];
-  cm_laddr_t                                       bank_ecc_addr         [NUM_BANKSETS] [BANKS];
-  logic                                            bank_parity_valid     [NUM_BANKSETS] [BANKS];
-  cm_laddr_t                                       bank_parity_addr      [NUM_BANKSETS] [BANKS];
-  logic                                            locator_fatal_valid   [NUM_BANKSETS];
-  cm_laddr_t                                       locator_fatal_addr    [NUM_BANKSETS];
-  logic                                            axi_error_valid       [   MEM_PORTS];
-  logic                                            axi_error_write       [   MEM_PORTS];
-  cm_laddr_t                                       axi_error_addr        [   MEM_PORTS];
-  cm_fill_sent_t                                   fill_sent             [   MEM_PORTS];
-  logic                    [MAX_BANKSETS-1:0][1:0] wb_credit             [   MEM_PORTS];
-  cm_config_t                                      config_out;
+  logic                                  init_done_q;
+  cm_event_t                             core_event            [   NUM_CORES];
+  logic                                  bank_init_done        [NUM_BANKSETS] [BANKS];
+  logic                                  locator_init_done     [NUM_BANKSETS];
+  logic                                  bank_ecc_valid        [NUM_BANKSETS] [BANKS];
+  logic                                  bank_ecc_uncorrectable[NUM_BANKSETS] [BANKS];
+  cm_laddr_t                             bank_ecc_addr         [NUM_BANKSETS] [BANKS];
+  logic                                  bank_parity_valid     [NUM_BANKSETS] [BANKS];
+  cm_laddr_t                             bank_parity_addr      [NUM_BANKSETS] [BANKS];
+  logic                                  locator_fatal_valid   [NUM_BANKSETS];
+  cm_laddr_t                             locator_fatal_addr    [NUM_BANKSETS];
+  logic                                  axi_error_valid       [   MEM_PORTS];
+  logic                                  axi_error_write       [   MEM_PORTS];
+  cm_laddr_t                             axi_error_addr        [   MEM_PORTS];
+  cm_fill_sent_t                         fill_sent             [   MEM_PORTS];
+  logic          [MAX_BANKSETS-1:0][1:0] wb_credit             [   MEM_PORTS];
+  cm_config_t                            config_out;
 
-  cm_bank_pkg::cm_inject_t                         inject                [NUM_BANKSETS] [BANKS];
+  cm_inject_t                            inject                [NUM_BANKSETS] [BANKS];
 
   // core port adapters
   for (genvar core = 0; core < MAX_CORES; core++) begin : g_core

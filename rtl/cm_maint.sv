@@ -29,8 +29,8 @@ module cm_maint
     output logic irq_o,
 
     // configuration and error injection
-    output cm_config_t              config_o,
-    output cm_bank_pkg::cm_inject_t inject_o[NUM_BANKSETS][BANKS],
+    output cm_config_t config_o,
+    output cm_inject_t inject_o[NUM_BANKSETS][BANKS],
 
     // error events
     input logic      bank_ecc_valid_i        [NUM_BANKSETS][BANKS],
@@ -56,7 +56,7 @@ module cm_maint
     output logic     [NUM_CLASSES-1:0] ep_rx_ready_o
 );
 
-  typedef cm_bank_pkg::cm_inject_t inject_t;
+  typedef cm_inject_t inject_t;
   typedef logic [APB_DATA_W-1:0] word_t;
   typedef logic [PADDR_W-32-1:0] addr_high_t;
 
@@ -219,7 +219,7 @@ module cm_maint
       write_refused = pstrb_i[MAINT_CMD_START/8] && pwdata_i[MAINT_CMD_START];
     end
     if (paddr_i == REG_INJECT && pstrb_i[INJECT_ARM/8] && pwdata_i[INJECT_ARM]) begin
-      write_refused = (inject_kind > 2'(cm_bank_pkg::INJECT_TAG_PARITY)) ||
+      write_refused = (inject_kind > 2'(INJECT_TAG_PARITY)) ||
                       (32'(inject_bank) >= BANKS) || (32'(inject_bankset) >= NUM_BANKSETS);
     end
   end
@@ -360,8 +360,8 @@ module cm_maint
   inject_t                               inject_fields_q;
 
   assign inject_request.valid = 1'b1;
-  assign inject_request.kind = cm_bank_pkg::cm_inject_e'(inject_kind);
-  assign inject_request.bit_index = pwdata_i[INJECT_BIT_LSB+:cm_bank_pkg::INJECT_BIT_W];
+  assign inject_request.kind = cm_inject_e'(inject_kind);
+  assign inject_request.bit_index = pwdata_i[INJECT_BIT_LSB+:INJECT_BIT_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

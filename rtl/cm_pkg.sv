@@ -263,6 +263,22 @@ package cm_pkg;
     logic [15:0] latency;
   } cm_event_t;
 
+  // error injection from maintenance
+  typedef enum logic [1:0] {
+    INJECT_DATA_SINGLE = 2'd0,
+    INJECT_DATA_DOUBLE = 2'd1,
+    INJECT_TAG_PARITY  = 2'd2
+  } cm_inject_e;
+
+  localparam int unsigned INJECT_BIT_W = 9;
+
+  // one-shot flip on the next data write or tag install of the bank, bit_index over both beats
+  typedef struct packed {
+    logic valid;
+    cm_inject_e kind;
+    logic [INJECT_BIT_W-1:0] bit_index;
+  } cm_inject_t;
+
   // mesh node map, router = 4 * y + x
   localparam cm_router_t ROUTER_MEM0 = 4'd0;
   localparam cm_router_t ROUTER_MAINT = 4'd3;

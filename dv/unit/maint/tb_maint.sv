@@ -13,7 +13,7 @@ module tb_maint;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
   typedef logic [31:0] word_t;
-  typedef cm_bank_pkg::cm_inject_t inject_t;
+  typedef cm_inject_t inject_t;
 
   logic                          clk;
   logic                          rst_n;
@@ -546,7 +546,7 @@ module tb_maint;
           (word_t'(bankset) << 20) | 32'h8000_0000;
       inject_expect_bankset = bankset;
       inject_expect_bank = bank;
-      inject_expect.kind = cm_bank_pkg::cm_inject_e'(kind);
+      inject_expect.kind = cm_inject_e'(kind);
       inject_expect.bit_index = data[12:4];
       pulses_before = inject_pulses;
       apb_write(REG_INJECT, data, 4'hF, !legal);
