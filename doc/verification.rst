@@ -181,6 +181,16 @@ Directed tests
      - A near probe is held while its line is evicted and refilled into the core's other near
        bank. The line is served once.
      - P3
+   * - two sharers ask for M with ReadUnique
+     - Two cores hold a line in S and store to it in the same cycle with ReadUnique (and with a
+       ReadUnique and an Upgrade). Each request meets the other's Invalidate while unanswered.
+       Both complete with M (test ``sharer_read_unique``).
+     - P1
+   * - tag parity found right after a fill
+     - A tag parity error is injected on a hub fill, and the other cores probe the line at 24
+       delays after the miss. Every request completes and the error is logged (test
+       ``parity_fill``).
+     - R8, P4
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.

@@ -47,9 +47,10 @@ park_SET := $(victim_SET) FIX_PARK=false
 pulled_data_SET := $(parity_SET) FIX_PULLED_DATA=false
 parity_wait_SET := $(parity_SET) FIX_PARITY_WAIT=false
 wb_reserve_SET := $(displaced_SET) WB_DEPTH=1 FIX_WB_RESERVE=false
+sharer_unique_SET := $(coherence_SET) FIX_SHARER_UNIQUE=false
 
 COUNTEREXAMPLES := fill_id victim_fence parity_fence inv_ordered wb_credit migration_fence \
-  release park pulled_data parity_wait wb_reserve
+  release park pulled_data parity_wait wb_reserve sharer_unique
 
 # pipeline model runs
 bank_SET := UNIT_BANK=true

@@ -34,6 +34,7 @@ const
   FIX_PULLED_DATA : true;
   FIX_PARITY_WAIT : true;
   FIX_WB_RESERVE : true;
+  FIX_SHARER_UNIQUE : true;
 
 type
   Core : 0..CORES-1;
@@ -662,7 +663,9 @@ begin
       deliver_snoop(c, l, b, op);
     elsif ordered & !slot.answered then
       deliver_snoop(c, l, b, op);
-    elsif slot.req = REQ_UPGRADE & !slot.answered & !owner then
+    elsif (slot.req = REQ_UPGRADE | (FIX_SHARER_UNIQUE & slot.req = REQ_READ_UNIQUE)) &
+          !slot.answered & !owner then
+      -- a core in S asks for M with an Upgrade or a ReadUnique, served after this snoop
       deliver_snoop(c, l, b, op);
     else
       assert !slot.snoop "second held snoop";
@@ -695,7 +698,7 @@ begin
       assert !slot.with_data & slot.grant = MESI_I "unexpected answer to Evict";
     elsif slot.with_data then
       if slot.grant != MESI_I then
-        assert line.state = MESI_I | slot.req = REQ_UPGRADE "data for a core holding the line";
+        assert line.state = MESI_I | slot.req != REQ_READ_SHARED "data for a core holding the line";
         assert slot.req != REQ_READ_SHARED | slot.grant != MESI_M "ReadShared granted M";
         line.state := slot.grant;
         line.data := slot.data;
@@ -1330,7 +1333,7 @@ ruleset c : Core; l : Line do
       (writer(c) | r = REQ_READ_SHARED | r = REQ_EVICT) & (REQUESTS = 0 | request_budget > 0) &
       (c != CORES - 1 | l < LAST_CORE_LINES) &
       ((l1[c][l].state = MESI_I & (r = REQ_READ_SHARED | r = REQ_READ_UNIQUE)) |
-       (l1[c][l].state = MESI_S & (r = REQ_UPGRADE | r = REQ_EVICT)) |
+       (l1[c][l].state = MESI_S & (r = REQ_UPGRADE | r = REQ_READ_UNIQUE | r = REQ_EVICT)) |
        (l1[c][l].state = MESI_E & r = REQ_EVICT) |
        (l1[c][l].state = MESI_M & r = REQ_WRITEBACK))
     ==>

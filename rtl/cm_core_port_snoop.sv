@@ -127,6 +127,7 @@ module cm_core_port_snoop
   cm_snoop_entry_t   head;
   logic              head_valid;
   cm_snoop_match_t   match;
+  logic              from_sharer;
   logic              pass_now;
   logic              lower_now;
   cm_mesi_e          target;
@@ -142,10 +143,13 @@ module cm_core_port_snoop
   assign snoop_addr_o = head.addr;
   assign match = snoop_match_i;
 
-  // deliver at once unless a grant for the line is on its way or waiting in the rob
+  // Deliver at once unless a grant for the line is on its way or waiting in the rob. A core in S
+  // may ask for M with an Upgrade or a ReadUnique, and a sharer Invalidate is then served ahead
+  // of that request, so it must not wait for its answer.
+  assign from_sharer = (match.op == REQ_UPGRADE) || (match.op == REQ_READ_UNIQUE);
   assign pass_now = !match.found || (match.op == REQ_WRITEBACK) || (match.op == REQ_EVICT) ||
                     !match.sent ||
-                    ((match.op == REQ_UPGRADE) && !match.answered && !head.owner && !head.ordered) ||
+                    (from_sharer && !match.answered && !head.owner && !head.ordered) ||
                     (head.ordered && !match.answered);
 
   // the grant is buffered behind a missing older response, so lower it and deliver now
@@ -412,5 +416,7 @@ module cm_core_port_snoop
   `CM_COVER(snoop_lowered, lower_valid_o)
   `CM_COVER(snoop_stripped, answer && snp_rsp_i.dirty && context_head.strip)
   `CM_COVER(snoop_waits, head_valid && !pass_now && !lower_now)
+  `CM_COVER(snoop_sharer_read_unique,
+            deliver && match.found && match.op == REQ_READ_UNIQUE && !match.answered && !head.owner)
 
 endmodule

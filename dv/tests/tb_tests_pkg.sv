@@ -12,6 +12,7 @@ package tb_tests_pkg;
   `include "tb_test_targets.svh"
   `include "tb_test_errors.svh"
   `include "tb_test_regs.svh"
+  `include "tb_test_hang.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -102,6 +103,14 @@ package tb_tests_pkg;
       end
       "maintenance": begin
         tb_test_maintenance selected = new(env);
+        test = selected;
+      end
+      "sharer_read_unique": begin
+        tb_test_sharer_read_unique selected = new(env);
+        test = selected;
+      end
+      "parity_fill": begin
+        tb_test_parity_fill selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));

@@ -1,0 +1,107 @@
+// two sharers ask for M with ReadUnique in the same cycle, so that each one's request meets the
+// Invalidate of the other while it is still unanswered
+class tb_test_sharer_read_unique extends tb_test;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int unsigned banks[3];
+    tb_prefer_e prefer[2];
+    disable_migration();
+    banks[0] = 0;
+    banks[1] = cfg.num_cores;
+    banks[2] = cfg.num_cores - 1;
+    for (int round = 0; round < 6; round++) begin
+      tb_addr_t addr;
+      tb_op ops[2];
+      int unsigned pair[2];
+      pair[0] = round % cfg.num_cores;
+      pair[1] = (round + 1) % cfg.num_cores;
+      addr = fresh_line(banks[round%3]);
+      do_load(pair[0], addr, ops[0]);
+      do_load(pair[1], addr, ops[1]);
+      expect_true(agent(pair[0]).state(addr) == MESI_S && agent(pair[1]).state(addr) == MESI_S,
+                  "setup does not leave both cores in S");
+      // the later rounds pair a ReadUnique with an Upgrade
+      prefer[0] = TB_PREFER_READ_UNIQUE;
+      prefer[1] = (round < 3) ? TB_PREFER_READ_UNIQUE : TB_PREFER_UPGRADE;
+      ops[0] = agent(pair[0]).store(addr, prefer[0]);
+      ops[1] = agent(pair[1]).store(addr, prefer[1]);
+      env.wait_op(ops[0], 5000);
+      env.wait_op(ops[1], 5000);
+      env.wait_idle();
+      foreach (ops[index]) begin
+        tb_request last;
+        last = ops[index].last_request();
+        expect_true(last.grant == MESI_M, $sformatf(
+                    "core %0d store to line %h completed below M", pair[index], addr));
+      end
+      expect_true(agent(pair[0]).state(addr) == MESI_I || agent(pair[1]).state(addr) == MESI_I,
+                  "both cores still hold the line after two stores");
+      tb_note($sformatf(
+              "line %h: ReadUnique of core %0d and %s of core %0d both granted M",
+              addr,
+              pair[0],
+              (prefer[1] == TB_PREFER_UPGRADE) ? "Upgrade" : "ReadUnique",
+              pair[1]
+              ));
+    end
+    env.drain();
+    env.read_back();
+  endtask
+endclass
+
+// a tag parity error on a line just filled into the hub, found by near probes of the other cores
+// at every delay after the fill, so that some reports reach the locator before the fill's miss
+// register is freed
+class tb_test_parity_fill extends tb_test;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int unsigned bankset;
+    int unsigned errors;
+    disable_migration();
+    bankset = 1 % cfg.num_banksets;
+    errors = 0;
+    for (int unsigned delay = 0; delay < 48; delay += 2) begin
+      tb_addr_t addr;
+      tb_op first;
+      tb_op others[$];
+      addr = geometry.find_line(bankset, 40 + delay, cfg.num_cores, 200 + delay);
+      arm_injection(2, 0, cfg.num_cores, bankset);
+      env.ref_model.allow_poison(addr);
+      first = agent(0).load(addr);
+      env.wait_cycles(delay);
+      for (int unsigned core = 1; core < cfg.num_cores; core++) begin
+        others.push_back(agent(core).load(addr));
+      end
+      env.wait_op(first, 5000);
+      foreach (others[index]) env.wait_op(others[index], 5000);
+      env.wait_idle();
+      begin
+        bit valid;
+        int unsigned count;
+        tb_addr_t logged;
+        read_error(ERROR_TAG_PARITY, valid, count, logged);
+        expect_true(valid && count != 0, $sformatf(
+                    "tag parity on line %h filled %0d cycles before the probes not logged",
+                    addr,
+                    delay
+                    ));
+        errors += count;
+      end
+      clear_error(ERROR_TAG_PARITY);
+      reg_write(REG_IRQ_STATUS, 32'hffff_ffff);
+      for (int unsigned core = 0; core < cfg.num_cores; core++) begin
+        tb_op op;
+        do_evict(core, addr, op);
+      end
+    end
+    tb_note($sformatf("%0d tag parity errors logged over 24 fills", errors));
+    env.drain();
+    env.read_back();
+  endtask
+endclass
