@@ -71,9 +71,12 @@ Failing tests
    * - ``maintenance``
      - The maintenance engine is not built.
    * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``, ``counters``
-     - Under long random traffic with backpressure a request can stay unanswered until the
-       watchdog fires (seen for a ReadShared and a ReadUnique in the small build). The cause is
-       not found yet.
+     - Under long random traffic a request could stay unanswered until the watchdog fired. One
+       cause is found and fixed (see below). These runs stay listed until each of them has passed
+       again in its own build after the fix.
+   * - ``parity_fill``, ``parity_fill_small``
+     - New tests. They have not yet been run to completion, and they are not known to reach a
+       report that arrives before the miss register of its line is freed.
 
 Weaknesses found by reading
 ---------------------------
@@ -84,21 +87,27 @@ Weaknesses found by reading
 
    * - Case
      - Reason
-   * - Tag parity report for a transient line
-     - The locator drops an OP_PARITY_ERR whose line is transient or whose table entry is invalid,
-       expecting the bank to report again, but the bank remembers a reported way and does not
-       report it again until its eviction finishes. A forwarded request to that way would then be
-       answered Retry without end. The protocol model keeps such a report until the miss-status
-       register of the way is freed and then evicts the line just written; the locator does not
-       do this yet. No test covers the case.
-   * - Unanswered request under random traffic
-     - In the small build (seed 2 of ``random``), an Allocate reaches the yard bank of core 2 and
-       both fill beats arrive, but the bank never reports a victim and never installs the line, so
-       the miss and every later request to the line wait for good.
-   * - Protocol model findings not yet in the RTL
-     - The protocol models found that the locator must keep one write-back credit for parity
-       evictions (otherwise misses holding every credit and a miss waiting for the parity-locked
-       way hang together), and that a parity eviction must fence the adapters like any other
-       departure. The locator takes a credit for each parity eviction but reserves none, and the
-       bank sends no fence on a parity eviction. The bank arbiter's table-full check and the
-       locator's table-write bypasses have not been compared with the model's rules.
+   * - Sharer Invalidate held behind a ReadUnique (fixed)
+     - A core in S may ask for M with a ReadUnique. The adapter held a sharer Invalidate until
+       that ReadUnique was answered, but the bank served the ReadUnique only after the Invalidate
+       was answered. The held snoop also blocked every later snoop and fence of that core, the
+       bank's transaction table filled with snoop transactions, and an Allocate that needed two
+       free entries was refused for good (``random`` with ``+conflict=17`` and with ``+shared=8``,
+       seed 1, small build). The adapter now delivers a sharer Invalidate at once for an
+       unanswered ReadUnique as for an Upgrade (test ``sharer_read_unique``).
+   * - Parity report overtaking VictimDone
+     - The bank's response arbiter takes OP_PARITY_ERR, OP_CREDIT and the locator queue in turn,
+       so a parity report can overtake an OP_VICTIM_DONE sent before it. The locator now holds a
+       report whose line is transient until the transient state ends, so the report is not lost,
+       but the order that the Protocol models chapter assumes for these messages is not kept.
+   * - Parity report dropped on a full queue
+     - The locator's report queue holds one report per bank and hub sub-bank. A bank that reports
+       two ways in turn can still overflow it, and a dropped report of the way the bank last
+       reported is never sent again. Not seen in simulation (cover ``parity_report_dropped``).
+   * - Parked Allocate
+     - An Allocate that finds no way to choose is set aside in the transaction table and tries
+       again after each release. No test reaches this state today, because it needs every way of
+       a set locked, busy or in parity error.
+   * - Protocol model of ReadUnique from S
+     - The message model now lets a core in S send a ReadUnique (``FIX_SHARER_UNIQUE``), but the
+       model runs with this change have not been completed.

@@ -485,16 +485,19 @@ Fill and eviction
 -----------------
 
 A miss at the locator needs a free miss-status register, a fill buffer of the line's static bank
-(of its sub-bank in the hub), a command credit for that bank, a write-back credit, and no other
-victim choice pending in that bank and set. Until all are free the miss waits, and later lookups go
+(of its sub-bank in the hub), a command credit for that bank, a write-back credit beyond the one
+that the locator keeps for parity evictions, and no other victim choice pending in that bank and
+set. Until all are free the miss waits, and later lookups go
 on. A fill then runs as follows.
 
 #. The locator takes the register and the credits and, in the same cycle, sends OP_ALLOCATE to the
    static bank and OP_MEM_READ to the memory interface of the bankset. Both carry the register
    number and the fill id, and the Read carries the static bank number.
 #. The bank picks a victim way. It takes an invalid way first and otherwise the pseudo-LRU way,
-   never a locked way or one with an open transaction. It locks the way and reports it with
-   OP_VICTIM.
+   never a locked way, a way in parity error or one with an open transaction. It locks the way
+   and reports it with OP_VICTIM. When no way can be chosen, the Allocate is set aside in the
+   transaction table and chooses again after the next entry is released, so that the commands
+   queued behind it can go on and free a way.
 #. The locator clears the pending victim choice of that bank and set and checks the victim against
    its miss-status registers and migration slots. A migration that moves the victim line is
    cancelled. A valid victim becomes transient. A victim with ``valid_line`` = 0 also counts as
@@ -587,14 +590,15 @@ L1 answers every snoop from the state it holds when the snoop is delivered.
    * - none, not yet sent, WriteBack or Evict
      - any
      - deliver now
-   * - Upgrade, not answered
+   * - Upgrade or ReadUnique, not answered
      - Invalidate as sharer
-     - deliver now, and the bank will serve the Upgrade as a ReadUnique
-   * - ReadShared or ReadUnique, not answered
+     - deliver now, because the core asked for M from S and the bank serves the request after
+       this snoop (an Upgrade as a ReadUnique)
+   * - ReadShared, not answered
      - any
      - hold the snoop until the response is in the reorder buffer, because the bank has already
        answered, then apply one of the two rows for answered requests
-   * - Upgrade, not answered
+   * - Upgrade or ReadUnique, not answered
      - as owner
      - as the row above
    * - answered, every older response present
@@ -713,7 +717,12 @@ way and bank to the locator with OP_PARITY_ERR. A victim way whose tag fails par
 the same way, with the address from the locator table.
 
 The locator reads the line address of that way from its own table, makes the line transient and
-sends OP_PARITY_EVICT with the address and way. The bank fences the line as for a victim. It
+sends OP_PARITY_EVICT with the address and way. The eviction takes a write-back credit, and one
+credit of the locator's share is kept for parity evictions alone, so that misses holding every
+other credit can never stop one. A report whose line is transient (being filled into that way, or
+still a victim there) is held until that transient state ends, and is then looked up again. A
+report for a way that the table shows empty, or for a line whose parity eviction has already
+started, is dropped. The bank fences the line as for a victim. It
 cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every
 answer. It then writes the line back
 poisoned, or writes the dirty data that an L1 returned with that data's own poison, waits for

@@ -308,7 +308,12 @@ module cm_bank_decide
           OP_ALLOCATE: begin
             parity_detect_o = (way_parity_error_i != '0);
             if (candidates == '0) begin
-              reject_o = 1'b1;
+              // Every way is locked, busy or in error. The Allocate is set aside in the table
+              // until an entry is released, so that the commands behind it can free a way.
+              entry.state  = ENTRY_PARK;
+              entry.step   = STEP_REQUEST;
+              entry.pinned = 1'b0;
+              open_entry   = 1'b1;
             end else begin
               dir = dir_row_i[victim_way];
               entry.req.way = victim_way;
@@ -346,12 +351,14 @@ module cm_bank_decide
               open_entry = 1'b1;
               attach_o = 1'b1;
             end else begin
-              // the sharer vector cannot be trusted, so every core is invalidated in order
+              // fence the near probers, then invalidate every core in order because the sharer
+              // vector cannot be trusted
               entry.state = ENTRY_SNOOP;
               entry.step = STEP_WRITEBACK;
               entry.pinned = 1'b1;
               open_entry = 1'b1;
               job_start_o = 1'b1;
+              job_o.fence = fence_targets;
               job_o.ordered = ALL_CORES;
               action_o.core_push = 1'b1;
               action_o.core_hdr.op = OP_INV_ORDERED;
@@ -579,7 +586,10 @@ module cm_bank_decide
   logic        allocating;
   logic        granting_unique;
   logic        migration_command;
+  logic        departure;
 
+  assign departure = job_start_o && pass_i.step == STEP_REQUEST &&
+      (request.op == OP_ALLOCATE || request.op == OP_PARITY_EVICT);
   assign written_state = action_o.dir_row[action_o.way].state;
   assign written_sharers = action_o.dir_row[action_o.way].sharers;
   assign owner_written = action_o.valid && action_o.dir_write && mesi_owned(written_state);
@@ -592,11 +602,14 @@ module cm_bank_decide
        request.op == OP_RELEASE || request.op == OP_UNLOCK);
 
   `CM_ASSERT(decide_fence_targets, fence_targets != '0)
+  `CM_ASSERT(decide_departure_fenced, departure |-> job_o.fence == fence_targets)
   `CM_ASSERT(decide_one_copy_per_set, pass_i.valid |-> $onehot0(tag_match))
   `CM_ASSERT(decide_single_owner, owner_written |-> $onehot(written_sharers))
   `CM_ASSERT(decide_no_m_with_sharers, m_granted |-> written_sharers == self)
-  `CM_ASSERT(decide_victim_unlocked,
-             allocating && accept_o |-> !locked_i[victim_way] && !busy_i[victim_way])
+  `CM_ASSERT(
+      decide_victim_unlocked,
+      allocating && accept_o && candidates != '0 |-> !locked_i[victim_way] && !busy_i[victim_way])
+  `CM_COVER(decide_allocate_parked, allocating && accept_o && candidates == '0)
   `CM_ASSERT(decide_allocate_absent, allocating |-> hit == '0)
   `CM_ASSERT(decide_grant_no_survivor, granting_unique |-> survivors == '0)
   `CM_ASSERT_NEVER(decide_migration_command, migration_command)

@@ -68,7 +68,8 @@ package cm_bank_pkg;
     ENTRY_SNOOP  = 3'd3,
     ENTRY_PULL   = 3'd4,
     ENTRY_WBACK  = 3'd5,
-    ENTRY_FILL   = 3'd6
+    ENTRY_FILL   = 3'd6,
+    ENTRY_PARK   = 3'd7
   } cm_entry_state_e;
 
   typedef struct packed {

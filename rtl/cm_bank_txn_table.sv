@@ -196,6 +196,11 @@ module cm_bank_txn_table
                 entry_q[entry].state <= ENTRY_READY;
               end
             end
+            ENTRY_PARK: begin
+              if (release_i) begin
+                entry_q[entry].state <= ENTRY_READY;
+              end
+            end
             default: begin
             end
           endcase
@@ -246,5 +251,11 @@ module cm_bank_txn_table
   `CM_ASSERT_NEVER(table_wait_on_free, orphan != '0)
   `CM_ASSERT_NEVER(table_way_pinned_twice, shared_way != '0)
   `CM_ASSERT_NEVER(table_fill_id_twice, shared_fill != '0)
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_park_checks
+    `CM_ASSERT(table_parked_allocate,
+               entry_q[entry].valid && entry_q[entry].state == ENTRY_PARK |->
+               entry_q[entry].req.op == OP_ALLOCATE && !entry_q[entry].pinned)
+  end
 
 endmodule

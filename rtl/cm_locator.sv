@@ -133,6 +133,8 @@ module cm_locator
   logic                                                   parity_valid;
   cm_loc_op_t                                             parity_op;
   logic                                                   parity_take;
+  logic                                                   parity_hold_free;
+  logic                                                   parity_hold;
   logic                                                   slot_free;
   cm_loc_slot_t                                           slot_index;
   logic                                                   slot_start;
@@ -157,6 +159,7 @@ module cm_locator
   logic           [     TARGETS-1:0]                      cmd_available;
   logic           [     TARGETS-1:0]                      fill_available;
   logic                                                   wb_available;
+  logic                                                   wb_miss_available;
   logic                                                   cmd_take;
   cm_loc_target_t                                         cmd_take_target;
   logic                                                   fill_take;
@@ -320,6 +323,8 @@ module cm_locator
       .parity_valid_i            (parity_valid),
       .parity_op_i               (parity_op),
       .parity_take_o             (parity_take),
+      .parity_hold_free_i        (parity_hold_free),
+      .parity_hold_o             (parity_hold),
       .replay_valid_i            (replay_valid),
       .replay_index_i            (replay_index),
       .replay_op_i               (replay_op),
@@ -394,7 +399,7 @@ module cm_locator
       .bank_o             (mshr_bank),
       .cmd_available_i    (cmd_available),
       .fill_available_i   (fill_available),
-      .wb_available_i     (wb_available),
+      .wb_available_i     (wb_miss_available),
       .issue_valid_o      (issue_valid),
       .issue_index_o      (issue_index),
       .issue_addr_o       (issue_addr),
@@ -449,34 +454,44 @@ module cm_locator
   );
 
   cm_locator_parity #(
+      .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS),
-      .BANK_KB     (BANK_KB)
+      .BANK_KB     (BANK_KB),
+      .NUM_MSHRS   (NUM_MSHRS)
   ) u_parity (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .report_i     (parity_report),
-      .report_addr_i(response_q.addr),
-      .report_bank_i(response_q.bank),
-      .report_way_i (response_q.way),
-      .op_valid_o   (parity_valid),
-      .op_o         (parity_op),
-      .op_take_i    (parity_take),
-      .slot_free_o  (slot_free),
-      .slot_index_o (slot_index),
-      .start_i      (slot_start),
-      .start_line_i (slot_start_line),
-      .start_bank_i (slot_start_bank),
-      .start_way_i  (slot_start_way),
-      .slot_valid_o (slot_valid),
-      .slot_line_o  (slot_line),
-      .done_i       (cmd_done),
-      .done_addr_i  (response_q.addr),
-      .done_way_i   (response_q.way),
-      .end_event_o  (parity_end_event),
-      .clear_o      (parity_clear),
-      .clear_bank_o (parity_clear_bank),
-      .clear_set_o  (parity_clear_set),
-      .clear_way_o  (parity_clear_way)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .report_i            (parity_report),
+      .report_addr_i       (response_q.addr),
+      .report_bank_i       (response_q.bank),
+      .report_way_i        (response_q.way),
+      .op_valid_o          (parity_valid),
+      .op_o                (parity_op),
+      .op_take_i           (parity_take),
+      .hold_free_o         (parity_hold_free),
+      .hold_i              (parity_hold),
+      .hold_op_i           (conflict_op),
+      .hold_wait_i         (conflict_wait),
+      .mshr_valid_i        (mshr_valid),
+      .mshr_victim_active_i(mshr_victim_active),
+      .mshr_free_event_i   (mshr_free_event),
+      .victim_end_event_i  (victim_end_event),
+      .slot_free_o         (slot_free),
+      .slot_index_o        (slot_index),
+      .start_i             (slot_start),
+      .start_line_i        (slot_start_line),
+      .start_bank_i        (slot_start_bank),
+      .start_way_i         (slot_start_way),
+      .slot_valid_o        (slot_valid),
+      .slot_line_o         (slot_line),
+      .done_i              (cmd_done),
+      .done_addr_i         (response_q.addr),
+      .done_way_i          (response_q.way),
+      .end_event_o         (parity_end_event),
+      .clear_o             (parity_clear),
+      .clear_bank_o        (parity_clear_bank),
+      .clear_set_o         (parity_clear_set),
+      .clear_way_o         (parity_clear_way)
   );
 
   cm_locator_credits #(
@@ -501,6 +516,7 @@ module cm_locator
       .wb_take_i           (wb_take),
       .wb_return_i         (wb_return),
       .wb_available_o      (wb_available),
+      .wb_miss_available_o (wb_miss_available),
       .owed_add_i          (request_take),
       .owed_add_core_i     (request_op.core),
       .owed_valid_o        (owed_valid),

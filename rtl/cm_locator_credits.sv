@@ -33,6 +33,7 @@ module cm_locator_credits
     input  logic                   wb_take_i,
     input  logic [WB_RETURN_W-1:0] wb_return_i,
     output logic                   wb_available_o,
+    output logic                   wb_miss_available_o,
 
     // request credits owed to the adapters
     input  logic     owed_add_i,
@@ -124,6 +125,10 @@ module cm_locator_credits
   assign wb_used_d = wb_used_q + cm_loc_wb_count_t'(wb_take_i) - cm_loc_wb_count_t'(wb_return_i);
   assign wb_count = wb_share - wb_used_q;
   assign wb_available_o = (wb_count != '0);
+
+  // One credit is kept for parity evictions. Otherwise misses could hold every credit while one
+  // of them waits for the way that a parity error locked.
+  assign wb_miss_available_o = (wb_count > cm_loc_wb_count_t'(PARITY_WB_RESERVE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -21,6 +21,8 @@ module cm_locator_lookup
     input  logic          parity_valid_i,
     input  cm_loc_op_t    parity_op_i,
     output logic          parity_take_o,
+    input  logic          parity_hold_free_i,
+    output logic          parity_hold_o,
     input  logic          replay_valid_i,
     input  cm_loc_entry_t replay_index_i,
     input  cm_loc_op_t    replay_op_i,
@@ -162,7 +164,7 @@ module cm_locator_lookup
     s0_op = request_op_i;
     s0_replay = 1'b0;
     if (s0_open) begin
-      if (parity_valid_i && slot_free_i && !parity_busy) begin
+      if (parity_valid_i && slot_free_i && parity_hold_free_i && !parity_busy) begin
         parity_take_o = 1'b1;
         s0_op = parity_op_i;
       end else if (replay_valid_i) begin
@@ -276,8 +278,12 @@ module cm_locator_lookup
 
   always_comb begin
     if (s1_op_q.kind == LOC_OP_PARITY) begin
-      if (!s1_entry_valid || s1_entry_error || s1_transient) begin
+      // A report for a line that is being filled waits for the end of that transient state,
+      // then evicts the way. A line already under parity eviction needs nothing more.
+      if (!s1_entry_valid || s1_entry_error || (s1_transient && s1_wait.kind == WAIT_PARITY)) begin
         s1_result = RESULT_DROP;
+      end else if (s1_transient) begin
+        s1_result = RESULT_WAIT;
       end else begin
         s1_result = RESULT_EVICT;
       end
@@ -385,7 +391,10 @@ module cm_locator_lookup
     ack_hdr_o.last = 1'b1;
   end
 
+  logic parity_hold;
+
   always_comb begin
+    parity_hold = 1'b0;
     cmd_valid_o = 1'b0;
     ack_valid_o = 1'b0;
     s2_alloc = 1'b0;
@@ -430,8 +439,12 @@ module cm_locator_lookup
           end
           RESULT_WAIT: begin
             s2_done = 1'b1;
-            conflict_enqueue_o = !s2_replay_q;
-            conflict_stay_o = s2_replay_q;
+            if (s2_op_q.kind == LOC_OP_PARITY) begin
+              parity_hold = 1'b1;
+            end else begin
+              conflict_enqueue_o = !s2_replay_q;
+              conflict_stay_o = s2_replay_q;
+            end
           end
           default: begin
             s2_done = 1'b1;
@@ -441,6 +454,7 @@ module cm_locator_lookup
     end
   end
 
+  assign parity_hold_o = parity_hold;
   assign mshr_alloc_o = s2_alloc;
   assign mshr_alloc_op_o = s2_op_q;
   assign conflict_op_o = s2_op_q;
@@ -457,6 +471,9 @@ module cm_locator_lookup
   `CM_ASSERT(lookup_slot_free_at_start, slot_start_o |-> slot_free_i)
   `CM_ASSERT_HANDSHAKE(lookup_cmd, cmd_valid_o, cmd_ready_i, cmd_hdr_o)
   `CM_ASSERT_HANDSHAKE(lookup_ack, ack_valid_o, ack_ready_i, ack_hdr_o)
+  `CM_ASSERT(lookup_parity_not_queued,
+             (conflict_enqueue_o || conflict_stay_o) |-> s2_op_q.kind == LOC_OP_REQUEST)
+  `CM_COVER(lookup_parity_held, parity_hold_o)
   `CM_COVER(lookup_copy_parity_error, parity_fatal_valid_o)
   `CM_COVER(lookup_forward, s2_done && s2_result_q == RESULT_FORWARD && !s2_join)
   `CM_COVER(lookup_miss_queued, s2_done && s2_result_q == RESULT_MISS && !s2_alloc)

@@ -4,8 +4,10 @@ module cm_locator_parity
   import cm_pkg::*;
   import cm_locator_pkg::*;
 #(
+    parameter  int unsigned NUM_CORES    = 8,
     parameter  int unsigned NUM_BANKSETS = 4,
     parameter  int unsigned BANK_KB      = 256,
+    parameter  int unsigned NUM_MSHRS    = 16,
     localparam int unsigned SET_W        = set_w(BANK_KB)
 ) (
     input logic clk_i,
@@ -21,6 +23,16 @@ module cm_locator_parity
     output logic       op_valid_o,
     output cm_loc_op_t op_o,
     input  logic       op_take_i,
+
+    // reports held until the transient state of their line ends
+    output logic                         hold_free_o,
+    input  logic                         hold_i,
+    input  cm_loc_op_t                   hold_op_i,
+    input  cm_loc_wait_t                 hold_wait_i,
+    input  logic         [NUM_MSHRS-1:0] mshr_valid_i,
+    input  logic         [NUM_MSHRS-1:0] mshr_victim_active_i,
+    input  logic         [NUM_MSHRS-1:0] mshr_free_event_i,
+    input  logic         [NUM_MSHRS-1:0] victim_end_event_i,
 
     // eviction slots
     output logic                            slot_free_o,
@@ -56,8 +68,11 @@ module cm_locator_parity
   cm_way_t      way_q        [PARITY_SLOTS];
   cm_loc_slot_t done_slot;
 
-  // A report that finds the queue full is dropped. The bank reports the way again on its next
-  // access, because the flipped tag stays until the way is evicted.
+  // One entry for every bank and hub sub-bank, each of which sends one report at a time. A bank
+  // reports again a way that it has reported before only after reporting another way, so a
+  // report dropped on a full queue is lost only in that pattern.
+  localparam int unsigned REPORT_DEPTH = loc_targets(NUM_CORES);
+
   always_comb begin
     report_op = '0;
     report_op.kind = LOC_OP_PARITY;
@@ -66,22 +81,112 @@ module cm_locator_parity
     report_op.way = report_way_i;
   end
 
+  logic       queue_valid;
+  cm_loc_op_t queue_op;
+  logic       queue_take;
+
   cm_fifo #(
       .T    (cm_loc_op_t),
-      .DEPTH(PARITY_QUEUE_DEPTH)
+      .DEPTH(REPORT_DEPTH)
   ) u_report_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (report_i),
       .in_ready_o (report_ready),
       .in_data_i  (report_op),
-      .out_valid_o(op_valid_o),
-      .out_ready_i(op_take_i),
-      .out_data_o (op_o),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_take),
+      .out_data_o (queue_op),
       /* verilator lint_off PINCONNECTEMPTY */
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // held reports
+  localparam int unsigned MSHR_INDEX_W = $clog2(NUM_MSHRS);
+
+  typedef logic [MSHR_INDEX_W-1:0] mshr_index_t;
+  typedef logic [PARITY_HOLDS-1:0] hold_mask_t;
+
+  hold_mask_t   held_q;
+  hold_mask_t   held_d;
+  hold_mask_t   waiting_q;
+  hold_mask_t   waiting_d;
+  hold_mask_t   wait_over;
+  cm_loc_op_t   held_op_q  [PARITY_HOLDS];
+  cm_loc_wait_t held_wait_q[PARITY_HOLDS];
+  logic         held_ready;
+  cm_loc_slot_t held_index;
+  cm_loc_slot_t hold_index;
+
+  always_comb begin
+    for (int unsigned hold = 0; hold < PARITY_HOLDS; hold++) begin
+      case (held_wait_q[hold].kind)
+        WAIT_MSHR_LINE: begin
+          wait_over[hold] = !mshr_valid_i[mshr_index_t'(held_wait_q[hold].index)] ||
+                            mshr_free_event_i[mshr_index_t'(held_wait_q[hold].index)];
+        end
+        WAIT_MSHR_VICTIM: begin
+          wait_over[hold] = !mshr_victim_active_i[mshr_index_t'(held_wait_q[hold].index)] ||
+                            victim_end_event_i[mshr_index_t'(held_wait_q[hold].index)];
+        end
+        default: begin
+          wait_over[hold] = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    held_ready  = 1'b0;
+    held_index  = '0;
+    hold_free_o = 1'b0;
+    hold_index  = '0;
+    for (int unsigned hold = PARITY_HOLDS; hold > 0; hold--) begin
+      if (held_q[hold-1] && !waiting_q[hold-1]) begin
+        held_ready = 1'b1;
+        held_index = cm_loc_slot_t'(hold - 1);
+      end
+      if (!held_q[hold-1]) begin
+        hold_free_o = 1'b1;
+        hold_index  = cm_loc_slot_t'(hold - 1);
+      end
+    end
+  end
+
+  // a report whose wait is over goes ahead of new reports
+  assign op_valid_o = held_ready || queue_valid;
+  assign op_o = held_ready ? held_op_q[held_index] : queue_op;
+  assign queue_take = op_take_i && !held_ready;
+
+  always_comb begin
+    held_d = held_q;
+    waiting_d = waiting_q & ~wait_over;
+    if (op_take_i && held_ready) begin
+      held_d[held_index] = 1'b0;
+    end
+    if (hold_i) begin
+      held_d[hold_index] = 1'b1;
+      waiting_d[hold_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      waiting_q <= '0;
+    end else begin
+      held_q <= held_d;
+      waiting_q <= waiting_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_i) begin
+      held_op_q[hold_index]   <= hold_op_i;
+      held_wait_q[hold_index] <= hold_wait_i;
+    end
+  end
 
   // slots
   always_comb begin
@@ -144,6 +249,10 @@ module cm_locator_parity
   `CM_ASSERT_ONEHOT0(parity_done_one_slot, done_match)
   `CM_ASSERT(parity_done_matches, done_i |-> (done_match != '0))
   `CM_COVER(parity_report_dropped, report_i && !report_ready)
+  `CM_ASSERT_NEVER(parity_hold_without_room, hold_i && !hold_free_o)
+  `CM_ASSERT(parity_hold_waits_for_miss,
+             hold_i |-> hold_wait_i.kind inside {WAIT_MSHR_LINE, WAIT_MSHR_VICTIM})
+  `CM_COVER(parity_held_report_evicts, op_take_i && held_ready)
 
   for (genvar slot = 0; slot < PARITY_SLOTS; slot++) begin : g_slot_checks
     for (genvar other = slot + 1; other < PARITY_SLOTS; other++) begin : g_pair

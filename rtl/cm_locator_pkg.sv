@@ -5,14 +5,15 @@ package cm_locator_pkg;
   // conflict queue, parity reports and parity evictions
   localparam int unsigned CONFLICT_DEPTH = 16;
   localparam int unsigned CONFLICT_W = $clog2(CONFLICT_DEPTH);
-  localparam int unsigned PARITY_QUEUE_DEPTH = 2;
   localparam int unsigned PARITY_SLOTS = 2;
   localparam int unsigned PARITY_SLOT_W = $clog2(PARITY_SLOTS);
+  localparam int unsigned PARITY_HOLDS = PARITY_SLOTS;
 
   // one pool per yard bank and hub sub-bank
   localparam int unsigned MAX_TARGETS = MAX_CORES + HUB_SUBBANKS;
   localparam int unsigned TARGET_W = $clog2(MAX_TARGETS);
   localparam int unsigned WB_RETURN_MAX = 4;
+  localparam int unsigned PARITY_WB_RESERVE = 1;
 
   // write-back share, at most the whole buffer
   localparam int unsigned WB_SHARE_FULL = WB_BUFFER_DEPTH;
