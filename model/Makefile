@@ -68,10 +68,11 @@ maint_lock_SET := $(maint_SET) FIX_MAINT_LOCK=false
 maint_fence_SET := $(maint_SET) FIX_MAINT_FENCE=false
 maint_owner_SET := $(maint_SET) FIX_MAINT_OWNER=false
 maint_wait_SET := $(maint_victim_SET) FIX_MAINT_WAIT=false
+sharer_unique_SET := $(coherence_SET) FIX_SHARER_UNIQUE=false
 
 COUNTEREXAMPLES := fill_id victim_fence parity_fence inv_ordered wb_credit migration_fence \
   release park pulled_data parity_wait wb_reserve victim_nack maint_lock maint_fence \
-  maint_owner maint_wait
+  maint_owner maint_wait sharer_unique
 
 # pipeline model runs
 PIPELINE_COVER_TAGS := bank locator

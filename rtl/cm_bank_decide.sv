@@ -378,6 +378,7 @@ module cm_bank_decide
             if (candidates == '0) begin
               // set aside, because the command that frees a way may be queued behind it
               entry.state  = ENTRY_PARK;
+              entry.step   = STEP_REQUEST;
               entry.pinned = 1'b0;
               open_entry   = 1'b1;
             end else begin
@@ -417,12 +418,14 @@ module cm_bank_decide
               open_entry = 1'b1;
               attach_o = 1'b1;
             end else begin
-              // the sharer vector cannot be trusted, so every core is invalidated in order
+              // fence the near probers, then invalidate every core in order because the sharer
+              // vector cannot be trusted
               entry.state = ENTRY_SNOOP;
               entry.step = STEP_WRITEBACK;
               entry.pinned = 1'b1;
               open_entry = 1'b1;
               job_start_o = 1'b1;
+              job_o.fence = fence_targets;
               job_o.ordered = ALL_CORES;
               action_o.core_push = 1'b1;
               action_o.core_hdr.op = OP_INV_ORDERED;
@@ -778,7 +781,10 @@ module cm_bank_decide
   logic        granting_unique;
   logic        choosing_victim;
   logic        migration_release;
+  logic        departure;
 
+  assign departure = job_start_o && pass_i.step == STEP_REQUEST &&
+      (request.op == OP_ALLOCATE || request.op == OP_PARITY_EVICT);
   assign written_state = action_o.dir_row[action_o.way].state;
   assign written_sharers = action_o.dir_row[action_o.way].sharers;
   assign owner_written = action_o.valid && action_o.dir_write && mesi_owned(written_state);
@@ -792,6 +798,7 @@ module cm_bank_decide
       (request.op == OP_INSTALL || request.op == OP_RELEASE || request.op == OP_UNLOCK);
 
   `CM_ASSERT(decide_fence_targets, fence_targets != '0)
+  `CM_ASSERT(decide_departure_fenced, departure |-> job_o.fence == fence_targets)
   `CM_ASSERT(decide_one_copy_per_set, pass_i.valid |-> $onehot0(tag_match))
   `CM_ASSERT(decide_single_owner, owner_written |-> $onehot(written_sharers))
   `CM_ASSERT(decide_no_m_with_sharers, m_granted |-> written_sharers == self)
@@ -803,6 +810,7 @@ module cm_bank_decide
   `CM_ASSERT(decide_release_from_queue, migration_release |-> from_queue && accept_o)
   `CM_ASSERT_NEVER(decide_lock_unlocked_line,
                    lock_o && (locked_i[lock_way_o] || busy_i[lock_way_o]))
+  `CM_COVER(decide_allocate_parked, allocating && accept_o && candidates == '0)
   `CM_ASSERT(decide_allocate_absent, allocating |-> hit == '0)
   `CM_ASSERT(decide_grant_no_survivor, granting_unique |-> survivors == '0)
   `CM_ASSERT_NEVER(decide_reject_from_table, reject_o && !from_queue)

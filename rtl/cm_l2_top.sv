@@ -222,7 +222,7 @@ module cm_l2_top
   cm_config_t                                      config_out;
   logic                    [MAX_BANKSETS-1:0]      migration_drop;
 
-  cm_bank_pkg::cm_inject_t                         inject                [NUM_BANKSETS] [BANKS];
+  cm_inject_t                            inject                [NUM_BANKSETS] [BANKS];
 
   // core port adapters
   for (genvar core = 0; core < MAX_CORES; core++) begin : g_core

@@ -15,6 +15,7 @@ package tb_tests_pkg;
   `include "tb_test_conflicts.svh"
   `include "tb_test_review.svh"
   `include "tb_test_models.svh"
+  `include "tb_test_hang.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -181,6 +182,14 @@ package tb_tests_pkg;
       end
       "model_mshr_ahead": begin
         tb_test_model_mshr_ahead selected = new(env);
+        test = selected;
+      end
+      "sharer_read_unique": begin
+        tb_test_sharer_read_unique selected = new(env);
+        test = selected;
+      end
+      "parity_fill": begin
+        tb_test_parity_fill selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));
