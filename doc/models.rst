@@ -278,6 +278,9 @@ miss ahead, nor the line in the table, nor a victim eviction of the line.
      - 26,312
      - 21 s
 
+Both rows come from single runs of the present rules, compiled with ``-O2`` outside the make
+target, with every cover of the unit hit.
+
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
 
