@@ -1,11 +1,12 @@
 SHELL := bash
+.DEFAULT_GOAL := all
 .SHELLFLAGS := -eu -o pipefail -c
 
 BUILD ?= $(CURDIR)/build
 TOP ?= cm_l2_top
 RTL_F ?= rtl/cm_l2.f
 SEEDS ?= 1 2
-TEST_TIMEOUT ?= 120
+TEST_TIMEOUT ?= 3600
 UNITS ?=
 
 CONFIGS := default small
@@ -15,13 +16,47 @@ PARAMS_small := NUM_CORES=4 NUM_BANKSETS=2 BANK_KB=32 NUM_MSHRS=16
 MACRO_MODELS := $(sort $(wildcard dv/models/*.sv))
 SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
-# unit tests from dv/unit/*/tb.f, top-level tests and extra configurations from dv/tests.list
-TESTS ?= $(shell scripts/sim.sh list)
-
 export BUILD_DIR := $(BUILD)
 export TEST_TIMEOUT
+export CCACHE_DIR ?= $(BUILD)/ccache
+export LIST ?= tests
 
-.PHONY: all lint test elab model format format-check mutants clean test-runs
+# top-level tests from dv/tests.list (dv/regress.list with LIST=regress) and unit tests from
+# dv/unit/*/tb.f, one word per test as name=key=seed,seed
+comma := ,
+PLAN := $(shell LIST=$(LIST) SEEDS="$(SEEDS)" scripts/sim.sh plan)
+plan_name = $(word 1,$(subst =, ,$(1)))
+plan_key = $(word 2,$(subst =, ,$(1)))
+plan_seeds = $(subst $(comma), ,$(word 3,$(subst =, ,$(1))))
+seeds_of = $(call plan_seeds,$(filter $(1)=%,$(PLAN)))
+TESTS ?= $(foreach entry,$(PLAN),$(call plan_name,$(entry)))
+RUNS_OF = $(foreach test,$(1),$(addprefix run.$(test).,$(call seeds_of,$(test))))
+
+# tests with the same file list, top and build options share one build
+define build_rule
+.PHONY: build.$(1)
+build.$(1):
+	+@scripts/sim.sh build $(1)
+endef
+
+define run_rule
+.PHONY: run.$(1).$(3)
+run.$(1).$(3): build.$(2)
+	@scripts/sim.sh run $(1) $(3)
+endef
+
+define mutant_rule
+.PHONY: mutant.$(1)
+mutant.$(1): $(addprefix run.$(2).,$(3))
+	+@scripts/mutants_run.sh run $(1) $(3)
+endef
+
+$(foreach key,$(sort $(foreach entry,$(PLAN),$(call plan_key,$(entry)))),\
+  $(eval $(call build_rule,$(key))))
+$(foreach entry,$(PLAN),$(foreach seed,$(call plan_seeds,$(entry)),\
+  $(eval $(call run_rule,$(call plan_name,$(entry)),$(call plan_key,$(entry)),$(seed)))))
+
+.PHONY: all lint test elab regress model format format-check mutants clean synth pnr
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
 all: lint test elab
@@ -49,40 +84,95 @@ $(addprefix elab-,$(CONFIGS)): elab-%: check-top
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab-$*.il; then \
 	  echo "error: nets above are undriven or assigned X ($*)"; exit 1; fi
 
-test:
-	rm -rf $(BUILD)/results
-	$(MAKE) --no-print-directory test-runs
-	scripts/sim.sh summary
+# every run waits only for its own build, and builds and runs share the job server
+test: $(call RUNS_OF,$(TESTS))
+	@TESTS="$(TESTS)" scripts/sim.sh summary
 
-# tests that share a file list, top and build options share one build
-KEY_OF = $(shell scripts/sim.sh key $(1))
-SEEDS_OF = $(shell SEEDS="$(SEEDS)" scripts/sim.sh seeds $(1))
-TEST_KEYS := $(foreach test,$(TESTS),$(test):$(call KEY_OF,$(test)))
-RUN_TARGETS :=
+# long random runs of dv/regress.list, outside CI
+regress:
+	$(MAKE) --no-print-directory LIST=regress test
 
-define build_rule
-.PHONY: build.$(1)
-build.$(1):
-	@scripts/sim.sh build $(1)
-endef
+# each mutant waits for the unmutated run of its test and reuses that build's compiled objects
+MUTANT_PLAN := $(shell scripts/mutants_run.sh plan $(UNITS))
+MUTANT_IDS := $(foreach entry,$(MUTANT_PLAN),$(call plan_name,$(entry)))
+mutants: $(addprefix mutant.,$(MUTANT_IDS))
+	@scripts/mutants_run.sh summary $(MUTANT_IDS)
 
-define run_rules
-RUN_TARGETS += $(foreach seed,$(call SEEDS_OF,$(1)),run.$(1).$(seed))
-.PHONY: $(foreach seed,$(call SEEDS_OF,$(1)),run.$(1).$(seed))
-$(foreach seed,$(call SEEDS_OF,$(1)),run.$(1).$(seed)): run.$(1).%: build.$(2)
-	@scripts/sim.sh run $(1) $$*
-endef
-
-PAIR_TEST = $(word 1,$(subst :, ,$(1)))
-PAIR_KEY = $(word 2,$(subst :, ,$(1)))
-BUILD_KEYS := $(sort $(foreach pair,$(TEST_KEYS),$(call PAIR_KEY,$(pair))))
-$(foreach key,$(BUILD_KEYS),$(eval $(call build_rule,$(key))))
-$(foreach pair,$(TEST_KEYS),$(eval $(call run_rules,$(call PAIR_TEST,$(pair)),$(call PAIR_KEY,$(pair)))))
-
-test-runs: $(RUN_TARGETS)
+mutant_test = $(word 2,$(subst =, ,$(1)))
+mutant_seed = $(firstword $(MUTANT_SEED) $(call seeds_of,$(call mutant_test,$(1))))
+$(foreach entry,$(MUTANT_PLAN),$(eval $(call mutant_rule,$(call plan_name,$(entry)),$(call \
+  mutant_test,$(entry)),$(call mutant_seed,$(entry)))))
 
 model:
 	$(MAKE) -C model
+
+# synthesis and timing of every distinct unit of the default build, ASAP7 slow corner
+SYN_DIR := $(BUILD)/synth
+SYN_LIB_DIR := $(SYN_DIR)/lib
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELL_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120
+ASAP7_MACRO_LIBS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeram_256x128 \
+  fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+
+SYN_UNITS := hub_subbank hub_switch bank_yard locator mem_if core_port edge_node maint \
+  mesh_endpoint router_center router_corner router_edge
+# a unit is its top module and its parameters, given as NAME=VALUE or as the name of a build
+# parameter that takes its value from the build
+SYN_core_port := cm_core_port NUM_CORES NUM_BANKSETS BANK_KB
+SYN_router_edge := cm_router NUM_LOCAL=1 LOCAL_BYPASS=0
+SYN_router_center := cm_router NUM_LOCAL=2 LOCAL_BYPASS=1
+SYN_router_corner := cm_router NUM_LOCAL=2 LOCAL_BYPASS=0
+SYN_edge_node := cm_edge_node NUM_CORES NUM_BANKSETS
+SYN_mesh_endpoint := cm_mesh_endpoint NUM_CORES NUM_BANKSETS
+SYN_hub_switch := cm_hub_switch NUM_CORES NUM_BANKSETS BANK_KB
+SYN_bank_yard := cm_bank NUM_CORES NUM_BANKSETS BANK_KB HUB=0
+SYN_hub_subbank := cm_bank_subbank NUM_CORES NUM_BANKSETS BANK_KB HUB=1
+SYN_locator := cm_locator NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
+SYN_mem_if := cm_mem_if NUM_CORES NUM_BANKSETS BANK_KB PORT=0
+SYN_maint := cm_maint NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
+
+UNIT_TOP = $(word 1,$(SYN_$(1)))
+UNIT_PARAMS = $(foreach word,$(wordlist 2,99,$(SYN_$(1))),\
+  $(if $(findstring =,$(word)),$(word),$(filter $(word)=%,$(PARAMS_$(2)))))
+
+.PRECIOUS: $(SYN_DIR)/%.v
+
+synth: $(SYN_UNITS:%=$(SYN_DIR)/%.summary)
+	syn/report.sh $(SYN_DIR) $(SYN_UNITS) > $(SYN_DIR)/report.txt
+	cat $(SYN_DIR)/report.txt
+
+$(SYN_LIB_DIR)/.done:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYN_LIB_DIR)
+	for lib in $(ASAP7_CELL_LIBS); do \
+	  gunzip -c $(ASAP7_LIB)/asap7sc7p5t_$$lib.lib.gz > $(SYN_LIB_DIR)/asap7sc7p5t_$$lib.lib; done
+	cp $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_MACRO_LIBS:%=$(ASAP7_LIB)/%.lib) \
+	  $(SYN_LIB_DIR)/
+	touch $@
+
+$(SYN_DIR)/%.v: $(SYN_LIB_DIR)/.done $(SV_FILES) syn/synth.tcl
+	rm -f $@
+	SYN_TOP=$(call UNIT_TOP,$*) SYN_PARAMS="$(addprefix -G ,$(call UNIT_PARAMS,$*,default))" \
+	  SYN_OUT=$(SYN_DIR)/$* LIB_DIR=$(SYN_LIB_DIR) RTL_F=$(RTL_F) MACRO_MODELS="$(MACRO_MODELS)" \
+	  TMPDIR=/tmp yosys -q -l $(SYN_DIR)/$*.yosys.log -c syn/synth.tcl > /dev/null
+
+$(SYN_DIR)/%.summary: $(SYN_DIR)/%.v syn/sta.tcl syn/cm_l2.sdc
+	rm -f $@
+	SYN_UNIT=$* SYN_TOP=$(call UNIT_TOP,$*) SYN_OUT=$(SYN_DIR)/$* LIB_DIR=$(SYN_LIB_DIR) \
+	  SDC=syn/cm_l2.sdc sta -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*.sta.log 2>&1 || \
+	  { tail -5 $(SYN_DIR)/$*.sta.log; exit 1; }
+	test -s $@
+
+# one unit of the small build through the OpenROAD flow, two threads
+PNR_UNIT ?= mesh_endpoint
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD)/pnr \
+	  NUM_CORES=2 PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(call UNIT_TOP,$(PNR_UNIT)) \
+	  PNR_PARAMS="$(subst =, ,$(call UNIT_PARAMS,$(PNR_UNIT),small))"
 
 format:
 	verible-verilog-format --inplace $(SV_FILES)
@@ -91,9 +181,6 @@ format-check:
 	@status=0; for file in $(SV_FILES); do \
 	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "needs format: $$file"; status=1; }; \
 	done; exit $$status
-
-mutants:
-	scripts/mutants_run.sh $(UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -16,11 +16,21 @@ Features not built
    * - Feature
      - State
    * - Migration
-     - The migration engine, the banks' Lock, LockVictim, Install, Release and Unlock handling,
-       migration candidates and the rate limiter are not built. Lines stay in their static bank.
-       The banks assert that no migration command arrives. The migration payoff target (at least
-       20% lower average latency for the apache-shaped workload, and the ocean-shaped comparison
-       with Equation 1) cannot be measured yet.
+     - The migration engine (candidate queue of four, token bucket, four slots with two line
+       buffers each), the locator's side (starts looked up in order with requests, refusal,
+       Lock and LockVictim, cancellation by a demand request or a victim report, commit with both
+       table entries rewritten in one cycle, Unlock after cancellation or Nack) and the banks'
+       side (candidates, Lock, LockVictim, lock data, Nack, Install, Release, Unlock) are built
+       and wired into the top level. A maintenance operation does not cancel a migration, because
+       the maintenance engine is not built, and a tag parity report for a migrating line is
+       dropped like one for any other transient line. The migration payoff target (at least 20%
+       lower average latency for the apache-shaped workload, and the ocean-shaped comparison with
+       Equation 1) cannot be measured yet.
+   * - Migration tests
+     - The engine has a unit testbench (``migration``) and the banks' side is tested in the bank
+       unit testbench. The locator's unit testbench does not drive migration starts, and no
+       top-level migration test exists yet, so the locator's migration logic has been linted and
+       elaborated but not simulated.
    * - Maintenance operations
      - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
        in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set
@@ -29,8 +39,13 @@ Features not built
    * - ``make coverage``, ``make formal``, ``make synth``, ``make pnr``
      - Not yet written. No coverage figure, SymbiYosys proof, synthesis or layout result exists.
    * - Mutant table
-     - 26 of the 30 rows are drawn (infrastructure, memory interface, maintenance, locator, bank
-       and mesh). The rows of the core port adapter are not drawn yet.
+     - The 30 rows are drawn, 15 of them in control logic. Rows 25 and 31 left the table because
+       their faults do not build, and row 32 replaced row 31. The four rows of the core port
+       adapter (28, 29, 30 and 32) run against ``states_small``, because the adapter has no unit
+       testbench, and have not been run yet. Row 32 was drawn while the draw script turned the
+       operator ``&`` into the matched text, so its new line differs from the old one only in
+       spaces. It cannot be killed and is an equivalent mutant, so it takes one of the two
+       waivers, listed with its reason in ``dv/mutants_waived.txt``.
 
 Targets not met
 ---------------
@@ -54,8 +69,21 @@ Targets not met
 
 The memory interface alone reaches 93% read data occupancy with a fixed 50-cycle memory
 (``make test``, unit test ``mem_if``), so the shortfall lies upstream of it: the adapters, the
-locators and the fill path. A hub sub-bank answers a data hit with two flits on one response port,
-so after its four-entry response queue fills it sustains one data hit every two cycles.
+locators and the fill path. With 16 miss-status registers per locator and two locators per memory
+port, 85% needs a register lifetime of at most about 75 cycles from allocation to reuse. The test
+``bandwidth`` now keeps the L1s full, so that every miss also carries an Evict or a WriteBack, and
+prints the lifetime split into allocation to Allocate issue, the trip to the memory interface, AR
+issue, the memory, the last R beat to FillSent, FillSent to the release (with the part spent
+waiting for VictimDone) and the reuse by a waiting miss. This version of the test has not been run
+yet, so the figures above are those of the earlier test with L1s that never evict.
+
+A sub-bank used to issue a pass only when its output queues had room for the pass and for the
+three passes behind the tag read, without counting a message leaving in the same cycle. A stream
+of one-flit hits then issued at most four passes in five cycles, which matches the 0.81 measured.
+The issue rule now counts a message that leaves in the issue cycle as gone (Architecture chapter,
+Bank controller). The test ``hub_throughput`` also checks that data hits keep the response link
+busy, at two beats per hit. Neither the new rule nor the new check has been run at the top level
+yet, so the figures above are from before the change.
 
 Failing tests
 -------------
@@ -70,7 +98,16 @@ Failing tests
      - The targets above are missed.
    * - ``maintenance``
      - The maintenance engine is not built.
-   * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``, ``counters``
+   * - ``model_victim_fence``, ``model_parity_fence``, ``model_migration_fence``,
+       ``model_release``, ``model_park``
+     - Migration is not built yet. Each test first waits for a line to move into a yard by the
+       migration policy and fails when it never does.
+   * - ``set_conflict``, ``set_conflict_small``, ``set_conflict_three``, ``set_conflict_quad``
+     - In the small build (seed 1) a ReadUnique of core 2 stays unanswered after core 3's
+       WriteBack of the same line meets an Invalidate in a set with more lines than ways. The
+       cause is not found yet and may be the hang of the random runs below.
+   * - ``random_*``, ``regress_random_*``, ``reset_traffic``, ``reset_traffic_small``,
+       ``reset_traffic_quad``, ``counters``
      - Under long random traffic with backpressure a request can stay unanswered until the
        watchdog fires (seen for a ReadShared and a ReadUnique in the small build). The cause is
        not found yet.
@@ -84,6 +121,30 @@ Weaknesses found by reading
 
    * - Case
      - Reason
+   * - First upstream beat in the acceptance cycle
+     - The Interface chapter allows the first WriteBack or snoop data beat in the cycle in which
+       its request or snoop answer is accepted. The L1 agents drive every output from their state
+       at the last clock edge, so they send it one cycle later at the earliest, and the
+       same-cycle case is not exercised.
+   * - Ordered Invalidate against a dataless Upgrade
+     - A tag parity error can only be injected when a line is installed, and the first lookup of
+       the line finds it, so at the top level no core can hold the line in S and send an Upgrade
+       when the parity eviction's Invalidate is sent. ``model_inv_ordered`` covers the other
+       requests that can meet that Invalidate.
+   * - Cover points not observable at the ports
+     - The locator's parity-eviction, maintenance and migrating states, its conflict queue and
+       its credit pools have no cover point, because the ports cannot tell them apart.
+   * - Random runs with migration enabled
+     - Migration is enabled at reset and in every random run without ``+migration=0``, but the
+       migration engine is not built, so these runs exercise nothing of migration yet.
+   * - Uncorrectable errors in random runs
+     - Random runs inject correctable data errors and tag parity errors only. An L1 may keep a
+       clean S copy of a line whose L2 copy a Downgrade's data write has just poisoned, which the
+       reference model cannot tell from a stale copy.
+   * - Clean line with an injected uncorrectable error
+     - The specification does not say whether a clean line whose L2 copy was poisoned by an
+       uncorrectable error is written back when it is evicted. The reference model accepts a
+       clean refill with the memory value or a poisoned refill after a write-back.
    * - Tag parity report for a transient line
      - The locator drops an OP_PARITY_ERR whose line is transient or whose table entry is invalid,
        expecting the bank to report again, but the bank remembers a reported way and does not
@@ -102,3 +163,23 @@ Weaknesses found by reading
        departure. The locator takes a credit for each parity eviction but reserves none, and the
        bank sends no fence on a parity eviction. The bank arbiter's table-full check and the
        locator's table-write bypasses have not been compared with the model's rules.
+   * - FillSent three cycles after the last R beat
+     - The memory interface hands the line to its fill sender in the cycle of the second R beat,
+       the mesh accepts the two flits in the next two cycles, and FillSent leaves in the cycle
+       after the second flit. The bandwidth budget of the Architecture chapter (Memory bandwidth)
+       allows two cycles. Sending the first flit from the first beat would save a cycle but holds
+       a virtual channel across a gap in R, and FillSent at the first flit changes the protocol,
+       so neither is done.
+   * - CI time not measured end to end
+     - ``.ci/run`` was restructured to share one job server, group the C++ of each build and
+       compile through ccache, but neither an 8-core run nor a two-core run (``taskset -c 0,1``)
+       finished on the 8-core machine used, which other work kept at a load average near 20. The
+       two-core run was ended by a signal from outside the flow after the front ends of the
+       default and ``alias_three`` builds (459 s and 310 s). The targets of under 30 minutes on 8 cores and under 100 minutes on two
+       cores are therefore not shown.
+   * - Build options not compared
+     - The cost of ``-fno-inline`` and ``--output-split-cfuncs 500`` in the build of ``tb_top``
+       and the run-time effect of ``-O1`` against ``-Os`` were not measured in full, because the
+       comparison builds were stopped to keep the machine within its memory. A compile of
+       single files shows ``-O1`` about 15% cheaper than ``-Os`` beyond the fixed cost of the
+       precompiled header.

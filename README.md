@@ -47,10 +47,13 @@ The flow needs Verilator 5.052, slang, Yosys with `read_slang` and Verible on th
 make. The protocol models need rumur (Debian package `rumur`).
 
 ```
-make lint test elab
+make -j$(nproc) lint test elab
 ```
 
-This is the test command that CI runs (through `.ci/run`).
+This is the test command. CI (`.ci/run`) runs it together with `mutants` in one make, so that
+every build, test run and mutant shares one job server sized from `nproc`. Tests that share a
+build configuration share one Verilator build, and the C++ is compiled through ccache when it is
+installed, so a mutant recompiles only its own module.
 
 | target | what it runs |
 |---|---|
@@ -58,7 +61,8 @@ This is the test command that CI runs (through `.ci/run`).
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi protocol models in `model/` |
-| `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv` against their tests |
+| `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
+| `make regress` | the long random runs of `dv/regress.list`, outside CI |
 | `make format` | Verible formatting of `rtl/` and `dv/` |
 
 | build | NUM_CORES | NUM_BANKSETS | BANK_KB | NUM_MSHRS |
@@ -75,11 +79,29 @@ Results are listed with the target that measured them.
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 293 cycles | at most 600 | `make test`, test `bounded_wait` |
-| AXI read data occupancy, all cores streaming misses, 50-cycle memory (default build) | 69.6% and 69.2% | at least 85% (missed) | `make test`, test `bandwidth` |
+| AXI read data occupancy, all cores streaming misses, 50-cycle memory (default build) | 69.6% and 69.2%, with L1s that never evict | at least 85% (missed) | `make test`, test `bandwidth` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
-| back-to-back Evict hits to one hub sub-bank | 0.81 per cycle | 1 per cycle (missed) | `make test`, test `hub_throughput` |
+| back-to-back Evict hits to one hub sub-bank | 0.81 per cycle, before the change of the issue rule | 1 per cycle (missed) | `make test`, test `hub_throughput` |
 
 Migration is not built yet, so the migration payoff target is not measured.
+
+## Build and simulation speed
+
+The figures below were taken on an 8-core machine that other work kept at a load average of about
+20, so wall times are several times those of an idle machine. CPU times are less affected.
+
+| result | measured | measured by |
+|---|---|---|
+| Verilator front end of `tb_top`, default build | 459 s wall | `.ci/run` on two cores (`taskset -c 0,1`), build of `smoke` |
+| Verilator front end of `tb_top`, build of `alias_three` | 310 s wall | `.ci/run` on two cores, build of `alias_three` |
+| Verilator front end of `tb_top`, build of `regs_small` | 94 s CPU, 1.5 GiB | the front end of `scripts/sim.sh build` alone |
+| C++ compile of one model file, fixed cost of loading the 115 MB precompiled header | 1.1 to 1.3 s CPU | single files of the build of `regs_small`, at `-O0`, `-O1`, `-Os` and `-O2` |
+| simulation speed, default build, `-Os` | 237 cycles per CPU second | test binary run as `scripts/sim.sh run` runs it, `+TEST=random +cycles=3000 +shared=8 +private=16 +conflict=0`, seed 1 (20,288 cycles) |
+| simulation speed, build of `regs_small`, `-Os` | 804 cycles per CPU second | the same run in that build (20,981 cycles) |
+
+A profile of the `random` run in the build of `regs_small` puts 46% of the time in the design's
+sequential logic, 21% in its combinational logic, 10% in Verilator's assertion enable checks and 8%
+in sampling for concurrent assertions. The testbench classes take under 2%.
 
 ## Status
 
