@@ -139,8 +139,8 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - one line, static in the hub
      - no migration, no parity error, unbounded requests
      - miss
-     - 500,665 (previous)
-     - 43 s (previous)
+     - 500,665
+     - 59 s
    * - lines
      - two lines, one static in each bank
      - three requests, cores 0 and 1 with two open requests
@@ -215,7 +215,8 @@ verifier ran for more than 35 minutes (it needs about 4 minutes of processor tim
 machine, measured with ``-ftime-report``). No time for the whole target is therefore given. Rows
 marked (previous) were measured with the previous version of the model, which differs from the
 present one only in migration and maintenance rules that these runs do not enable, and were not
-run again. The slots and maint_victim rows come from single runs of the present rules, compiled
+run again. The coherence row was checked with the present rules, from the verifier that the target
+compiled (500,665 states, as with the previous model). The slots and maint_victim rows come from single runs of the present rules, compiled
 with ``-O0`` to save compilation time, so their check times are not those of the target. The
 maint run was checked by hand with two maintenance operations (463,930 states, no error, every
 cover hit), a superset of the one operation that the target allows. The migration, swap, victim,
