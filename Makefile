@@ -116,7 +116,7 @@ ASAP7_MACRO_LIBS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_2
   fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeram_256x128 \
   fakeram_256x64 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 
-SYN_UNITS := hub_subbank hub_switch bank_yard locator mem_if core_port edge_node maint \
+SYN_UNITS := hub_subbank hub_switch bank_yard locator migration mem_if core_port edge_node maint \
   mesh_endpoint router_center router_corner router_edge
 # a unit is its top module and its parameters, given as NAME=VALUE or as the name of a build
 # parameter that takes its value from the build
@@ -130,6 +130,7 @@ SYN_hub_switch := cm_hub_switch NUM_CORES NUM_BANKSETS BANK_KB
 SYN_bank_yard := cm_bank NUM_CORES NUM_BANKSETS BANK_KB HUB=0
 SYN_hub_subbank := cm_bank_subbank NUM_CORES NUM_BANKSETS BANK_KB HUB=1
 SYN_locator := cm_locator NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
+SYN_migration := cm_migration_engine NUM_CORES NUM_BANKSETS
 SYN_mem_if := cm_mem_if NUM_CORES NUM_BANKSETS BANK_KB PORT=0
 SYN_maint := cm_maint NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
 

@@ -5,6 +5,7 @@ Comoe-L2
 * `Interface <interface.rst>`_
 * `Protocol <protocol.rst>`_
 * `Registers <registers.rst>`_
+* `Implementation <implementation.rst>`_
 * `Verification <verification.rst>`_
 * `Design Review <design_review.rst>`_
 * `Known Issues <known_issues.rst>`_

@@ -36,8 +36,18 @@ Features not built
        in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set
        answers ``pslverr``, and the maintenance endpoint sends nothing. The bank does not yet fence
        the adapters on a maintenance invalidation.
-   * - ``make coverage``, ``make formal``, ``make synth``, ``make pnr``
-     - Not yet written. No coverage figure, SymbiYosys proof, synthesis or layout result exists.
+   * - ``make coverage``, ``make formal``
+     - Not yet written. No coverage figure or SymbiYosys proof exists.
+   * - ``make synth`` results
+     - Only four units are measured (Implementation chapter). Hub switch, hub sub-bank, yard bank,
+       locator, migration engine, memory interface, maintenance unit and the center and corner
+       routers were not synthesized to the end.
+   * - ``make pnr``
+     - The flow for one unit of the small build is written. Its first run reached the start of
+       synthesis only, so no layout result exists.
+   * - Edge node timing
+     - ``make synth`` gives -202 ps worst setup slack for ``cm_edge_node``, from ``core_tx_flit_i``
+       through the router injection arbiter to ``router_flit_o``. Not fixed yet.
    * - Mutant table
      - The 30 rows are drawn, 15 of them in control logic. Rows 25 and 31 left the table because
        their faults do not build, and row 32 replaced row 31. The four rows of the core port

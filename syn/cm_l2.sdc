@@ -60,6 +60,10 @@ switch $unit {
     budget $client {ep_*}
     budget $sideband {fill_sent_i* wb_credit_i* init_done_o parity_fatal_*}
   }
+  migration {
+    budget $client {ep_*}
+    budget $sideband {start_* answer_* locked_* cancel_i* done_* read_* drop_o}
+  }
   mem_if {
     budget $client {ep_*}
     budget $sideband {fill_sent_o* wb_credit_o* axi_error_*}

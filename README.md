@@ -64,11 +64,21 @@ installed, so a mutant recompiles only its own module.
 | `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
 | `make regress` | the long random runs of `dv/regress.list`, outside CI |
 | `make format` | Verible formatting of `rtl/` and `dv/` |
+| `make synth` | Yosys synthesis and OpenSTA timing of every distinct unit of the default build, ASAP7 slow corner, 333 MHz |
+| `make pnr` | the OpenROAD flow for one unit of the small build (`PNR_UNIT`, default `mesh_endpoint`) |
 
 | build | NUM_CORES | NUM_BANKSETS | BANK_KB | NUM_MSHRS |
 |---|---|---|---|---|
 | default | 8 | 4 | 256 | 16 |
 | small (`make pnr`) | 4 | 2 | 32 | 16 |
+
+`make synth` and `make pnr` run outside CI and need `FLOW_HOME` set to an OpenROAD flow
+installation with the ASAP7 platform. The default build holds over two million cells in its
+routers alone, so `make synth` synthesizes each distinct unit once at its default parameters and
+times it alone, with input and output delays that stand for what drives and loads each port at
+the top (see the Implementation chapter). Use `make -j2 synth`; the report is
+`build/synth/report.txt`. `make pnr` takes one unit of the small build (4 cores, 2 banksets,
+32 KiB banks) through the stock flow from `syn/config.mk` and the same SDC, with two threads.
 
 ## Measured results
 
