@@ -683,6 +683,11 @@ when the Unlocks have been answered.
 
 A Nack from X cancels the migration in the same way, and only Z then receives an Unlock.
 
+A LockVictim that finds no way of its set that it may choose is answered with OP_NACK from Z
+instead of a victim report. The engine reports the slot locked with the victim way not locked, the
+locator ends the pending victim choice of that bank and set, and the migration is cancelled. Only
+X, when it answered OP_LOCK_DATA, then receives an Unlock.
+
 Hub spill
 ~~~~~~~~~
 
@@ -724,7 +729,7 @@ its OP_CMD_DONE, so the first OP_CMD_DONE from that bank, set and way belongs to
        ``state``, ``sharers`` and ``dirty`` are the same in both flits, ``poison`` belongs to the
        beat. An empty way sends zero data.
    * - OP_NACK
-     - ``addr`` = A and ``way`` from the Lock.
+     - ``addr`` = A and ``way`` from the Lock, or ``way`` 0 when Z answers a LockVictim.
    * - OP_INSTALL
      - two flits from the locator, beat 0 first. ``addr`` is the line installed, ``way`` the locked
        way, ``state``, ``sharers`` and ``dirty`` from the line's lock data, ``poison`` and data of
@@ -766,7 +771,8 @@ in the Install flits.
      - one cycle, the slot and whether the start was taken or refused
    * - locked
      - engine to locator
-     - one cycle when both lock answers of a slot are in, with whether X answered OP_LOCK_DATA
+     - one cycle when both lock answers of a slot are in, with whether X and whether Z answered
+       OP_LOCK_DATA
    * - cancel
      - locator to engine
      - one cycle when a taken migration is cancelled before its commit

@@ -336,6 +336,7 @@ module cm_l2_top
       logic                           locked_valid;
       cm_migration_pkg::cm_mig_slot_t locked_slot;
       logic                           locked_source;
+      logic                           locked_victim;
       cm_migration_pkg::cm_mig_mask_t cancel;
       logic                           done_valid;
       cm_migration_pkg::cm_mig_slot_t done_slot;
@@ -395,6 +396,7 @@ module cm_l2_top
           .mig_locked_valid_i  (locked_valid),
           .mig_locked_slot_i   (locked_slot),
           .mig_locked_source_i (locked_source),
+          .mig_locked_victim_i (locked_victim),
           .mig_cancel_o        (cancel),
           .mig_done_valid_o    (done_valid),
           .mig_done_slot_o     (done_slot),
@@ -433,6 +435,7 @@ module cm_l2_top
           .locked_valid_o  (locked_valid),
           .locked_slot_o   (locked_slot),
           .locked_source_o (locked_source),
+          .locked_victim_o (locked_victim),
           .cancel_i        (cancel),
           .done_valid_i    (done_valid),
           .done_slot_i     (done_slot),

@@ -27,6 +27,7 @@ module cm_locator_migration
     input  logic          locked_valid_i,
     input  cm_mig_slot_t  locked_slot_i,
     input  logic          locked_source_i,
+    input  logic          locked_victim_i,
     output cm_mig_mask_t  cancel_o,
     output logic          done_valid_o,
     output cm_mig_slot_t  done_slot_o,
@@ -132,6 +133,8 @@ module cm_locator_migration
   cm_mig_mask_t                       locked_d;
   cm_mig_mask_t                       source_locked_q;
   cm_mig_mask_t                       source_locked_d;
+  cm_mig_mask_t                       destination_locked_q;
+  cm_mig_mask_t                       destination_locked_d;
   cm_mig_mask_t                       moving_active_q;
   cm_mig_mask_t                       moving_active_d;
   cm_mig_mask_t                       victim_active_q;
@@ -306,9 +309,12 @@ module cm_locator_migration
           cmd_available_i[target_index_t'(bank_target(destination_q[index], moving_q[index]))];
       end_ready[index] = phase_q[index] == PHASE_LOCKING && locked_q[index] &&
           reported_q[index] && !table_busy_i &&
+          (source_locked_q[index] || destination_locked_q[index]) &&
           cmd_available_i[target_index_t'(bank_target(source_q[index], moving_q[index]))] &&
           cmd_available_i[target_index_t'(bank_target(destination_q[index], moving_q[index]))];
-      quiet_end[index] = phase_q[index] == PHASE_TAKEN && cancelled_q[index];
+      quiet_end[index] = (phase_q[index] == PHASE_TAKEN && cancelled_q[index]) ||
+          (phase_q[index] == PHASE_LOCKING && locked_q[index] && reported_q[index] &&
+           !source_locked_q[index] && !destination_locked_q[index]);
     end
   end
 
@@ -351,9 +357,9 @@ module cm_locator_migration
         last_step = (step == 2'd3) || (step == 2'd2 && !victim_valid_q[slot]);
       end
       default: begin
-        to_source = step == 2'd1;
-        // X is unlocked only when it answered with lock data
-        last_step = (step == 2'd1) || !source_locked_q[slot];
+        // each way is unlocked only when it answered with lock data
+        to_source = step == 2'd1 || !destination_locked_q[slot];
+        last_step = to_source || !source_locked_q[slot];
       end
     endcase
   end
@@ -461,6 +467,7 @@ module cm_locator_migration
     reported_d = reported_q;
     locked_d = locked_q;
     source_locked_d = source_locked_q;
+    destination_locked_d = destination_locked_q;
     moving_active_d = moving_active_q;
     victim_active_d = victim_active_q;
     committed_d = committed_q;
@@ -479,6 +486,7 @@ module cm_locator_migration
       reported_d[decide_slot_i] = 1'b0;
       locked_d[decide_slot_i] = 1'b0;
       source_locked_d[decide_slot_i] = 1'b0;
+      destination_locked_d[decide_slot_i] = 1'b0;
       moving_active_d[decide_slot_i] = 1'b1;
       victim_active_d[decide_slot_i] = 1'b0;
       committed_d[decide_slot_i] = 1'b0;
@@ -493,9 +501,16 @@ module cm_locator_migration
       end
     end
 
+    // a Nack from Z ends its victim choice without a victim report
     if (locked_valid_i) begin
       locked_d[locked_slot_i] = 1'b1;
       source_locked_d[locked_slot_i] = locked_source_i;
+      destination_locked_d[locked_slot_i] = locked_victim_i;
+      if (!locked_victim_i) begin
+        choice_d[locked_slot_i] = 1'b0;
+        reported_d[locked_slot_i] = 1'b1;
+        cancelled_d[locked_slot_i] = 1'b1;
+      end
     end
 
     for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
@@ -504,6 +519,7 @@ module cm_locator_migration
       end
       if (quiet_end[index]) begin
         moving_active_d[index] = 1'b0;
+        victim_active_d[index] = 1'b0;
         end_event_o[index] = 1'b1;
       end
     end
@@ -519,7 +535,8 @@ module cm_locator_migration
           moving_active_d[pick_slot] = 1'b0;
           victim_active_d[pick_slot] = 1'b0;
           committed_d[pick_slot] = pick_kind == SEQUENCE_COMMIT;
-          destination_wait_d[pick_slot] = 1'b1;
+          destination_wait_d[pick_slot] = pick_kind == SEQUENCE_COMMIT ||
+              destination_locked_q[pick_slot];
           source_wait_d[pick_slot] = pick_kind == SEQUENCE_COMMIT || source_locked_q[pick_slot];
           end_event_o[pick_slot] = 1'b1;
         end
@@ -538,6 +555,7 @@ module cm_locator_migration
       reported_q <= '0;
       locked_q <= '0;
       source_locked_q <= '0;
+      destination_locked_q <= '0;
       moving_active_q <= '0;
       victim_active_q <= '0;
       committed_q <= '0;
@@ -553,6 +571,7 @@ module cm_locator_migration
       reported_q <= reported_d;
       locked_q <= locked_d;
       source_locked_q <= source_locked_d;
+      destination_locked_q <= destination_locked_d;
       moving_active_q <= moving_active_d;
       victim_active_q <= victim_active_d;
       committed_q <= committed_d;

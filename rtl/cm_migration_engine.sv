@@ -39,6 +39,7 @@ module cm_migration_engine
     output logic         locked_valid_o,
     output cm_mig_slot_t locked_slot_o,
     output logic         locked_source_o,
+    output logic         locked_victim_o,
 
     // cancellation and end of a slot
     input cm_mig_mask_t cancel_i,
@@ -98,6 +99,8 @@ module cm_migration_engine
   logic          [MIGRATION_SLOTS-1:0]    answered_d;
   logic          [MIGRATION_SLOTS-1:0]    source_locked_q;
   logic          [MIGRATION_SLOTS-1:0]    source_locked_d;
+  logic          [MIGRATION_SLOTS-1:0]    victim_locked_q;
+  logic          [MIGRATION_SLOTS-1:0]    victim_locked_d;
   beats_t                                 beats_q         [MIGRATION_SLOTS] [SWAP_LINES];
   beats_t                                 beats_d         [MIGRATION_SLOTS] [SWAP_LINES];
   logic          [MIGRATION_SLOTS-1:0]    cancelled_q;
@@ -118,6 +121,7 @@ module cm_migration_engine
   logic                                   locked_valid_q;
   cm_mig_slot_t                           locked_slot_q;
   logic                                   locked_source_q;
+  logic                                   locked_victim_q;
 
   cm_bank_t                               rx_bank;
   cm_mig_slot_t                           rx_slot;
@@ -279,6 +283,7 @@ module cm_migration_engine
     state_d = state_q;
     answered_d = answered_q;
     source_locked_d = source_locked_q;
+    victim_locked_d = victim_locked_q;
     beats_d = beats_q;
     cancelled_d = cancelled_q;
 
@@ -286,6 +291,7 @@ module cm_migration_engine
       state_d[free_slot] = SLOT_STARTING;
       answered_d[free_slot] = 1'b0;
       source_locked_d[free_slot] = 1'b0;
+      victim_locked_d[free_slot] = 1'b0;
       beats_d[free_slot][LINE_MOVING] = '0;
       beats_d[free_slot][LINE_VICTIM] = '0;
       cancelled_d[free_slot] = 1'b0;
@@ -301,10 +307,17 @@ module cm_migration_engine
         answered_d[rx_slot] = 1'b1;
         source_locked_d[rx_slot] = 1'b1;
       end
+      if (rx_line == LINE_VICTIM) begin
+        victim_locked_d[rx_slot] = 1'b1;
+      end
     end
 
-    if (rx_nack) begin
+    // a LockVictim that finds no way to choose is answered with a Nack, which stands for both beats
+    if (rx_nack && rx_line == LINE_MOVING) begin
       answered_d[rx_slot] = 1'b1;
+    end
+    if (rx_nack && rx_line == LINE_VICTIM) begin
+      beats_d[rx_slot][LINE_VICTIM] = '1;
     end
 
     if (report_any) begin
@@ -327,11 +340,13 @@ module cm_migration_engine
       end
       answered_q <= '0;
       source_locked_q <= '0;
+      victim_locked_q <= '0;
       cancelled_q <= '0;
     end else begin
       state_q <= state_d;
       answered_q <= answered_d;
       source_locked_q <= source_locked_d;
+      victim_locked_q <= victim_locked_d;
       beats_q <= beats_d;
       cancelled_q <= cancelled_d;
     end
@@ -357,11 +372,13 @@ module cm_migration_engine
       locked_valid_q <= 1'b0;
       locked_slot_q <= '0;
       locked_source_q <= 1'b0;
+      locked_victim_q <= 1'b0;
     end else begin
       locked_valid_q <= report_any;
       if (report_any) begin
         locked_slot_q <= report_slot;
         locked_source_q <= source_locked_q[report_slot];
+        locked_victim_q <= victim_locked_q[report_slot];
       end
     end
   end
@@ -369,6 +386,7 @@ module cm_migration_engine
   assign locked_valid_o = locked_valid_q;
   assign locked_slot_o = locked_slot_q;
   assign locked_source_o = locked_source_q;
+  assign locked_victim_o = locked_victim_q;
 
   assign read_o.lock = lock_q[read_slot_i][read_line_i];
   assign read_o.poison = poison_q[read_slot_i][read_line_i][read_beat_i];
@@ -392,9 +410,10 @@ module cm_migration_engine
                                            rx_hdr.bank != candidate.source))
   `CM_ASSERT(engine_answer_open_slot, rx_answer |-> (state_q[rx_slot] == SLOT_LOCKING ||
                                       state_q[rx_slot] == SLOT_STARTING))
-  `CM_ASSERT_NEVER(engine_nack_from_destination, rx_nack && rx_line != LINE_MOVING)
   `CM_ASSERT(engine_answer_bank, rx_answer |-> (rx_hdr.bank == rx_bank))
   `CM_ASSERT_NEVER(engine_beat_twice, rx_lock_data && beats_q[rx_slot][rx_line][rx_hdr.beat])
+  `CM_ASSERT_NEVER(engine_victim_answered_twice, rx_nack && rx_line == LINE_VICTIM &&
+                   beats_q[rx_slot][LINE_VICTIM] != '0)
   `CM_ASSERT(engine_answer_for_starting, answer_valid_i |-> (state_q[answer_slot_i] ==
                                          SLOT_STARTING))
   `CM_ASSERT(engine_done_open_slot, done_valid_i |-> (state_q[done_slot_i] == SLOT_LOCKING ||

@@ -18,7 +18,8 @@ module tb_migration;
     PLAN_INTERLEAVED,
     PLAN_NACK,
     PLAN_EMPTY_WAY,
-    PLAN_CANCEL
+    PLAN_CANCEL,
+    PLAN_VICTIM_NACK
   } plan_e;
 
   typedef struct {
@@ -57,6 +58,7 @@ module tb_migration;
   logic                             locked_valid;
   cm_mig_slot_t                     locked_slot;
   logic                             locked_source;
+  logic                             locked_victim;
   cm_mig_mask_t                     cancel;
   logic                             done_valid;
   cm_mig_slot_t                     done_slot;
@@ -106,6 +108,7 @@ module tb_migration;
       .locked_valid_o  (locked_valid),
       .locked_slot_o   (locked_slot),
       .locked_source_o (locked_source),
+      .locked_victim_o (locked_victim),
       .cancel_i        (cancel),
       .done_valid_i    (done_valid),
       .done_slot_i     (done_slot),
@@ -305,16 +308,18 @@ module tb_migration;
     return flit;
   endfunction
 
-  function automatic cm_flit_t nack_flit(input cm_mig_start_t request);
+  function automatic cm_flit_t nack_flit(input cm_mig_start_t request, input bit victim);
     cm_flit_t flit;
+    cm_bank_t bank;
+    bank = victim ? request.destination : request.source;
     flit = '0;
     flit.hdr.cls = CLASS_RSP;
     flit.hdr.op = OP_NACK;
     flit.hdr.dst = ep_migration(BANKSET);
-    flit.hdr.src = ep_bank(request.source, BANKSET, NUM_CORES);
+    flit.hdr.src = ep_bank(bank, BANKSET, NUM_CORES);
     flit.hdr.addr = request.line;
-    flit.hdr.way = request.way;
-    flit.hdr.bank = request.source;
+    flit.hdr.way = victim ? '0 : request.way;
+    flit.hdr.bank = bank;
     flit.hdr.mshr = cm_mshr_t'(request.slot);
     flit.hdr.last = 1'b1;
     return flit;
@@ -381,6 +386,7 @@ module tb_migration;
 
   // locked reports
   logic expected_source_q[MIGRATION_SLOTS];
+  logic expected_victim_q [MIGRATION_SLOTS];
   bit   answers_complete [MIGRATION_SLOTS];
 
   always @(posedge clk) begin
@@ -394,6 +400,10 @@ module tb_migration;
       if (locked_source != expected_source_q[locked_slot]) begin
         fail($sformatf("slot %0d locked source %0b, expected %0b", locked_slot, locked_source,
                        expected_source_q[locked_slot]));
+      end
+      if (locked_victim != expected_victim_q[locked_slot]) begin
+        fail($sformatf("slot %0d locked victim %0b, expected %0b", locked_slot, locked_victim,
+                       expected_victim_q[locked_slot]));
       end
       slot_locked_seen[locked_slot] = 1'b1;
     end
@@ -410,6 +420,7 @@ module tb_migration;
         make_line(request.line ^ cm_laddr_t'(34'h400), cm_way_t'($urandom), 1'b1);
     source_locked = plan != PLAN_NACK;
     expected_source_q[request.slot] = source_locked;
+    expected_victim_q[request.slot] = plan != PLAN_VICTIM_NACK;
     answers_complete[request.slot] = 1'b0;
     pulse_answer(request.slot, 1'b1);
     if (plan == PLAN_CANCEL) begin
@@ -425,6 +436,7 @@ module tb_migration;
       PLAN_VICTIM_FIRST: order = '{'{1, 0, 0}, '{1, 1, 0}, '{0, 0, 0}, '{0, 1, 0}};
       PLAN_INTERLEAVED:  order = '{'{0, 0, 0}, '{1, 0, 0}, '{1, 1, 0}, '{0, 1, 0}};
       PLAN_NACK:         order = '{'{1, 0, 0}, '{1, 1, 0}, '{0, 0, 1}};
+      PLAN_VICTIM_NACK:  order = '{'{0, 0, 0}, '{1, 0, 1}, '{0, 1, 0}};
       default:           order = '{'{0, 0, 0}, '{0, 1, 0}, '{1, 0, 0}, '{1, 1, 0}};
     endcase
     foreach (order[step]) begin
@@ -432,7 +444,7 @@ module tb_migration;
         answers_complete[request.slot] = 1'b1;
       end
       if (order[step].nack) begin
-        send_flit(nack_flit(request));
+        send_flit(nack_flit(request, order[step].victim));
       end else if (order[step].victim) begin
         send_flit(lock_flit(victim, request.slot, request.destination, order[step].beat));
       end else begin
@@ -443,8 +455,11 @@ module tb_migration;
     if (source_locked) begin
       check_buffer(request.slot, LINE_MOVING, moving);
     end
-    check_buffer(request.slot, LINE_VICTIM, victim);
-    pulse_done(request.slot, plan != PLAN_CANCEL && plan != PLAN_NACK);
+    if (plan != PLAN_VICTIM_NACK) begin
+      check_buffer(request.slot, LINE_VICTIM, victim);
+    end
+    pulse_done(request.slot, plan != PLAN_CANCEL && plan != PLAN_NACK &&
+                             plan != PLAN_VICTIM_NACK);
     completed++;
   endtask
 
@@ -525,6 +540,7 @@ module tb_migration;
     errors = 0;
     for (int slot = 0; slot < MIGRATION_SLOTS; slot++) begin
       expected_source_q[slot] = 1'b0;
+      expected_victim_q[slot] = 1'b0;
       answers_complete[slot] = 1'b0;
     end
 
@@ -607,18 +623,18 @@ module tb_migration;
     end
     disable fork;
 
-    // every lock-answer order, Nack, empty way and cancellation, with slot reuse
+    // every lock-answer order, Nacks from either bank, empty way and cancellation, with slot reuse
     apply_reset(1'b1, 15, 1);
     start_ready = 1'b1;
     fork
-      serve_all(12);
+      serve_all(14);
     join_none
-    for (int index = 0; index < 12; index++) begin
-      send_candidate(index, plan_e'(1 + index % 6));
-      clocks(2);
+    for (int index = 0; index < 14; index++) begin
+      send_candidate(index, plan_e'(1 + index % 7));
+      clocks(10);
     end
-    wait_completed(12);
-    if (starts != 12 || drops != 0) begin
+    wait_completed(14);
+    if (starts != 14 || drops != 0) begin
       fail($sformatf("migrations: %0d starts, %0d drops", starts, drops));
     end
     if (max_open > MIGRATION_SLOTS) begin
