@@ -6,4 +6,10 @@ interface tb_ctrl_if (
   logic init_done;
   logic irq;
 
+  // migrations seen inside the block, summed over the banksets
+  int unsigned migration_starts;
+  int unsigned migration_commits;
+  int unsigned migration_moves;
+  int unsigned migration_cancels;
+
 endinterface

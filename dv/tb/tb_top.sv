@@ -202,6 +202,51 @@ module tb_top;
     initial axi_vif[port] = axi_if[port];
   end
 
+  // migration events, read through hierarchical references so that tests can tell a migration
+  // happened
+  int unsigned starts_seen [NUM_BANKSETS];
+  int unsigned commits_seen[NUM_BANKSETS];
+  int unsigned moves_seen  [NUM_BANKSETS];
+  int unsigned cancels_seen[NUM_BANKSETS];
+
+  for (genvar bankset = 0; bankset < NUM_BANKSETS; bankset++) begin : g_migration_probe
+    always @(posedge clk) begin
+      if (!ctrl.rst_n) begin
+        starts_seen[bankset]  <= 0;
+        commits_seen[bankset] <= 0;
+        moves_seen[bankset]   <= 0;
+        cancels_seen[bankset] <= 0;
+      end else begin
+        if (dut.g_bankset[bankset].g_present.u_locator.u_migration.decide_valid_i &&
+            dut.g_bankset[bankset].g_present.u_locator.u_migration.decide_taken_i) begin
+          starts_seen[bankset] <= starts_seen[bankset] + 1;
+        end
+        if (dut.g_bankset[bankset].g_present.u_locator.u_migration.commit_o) begin
+          commits_seen[bankset] <= commits_seen[bankset] + 1;
+          if (!dut.g_bankset[bankset].g_present.u_locator.u_migration.commit_victim_valid_o) begin
+            moves_seen[bankset] <= moves_seen[bankset] + 1;
+          end
+        end
+        if (dut.g_bankset[bankset].g_present.u_locator.u_migration.cancel_o != '0) begin
+          cancels_seen[bankset] <= cancels_seen[bankset] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ctrl.migration_starts  = 0;
+    ctrl.migration_commits = 0;
+    ctrl.migration_moves   = 0;
+    ctrl.migration_cancels = 0;
+    for (int bankset = 0; bankset < int'(NUM_BANKSETS); bankset++) begin
+      ctrl.migration_starts += starts_seen[bankset];
+      ctrl.migration_commits += commits_seen[bankset];
+      ctrl.migration_moves += moves_seen[bankset];
+      ctrl.migration_cancels += cancels_seen[bankset];
+    end
+  end
+
   initial begin
     tb_pkg::tb_config cfg;
     tb_pkg::tb_env env;

@@ -12,6 +12,7 @@ package tb_tests_pkg;
   `include "tb_test_targets.svh"
   `include "tb_test_errors.svh"
   `include "tb_test_regs.svh"
+  `include "tb_test_migration.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -102,6 +103,22 @@ package tb_tests_pkg;
       end
       "maintenance": begin
         tb_test_maintenance selected = new(env);
+        test = selected;
+      end
+      "migration_swap": begin
+        tb_test_migration_swap selected = new(env);
+        test = selected;
+      end
+      "migration_hub": begin
+        tb_test_migration_hub selected = new(env);
+        test = selected;
+      end
+      "migration_move": begin
+        tb_test_migration_move selected = new(env);
+        test = selected;
+      end
+      "migration_cancel": begin
+        tb_test_migration_cancel selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));

@@ -2,6 +2,7 @@ module tb_locator_env
   import cm_pkg::*;
   import cm_locator_pkg::*;
   import tb_locator_pkg::*;
+  import cm_migration_pkg::*;
 #(
     parameter int unsigned NUM_CORES       = 8,
     parameter int unsigned NUM_BANKSETS    = 4,
@@ -38,6 +39,31 @@ module tb_locator_env
 
   int unsigned                      seed;
   int unsigned                      resets;
+
+  // the migration engine's side of the locator
+  logic                             mig_start_valid;
+  cm_mig_start_t                    mig_start;
+  logic                             mig_start_ready;
+  logic                             mig_answer_valid;
+  cm_mig_slot_t                     mig_answer_slot;
+  logic                             mig_answer_taken;
+  logic                             mig_locked_valid;
+  cm_mig_slot_t                     mig_locked_slot;
+  logic                             mig_locked_source;
+  cm_mig_mask_t                     mig_cancel;
+  logic                             mig_done_valid;
+  cm_mig_slot_t                     mig_done_slot;
+  logic                             mig_done_committed;
+  cm_mig_slot_t                     mig_read_slot;
+  cm_mig_line_e                     mig_read_line;
+  logic                             mig_read_beat;
+  cm_mig_beat_t                     mig_read;
+  cm_mig_lock_t                     mig_lock_fields [MIGRATION_SLOTS][SWAP_LINES];
+  cm_data_t                         mig_data        [MIGRATION_SLOTS][SWAP_LINES][BEATS];
+  int                               mig_answers     [$];
+  int                               mig_dones       [$];
+  cm_mig_mask_t                     mig_cancelled;
+  cm_flit_t                         mig_installs    [$];
   loc_config                        cfg;
   loc_env                           env;
   bit                               running;
@@ -58,29 +84,49 @@ module tb_locator_env
       .ep_rx_valid_i       (rx_valid),
       .ep_rx_flit_i        (rx_flit),
       .ep_rx_ready_o       (rx_ready),
-      .mig_start_valid_i   (1'b0),
-      .mig_start_i         ('0),
-      .mig_start_ready_o   (),
-      .mig_answer_valid_o  (),
-      .mig_answer_slot_o   (),
-      .mig_answer_taken_o  (),
-      .mig_locked_valid_i  (1'b0),
-      .mig_locked_slot_i   ('0),
-      .mig_locked_source_i (1'b0),
-      .mig_cancel_o        (),
-      .mig_done_valid_o    (),
-      .mig_done_slot_o     (),
-      .mig_done_committed_o(),
-      .mig_read_slot_o     (),
-      .mig_read_line_o     (),
-      .mig_read_beat_o     (),
-      .mig_read_i          ('0),
+      .mig_start_valid_i   (mig_start_valid),
+      .mig_start_i         (mig_start),
+      .mig_start_ready_o   (mig_start_ready),
+      .mig_answer_valid_o  (mig_answer_valid),
+      .mig_answer_slot_o   (mig_answer_slot),
+      .mig_answer_taken_o  (mig_answer_taken),
+      .mig_locked_valid_i  (mig_locked_valid),
+      .mig_locked_slot_i   (mig_locked_slot),
+      .mig_locked_source_i (mig_locked_source),
+      .mig_locked_victim_i (1'b1),
+      .mig_cancel_o        (mig_cancel),
+      .mig_done_valid_o    (mig_done_valid),
+      .mig_done_slot_o     (mig_done_slot),
+      .mig_done_committed_o(mig_done_committed),
+      .mig_read_slot_o     (mig_read_slot),
+      .mig_read_line_o     (mig_read_line),
+      .mig_read_beat_o     (mig_read_beat),
+      .mig_read_i          (mig_read),
       .fill_sent_i         (fill_sent),
       .wb_credit_i         (wb_credit),
       .init_done_o         (init_done),
       .parity_fatal_valid_o(fatal_valid),
       .parity_fatal_addr_o (fatal_addr)
   );
+
+  // engine buffer and the engine's view of the migration ports
+  always_comb begin
+    mig_read.lock = mig_lock_fields[mig_read_slot][mig_read_line];
+    mig_read.data = mig_data[mig_read_slot][mig_read_line][mig_read_beat];
+    mig_read.poison = mig_read_beat;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      // answer: slot in bits 1:0, taken in bit 2
+      if (mig_answer_valid) mig_answers.push_back({mig_answer_taken, 2'(mig_answer_slot)});
+      if (mig_done_valid) mig_dones.push_back({mig_done_committed, 2'(mig_done_slot)});
+      mig_cancelled <= mig_cancelled | mig_cancel;
+      if (tx_valid[CLASS_REQ] && tx_ready[CLASS_REQ] && tx_flit[CLASS_REQ].hdr.op == OP_INSTALL) begin
+        mig_installs.push_back(tx_flit[CLASS_REQ]);
+      end
+    end
+  end
 
   // credit pools inside the locator, read only by the idle check
   for (genvar target = 0; target < TARGETS; target++) begin : g_pool
@@ -591,6 +637,298 @@ module tb_locator_env
     expect_outcome(request, "ack");
   endtask
 
+  // migration: the testbench plays the engine and answers for the banks
+  function automatic void place_of(input cm_laddr_t line, output int bank, output int way);
+    if (!env.location.exists(line)) fail($sformatf("line %h is not resident", line));
+    bank = env.location[line] / (int'(cfg.sets) * WAYS);
+    way  = env.location[line] % WAYS;
+  endfunction
+
+  function automatic int empty_way(input int bank, input int set);
+    for (int way = 0; way < WAYS; way++) begin
+      if (env.way_at(env.way_index(bank, set, way)).state == WAY_INVALID) return way;
+    end
+    fail($sformatf("no empty way in bank %0d set %0d", bank, set));
+    return 0;
+  endfunction
+
+  function automatic cm_laddr_t resident_line(input int set);
+    loc_request request;
+    request = env.send(0, REQ_READ_SHARED, fresh_line(set));
+    return request.line;
+  endfunction
+
+  task automatic start_migration(input int slot, input cm_laddr_t line, input int source,
+                                 input int way, input int destination, output bit taken);
+    int waited;
+    @(negedge clk_i);
+    #1;
+    mig_start_valid = 1'b1;
+    mig_start.slot = cm_mig_slot_t'(slot);
+    mig_start.line = line;
+    mig_start.source = cm_bank_t'(source);
+    mig_start.way = cm_way_t'(way);
+    mig_start.destination = cm_bank_t'(destination);
+    while (!mig_start_ready) begin
+      @(negedge clk_i);
+      #1;
+    end
+    @(posedge clk_i);
+    #1;
+    mig_start_valid = 1'b0;
+    waited = 0;
+    while (mig_answers.size() == 0) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > 100) fail("no answer to a migration start");
+    end
+    if (mig_answers[0][1:0] != 2'(slot)) begin
+      fail($sformatf("start answer %b for slot %0d", mig_answers[0], slot));
+    end
+    taken = mig_answers[0][2];
+    void'(mig_answers.pop_front());
+  endtask
+
+  task automatic wait_commands(input int count);
+    int waited;
+    waited = 0;
+    while (env.mig_seen.size() < count) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > 300) begin
+        fail($sformatf("%0d of %0d migration commands sent", env.mig_seen.size(), count));
+      end
+    end
+  endtask
+
+  function automatic void expect_command(input int index, input cm_op_e op, input int bank,
+                                         input cm_laddr_t line, input int way, input int slot);
+    cm_hdr_t hdr;
+    hdr = env.mig_seen[index];
+    if (hdr.op != op || int'(hdr.bank) != bank || hdr.addr != line || int'(hdr.mshr) != slot ||
+        (op != OP_LOCK_VICTIM && int'(hdr.way) != way)) begin
+      fail($sformatf("migration command %0d is %s bank %0d line %h way %0d slot %0d, expected %s bank %0d line %h way %0d slot %0d",
+                     index, hdr.op.name(), hdr.bank, hdr.addr, hdr.way, hdr.mshr, op.name(), bank,
+                     line, way, slot));
+    end
+  endfunction
+
+  task automatic bank_answer(input cm_op_e op, input int bank, input cm_laddr_t line,
+                             input int way, input int slot, input bit valid_line);
+    cm_hdr_t hdr;
+    @(negedge clk_i);
+    hdr = env.response(op, bank, line);
+    hdr.way = cm_way_t'(way);
+    hdr.mshr = cm_mshr_t'(slot);
+    hdr.valid_line = valid_line;
+    void'(env.push_response(cfg.target_of(bank, line), hdr, 1));
+  endtask
+
+  task automatic report_locked(input int slot, input bit source_locked);
+    @(negedge clk_i);
+    mig_locked_valid = 1'b1;
+    mig_locked_slot = cm_mig_slot_t'(slot);
+    mig_locked_source = source_locked;
+    @(negedge clk_i);
+    mig_locked_valid = 1'b0;
+  endtask
+
+  task automatic wait_done(input int slot, input bit committed);
+    int waited;
+    waited = 0;
+    while (mig_dones.size() == 0) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > 300) fail("migration slot never done");
+    end
+    if (mig_dones[0] != {committed, 2'(slot)}) begin
+      fail($sformatf("done %b, expected slot %0d committed %0b", mig_dones[0], slot, committed));
+    end
+    void'(mig_dones.pop_front());
+  endtask
+
+  function automatic void fill_buffer(input int slot, input cm_mig_line_e which,
+                                      input cm_laddr_t line, input int way, input bit valid_line);
+    mig_lock_fields[slot][which] = '{addr: line, way: cm_way_t'(way), valid_line: valid_line,
+                                     state: cm_mesi_e'(env.random(0, 3)),
+                                     sharers: cm_sharers_t'(env.random_tag()),
+                                     dirty: env.chance(50)};
+    for (int beat = 0; beat < BEATS; beat++) begin
+      mig_data[slot][which][beat] = {4{env.random_tag()}};
+    end
+  endfunction
+
+  // an Install carries the buffered fields and data, beat 0 first, poison from the beat
+  function automatic void expect_install(input int slot, input cm_mig_line_e which,
+                                         input int bank, input int way);
+    for (int beat = 0; beat < BEATS; beat++) begin
+      cm_flit_t flit;
+      if (mig_installs.size() == 0) fail("Install flit missing");
+      flit = mig_installs.pop_front();
+      if (flit.hdr.addr != mig_lock_fields[slot][which].addr || int'(flit.hdr.bank) != bank ||
+          int'(flit.hdr.way) != way || flit.hdr.beat != beat[0] ||
+          flit.hdr.poison != beat[0] || flit.data != mig_data[slot][which][beat] ||
+          flit.hdr.state != mig_lock_fields[slot][which].state ||
+          flit.hdr.sharers != mig_lock_fields[slot][which].sharers ||
+          flit.hdr.dirty != mig_lock_fields[slot][which].dirty) begin
+        fail($sformatf("Install beat %0d of slot %0d line %0d differs from the buffer", beat, slot,
+                       which));
+      end
+    end
+  endfunction
+
+  function automatic void move_in_model(input cm_laddr_t line, input int bank, input int set,
+                                        input int way);
+    loc_way slot;
+    slot = env.way_at(env.way_index(bank, set, way));
+    slot.state = WAY_VALID;
+    slot.line = line;
+    env.location[line] = env.way_index(bank, set, way);
+  endfunction
+
+  task automatic expect_forward(input cm_laddr_t line, input int bank, input int way);
+    loc_request request;
+    request = env.send(1 % NUM_CORES, REQ_READ_SHARED, line);
+    wait_quiet(3000);
+    expect_outcome(request, "forward");
+    if (request.forward_bank != bank || request.forward_way != way) begin
+      fail($sformatf("line %h forwarded to bank %0d way %0d, expected bank %0d way %0d", line,
+                     request.forward_bank, request.forward_way, bank, way));
+    end
+  endtask
+
+  // one migration from lock to commit or cancellation
+  typedef enum int {
+    MIGRATE_MOVE,
+    MIGRATE_SWAP,
+    MIGRATE_CANCEL,
+    MIGRATE_NACK
+  } migrate_case_e;
+
+  task automatic migrate(input migrate_case_e kind, input int slot);
+    cm_laddr_t  moving;
+    cm_laddr_t  victim;
+    loc_request demand;
+    bit         taken;
+    bit         victim_valid;
+    bit         commit;
+    int         source;
+    int         source_way;
+    int         destination;
+    int         destination_way;
+    int         set;
+    set = env.random(0, int'(cfg.sets) - 1);
+    moving = resident_line(set);
+    wait_quiet(3000);
+    place_of(moving, source, source_way);
+    destination = (source + 1) % int'(cfg.banks);
+    victim_valid = kind == MIGRATE_SWAP;
+    if (victim_valid) begin
+      // a line whose static bank is the destination, in the same set
+      int tries;
+      tries = 0;
+      do begin
+        victim = fresh_line(set);
+        tries++;
+        if (tries > 5000) fail("no victim line for the destination bank");
+      end while (cfg.static_bank_of(victim) != destination);
+      void'(env.send(2 % NUM_CORES, REQ_READ_SHARED, victim));
+      wait_quiet(3000);
+      place_of(victim, destination, destination_way);
+    end else begin
+      victim = moving;
+      destination_way = empty_way(destination, set);
+    end
+    env.mig_seen.delete();
+    mig_installs.delete();
+    mig_cancelled = '0;
+
+    start_migration(slot, moving, source, source_way, destination, taken);
+    if (!taken) fail($sformatf("start of resident line %h refused", moving));
+    wait_commands(2);
+    expect_command(0, OP_LOCK, source, moving, source_way, slot);
+    expect_command(1, OP_LOCK_VICTIM, destination, moving, 0, slot);
+
+    if (kind == MIGRATE_CANCEL) begin
+      demand = env.send(3 % NUM_CORES, REQ_READ_UNIQUE, moving);
+      while (mig_cancelled[slot] == 1'b0) begin
+        @(negedge clk_i);
+        if (demand.outcome != "") fail("demand request left before the migration ended");
+      end
+    end
+
+    bank_answer(OP_VICTIM, destination, victim, destination_way, slot, victim_valid);
+    fill_buffer(slot, LINE_MOVING, moving, source_way, 1'b1);
+    fill_buffer(slot, LINE_VICTIM, victim, destination_way, victim_valid);
+    wait_cycles(10);
+    if (env.mig_seen.size() != 2) fail("migration command before both lock answers");
+    report_locked(slot, kind != MIGRATE_NACK);
+
+    commit = kind == MIGRATE_MOVE || kind == MIGRATE_SWAP;
+    if (commit) begin
+      wait_commands(victim_valid ? 6 : 5);
+      expect_command(2, OP_INSTALL, destination, moving, destination_way, slot);
+      expect_command(3, OP_INSTALL, destination, moving, destination_way, slot);
+      expect_install(slot, LINE_MOVING, destination, destination_way);
+      if (victim_valid) begin
+        expect_command(4, OP_INSTALL, source, victim, source_way, slot);
+        expect_install(slot, LINE_VICTIM, source, source_way);
+      end else begin
+        expect_command(4, OP_RELEASE, source, moving, source_way, slot);
+        env.way_at(env.way_index(source, set, source_way)).state = WAY_INVALID;
+      end
+      move_in_model(moving, destination, set, destination_way);
+      if (victim_valid) move_in_model(victim, source, set, source_way);
+      bank_answer(OP_CMD_DONE, destination, moving, destination_way, slot, 1'b0);
+      bank_answer(OP_CMD_DONE, source, victim_valid ? victim : moving, source_way, slot, 1'b0);
+    end else begin
+      wait_commands(kind == MIGRATE_NACK ? 3 : 4);
+      expect_command(2, OP_UNLOCK, destination, victim, destination_way, slot);
+      bank_answer(OP_CMD_DONE, destination, victim, destination_way, slot, 1'b0);
+      if (kind != MIGRATE_NACK) begin
+        expect_command(3, OP_UNLOCK, source, moving, source_way, slot);
+        bank_answer(OP_CMD_DONE, source, moving, source_way, slot, 1'b0);
+      end
+    end
+    wait_done(slot, commit);
+    wait_cycles(10);
+    if (env.mig_seen.size() != (commit ? (victim_valid ? 6 : 5) : (kind == MIGRATE_NACK ? 3 : 4)))
+      fail("extra migration command");
+
+    if (kind == MIGRATE_CANCEL) begin
+      wait_quiet(3000);
+      expect_outcome(demand, "forward");
+      if (demand.forward_bank != source || demand.forward_way != source_way)
+        fail("request after a cancelled migration not sent to the line's own way");
+    end else if (commit) begin
+      expect_forward(moving, destination, destination_way);
+      if (victim_valid) expect_forward(victim, source, source_way);
+    end
+    wait_quiet(3000);
+  endtask
+
+  task automatic directed_migration();
+    bit        taken;
+    cm_laddr_t line;
+    int        bank;
+    int        way;
+    // refusals: an absent line, and a resident line named at the wrong way
+    start_migration(1, fresh_line(2), 0, 0, int'(cfg.banks) - 1, taken);
+    if (taken) fail("start of an absent line taken");
+    line = resident_line(3);
+    wait_quiet(3000);
+    place_of(line, bank, way);
+    start_migration(2, line, bank, (way + 1) % WAYS, (bank + 1) % int'(cfg.banks), taken);
+    if (taken) fail("start at the wrong way taken");
+    if (env.mig_seen.size() != 0) fail("command sent for a refused start");
+    migrate(MIGRATE_MOVE, 0);
+    migrate(MIGRATE_SWAP, 1);
+    migrate(MIGRATE_CANCEL, 2);
+    migrate(MIGRATE_NACK, 3);
+    migrate(MIGRATE_SWAP, 0);
+    $display("[%s] migrations: move, swap, cancelled by a request, Nack and two refusals", NAME);
+  endtask
+
   task automatic random_phase(input int cycles);
     env.invalid_first_percent = 50;
     env.generate_on = 1'b1;
@@ -628,6 +966,12 @@ module tb_locator_env
     cycle = 0;
     rst_n = 1'b0;
     tx_ready = '0;
+    mig_start_valid = 1'b0;
+    mig_start = '0;
+    mig_locked_valid = 1'b0;
+    mig_locked_slot = '0;
+    mig_locked_source = 1'b0;
+    mig_cancelled = '0;
     rx_valid = 1'b0;
     rx_flit = '0;
     fill_sent = '0;
@@ -642,6 +986,7 @@ module tb_locator_env
     directed_exhaust();
     directed_issue_under_stream();
     directed_parity();
+    directed_migration();
     report();
 
     random_phase(int'(RANDOM_CYCLES));

@@ -27,6 +27,9 @@ class loc_env;
   int              victims;
   int              valid_victims;
 
+  // migration commands in the order the locator sent them
+  cm_hdr_t         mig_seen              [         $];
+
   // memory interface sidebands
   loc_alloc        fill_sent_queue       [         $];
   longint          fill_sent_due         [         $];
@@ -356,6 +359,16 @@ class loc_env;
         scoreboard.wb_outstanding++;
         if (scoreboard.wb_outstanding > int'(cfg.wb_share)) fail("write-back share overrun");
       end
+      OP_LOCK, OP_LOCK_VICTIM, OP_INSTALL, OP_RELEASE, OP_UNLOCK: begin
+        mig_seen.push_back(hdr);
+        // the second flit of an Install belongs to the command of the first
+        if (!hdr.beat) begin
+          loc_message message;
+          target  = scoreboard.command_target(hdr);
+          message = new(hdr, now);
+          commands[target].push_back(message);
+        end
+      end
       OP_RSP_ACK: begin
         request = scoreboard.find(int'(hdr.core), hdr.txn);
         scoreboard.ack(hdr, request);
@@ -384,6 +397,9 @@ class loc_env;
       case (message.hdr.op)
         OP_REQ_FWD: bank_forward(message);
         OP_ALLOCATE: if (!bank_allocate(message.alloc)) continue;
+        // the migration tests answer these themselves
+        OP_LOCK, OP_LOCK_VICTIM, OP_INSTALL, OP_RELEASE, OP_UNLOCK: begin
+        end
         default: bank_parity_evict(message.hdr);
       endcase
       void'(commands[target].pop_front());
@@ -754,7 +770,7 @@ class loc_env;
           rx_hdr.credit
       );
     case (rx_hdr.op)
-      OP_VICTIM: scoreboard.victim_delivered(message.alloc, rx_hdr);
+      OP_VICTIM: if (message.alloc != null) scoreboard.victim_delivered(message.alloc, rx_hdr);
       OP_VICTIM_DONE: scoreboard.victim_done_delivered(message.alloc, rx_hdr);
       OP_CREDIT: begin
         if (rx_hdr.credit == CREDIT_BANK_CMD) scoreboard.cmd_outstanding[pick-1000]--;

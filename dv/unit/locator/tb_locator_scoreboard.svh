@@ -98,7 +98,9 @@ class loc_scoreboard;
       fail($sformatf("%s on the wrong class", hdr.op.name()));
     if (hdr.src != ep_locator(cm_bankset_t'(cfg.bankset)))
       fail($sformatf("%s with source %0d", hdr.op.name(), hdr.src));
-    if (hdr.route != '0 || hdr.beat || !hdr.last || hdr.poison) begin
+    // an Install is the only command with two flits and poison
+    if (hdr.route != '0 || (hdr.op == OP_INSTALL ? hdr.last != hdr.beat :
+                            (hdr.beat || !hdr.last || hdr.poison))) begin
       fail($sformatf("%s with bad flit framing", hdr.op.name()));
     end
     if (addr_bankset(
