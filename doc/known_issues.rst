@@ -27,10 +27,12 @@ Features not built
        lower average latency for the apache-shaped workload, and the ocean-shaped comparison with
        Equation 1) cannot be measured yet.
    * - Migration tests
-     - The engine has a unit testbench (``migration``) and the banks' side is tested in the bank
-       unit testbench. The locator's unit testbench does not drive migration starts, and no
-       top-level migration test exists yet, so the locator's migration logic has been linted and
-       elaborated but not simulated.
+     - The engine's unit testbench (``migration``) passes. The locator's unit testbench drives a
+       move, a swap, a cancellation by a request, a Nack and two refused starts, and the top-level
+       tests ``migration_swap``, ``migration_hub``, ``migration_move`` and ``migration_cancel``
+       (default and small builds) and ``random_small_migration`` and
+       ``random_default_migration`` are in the suite. Their results are listed under Failing
+       tests when they fail.
    * - Maintenance operations
      - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
        in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set

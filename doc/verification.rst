@@ -68,7 +68,23 @@ token-bucket model under a steady stream of candidates (within one token, becaus
 is not specified), checks that starts follow accepted candidates in order and name a free slot, and
 runs migrations with every order of the two lock answers, interleaved beats, a Nack, an empty
 victim way and a cancellation. The line buffers must return the lock fields, data and poison that
-the banks sent, and a fifth candidate must wait until one of four open slots is freed.
+the banks sent, and a fifth candidate must wait until one of four open slots is freed. A Nack
+from the destination bank must be reported as a lock with the victim way not locked.
+
+The locator's testbench plays the engine and answers the migration commands for the banks. It
+checks that a start of an absent line or of a line named at the wrong way is refused, that Lock
+and LockVictim carry the slot, line, bank and way, that nothing else is sent before both lock
+answers, that a commit sends the Installs with the buffered fields and data and a Release for a
+move, and that later requests are forwarded to the new ways. A request for a migrating line must
+cancel the migration, wait, and be forwarded to the line's own way after the Unlocks.
+
+The top-level migration tests take their expected locations from the migration policy. After a
+private line has been served from another core's yard as often as the yard threshold, it must be
+served from its user's yard, and for a swap exactly one line of the user's full yard set must be
+found in the yard that the line left. A line read by two cores must be served from the hub. The
+cancellation test sends requests from two other cores at increasing delays after the access that
+raises the candidate and requires at least one cancelled migration, counted in the testbench from
+the locator's cancel output.
 
 Configurations
 --------------
