@@ -31,8 +31,8 @@ Features not built
        move, a swap, a cancellation by a request, a Nack and two refused starts, and the top-level
        tests ``migration_swap``, ``migration_hub``, ``migration_move`` and ``migration_cancel``
        (default and small builds) and ``random_small_migration`` and
-       ``random_default_migration`` are in the suite. Their results are listed under Failing
-       tests when they fail.
+       ``random_default_migration`` are in the suite but have not been run yet, because their
+       builds did not finish in time. The locator's migration cases have not been run either.
    * - Maintenance operations
      - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
        in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set
