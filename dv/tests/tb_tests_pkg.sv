@@ -16,6 +16,7 @@ package tb_tests_pkg;
   `include "tb_test_review.svh"
   `include "tb_test_models.svh"
   `include "tb_test_hang.svh"
+  `include "tb_test_migration.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -190,6 +191,22 @@ package tb_tests_pkg;
       end
       "parity_fill": begin
         tb_test_parity_fill selected = new(env);
+        test = selected;
+      end
+      "migration_swap": begin
+        tb_test_migration_swap selected = new(env);
+        test = selected;
+      end
+      "migration_hub": begin
+        tb_test_migration_hub selected = new(env);
+        test = selected;
+      end
+      "migration_move": begin
+        tb_test_migration_move selected = new(env);
+        test = selected;
+      end
+      "migration_cancel": begin
+        tb_test_migration_cancel selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));
