@@ -183,6 +183,58 @@ Unit protocol
      - The reorder buffer has 32 entries with a 5-bit ``txn``.
      - top-level test ``bandwidth``
 
-Two further suspects were raised without a failing case and remain open: a full flush racing a
-line that migrates across the flush, and fill storage when many Allocates target one bank, which
-the fill-buffer credits now bound.
+Maintenance operations
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 37 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A core writes a line it holds in M, and a clean of the line finds the L2 copy not dirty. The
+       clean completes while memory still holds the old value.
+     - critical
+     - A clean of a line with an E or M owner sends it a Downgrade, merges the returned data into
+       the L2 copy, writes it back and clears the dirty bit.
+     - protocol model run ``maint_owner``, top-level test ``maint_ops`` (clean of a line in M)
+   * - M2
+     - An invalidation removes a line from a yard bank while the core's probe to the hub is still
+       queued. The line is refilled into the hub and the late probe hits it, so an Evict is
+       answered twice. With a fence but no lock, a yard probe waits behind the invalidation
+       while the fence waits for that probe.
+     - critical
+     - An invalidating OP_MAINT_WAY locks its way, then fences the adapters that near-probe the
+       bank, then invalidates every L1 copy.
+     - protocol model runs ``maint_fence`` and ``maint_lock``, top-level test ``maint_flush``
+       (random traffic only)
+   * - M3
+     - An Allocate chooses the way of a line as victim, and a clean of that line reaches the bank
+       before the victim report reaches the locator. The bank finds the way locked and the clean
+       completes before the victim's data is written back.
+     - major
+     - The locator sends OP_MAINT_WAY only while no victim choice is pending in its bank and set,
+       and no miss issues while a maintenance command waits at the command port.
+     - protocol model run ``maint_wait``, no directed top-level test yet
+   * - M4
+     - Every OP_MAINT_WAY holds a write-back credit. A command that writes nothing back never
+       returns it, so a flush of a clean cache stops after eight commands per bankset.
+     - critical
+     - OP_CMD_DONE carries ``dirty`` = 0 when no write-back was sent, and the locator then returns
+       the credit to its own pool.
+     - top-level tests ``maint_flush`` and ``maint_reset``
+   * - M5
+     - A flush sent as one credited request per way, with one maintenance credit per locator,
+       takes one credit round trip per way, about 150,000 round trips in the default build.
+     - major
+     - A flush is one request per locator. Each locator walks its own copy of the tags and keeps up
+       to eight commands in flight.
+     - top-level test ``maint_flush`` (flush time)
+
+Three further suspects remain open. A migration can swap a line from a way that a flush has not
+yet reached into one it has passed in the same set, so that line is not flushed. Fill storage is
+stressed when many Allocates target one bank, which the fill-buffer credits now bound.

@@ -182,7 +182,7 @@ a line.
      - 13
      - req
      - maintenance unit to locator
-     - addr, maint, way, bank, valid_line
+     - addr, maint, way, bank, valid_line, keep
      - 1
    * - OP_SNP_INVALIDATE
      - 16
@@ -322,6 +322,10 @@ a line.
      - locator to maintenance unit
      - addr
      - 1
+
+OP_MAINT_REQ names one line by ``addr`` when ``valid_line`` and ``keep`` are 0, one way by
+``bank``, ``way`` and the set bits of ``addr`` when ``valid_line`` is 1, and every way of the
+bankset (a full flush, which the locator walks itself) when ``keep`` is 1.
 
 Snoop answers, Pull data, fence answers and OP_INV_ORDERED answers go to the ``src`` of the
 message they answer. The ``dirty`` field of OP_VICTIM_DONE and OP_CMD_DONE is 1 when the bank sent

@@ -22,8 +22,9 @@ error. Reserved bits read as 0. ``pprot_i`` is not used.
 
 * an address that is not in the map below, including any address with bits [1:0] not 0,
 * a counter block of a core that the build does not have,
-* a write to MAINT_CMD with START set while an operation is in progress, or with a reserved OP or
-  TARGET,
+* a write to MAINT_CMD with START set while an operation is in progress, with a reserved OP or
+  TARGET, or with TARGET 1 while MAINT_WAY names a BANKSET, BANK or SET that the build does not
+  have,
 * a write to INJECT with ARM set that names a reserved KIND, a bank above NUM_CORES or a bankset
   the build does not have.
 
@@ -180,9 +181,11 @@ Identification and status
 Migration control
 -----------------
 
-The control registers drive the migration engines and the banks' migration counters. A change
-takes effect for candidates raised after the write completes. Migrations already in flight
-finish.
+The control registers drive the migration engines and the banks' migration counters through
+the ``config_o`` output of the maintenance unit (``cm_config_t`` in ``cm_reg_pkg``). The output is
+taken straight from the register flops, so it changes in the cycle after the write completes and
+can be written at any time, also under traffic. A change takes effect for candidates raised after
+the write completes. Migrations already in flight finish.
 
 .. list-table::
    :header-rows: 1
@@ -213,10 +216,11 @@ migration starts.
 Maintenance operations
 ----------------------
 
-A maintenance operation is started by writing MAINT_CMD with START set. The operation goes to the
-locators as a credited request and is serialized there with every other access to its lines, so
-a request to a line under the operation waits and then sees its result. Only one operation runs
-at a time.
+A maintenance operation is started by writing MAINT_CMD with START set. The OP and TARGET
+written with START are used, together with the values that MAINT_ADDR and MAINT_WAY hold at that
+moment. The operation goes to the locators as a credited request and is serialized there with
+every other access to its lines, so a request to a line under the operation waits and then sees
+its result. Only one operation runs at a time.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +237,7 @@ at a time.
      - physical address bits [39:32] of the line
    * - MAINT_WAY.SET
      - [7:0]
-     - set index. Bits above the build's set index width are ignored.
+     - set index within the bank, below the number of sets of a bank (BANK_KB)
    * - MAINT_WAY.WAY
      - [19:16]
      - way
@@ -267,12 +271,22 @@ Clean and invalidate has the same effect as invalidate, because an invalidation 
 dirty data. Both encodings are accepted.
 
 An operation by address that finds its line resident in no bank completes with no effect, and so
-does an operation by way on an invalid way. A BANKSET or BANK that the build does not have, and a
-set index beyond the bank, complete with no effect. A full flush applies OP to every line of every
+does an operation by way on an invalid way. An operation by way acts on the line that the way
+holds when the operation reaches the locator. A full flush applies OP to every line of every
 bankset and completes when the last line is done. Lines filled during a flush are not guaranteed
-to be cleaned or invalidated by it.
+to be cleaned or invalidated by it, and a line written during a flush may be dirty again when the
+flush completes.
 
-Completion sets MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE and clears BUSY.
+An operation by address or by way is sent to the locator of its bankset. A full flush is sent to
+every locator, and each locator walks its own copy of the tags, set by set, every way of every
+bank, one way per lookup slot. The walk takes turns with the requests of the cores, and up to
+eight commands per locator are in flight at once, so a flush takes a time in proportion to the
+number of ways of a bankset (NUM_CORES + 1 banks x 16 ways x sets per bank) rather than to the
+round trip of each command. The locators of the banksets walk in parallel.
+
+Completion sets MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE in the same cycle and clears BUSY.
+A reset ends an operation in progress. The lines it has not reached keep their state, and BUSY
+and DONE read as 0 after the reset.
 
 Interrupt
 ---------

@@ -189,6 +189,24 @@ Directed tests
      - SLVERR and DECERR on reads and on writes are logged and raise the interrupt as the
        Registers chapter specifies.
      - errors
+   * - maintenance by address and by way
+     - Clean, invalidate and clean and invalidate of a line held in M by one core, of a line shared
+       after a write, and of a line that is not resident, each by address and by every way of the
+       line's set in its static bank. Memory holds the last written value afterwards, an
+       invalidated line has no L1 copy and is refilled from memory, a cleaned line is still
+       served from the L2.
+     - Registers chapter, M1, M2
+   * - full flush
+     - Flushes under random traffic with backpressure, then a clean flush and an invalidating
+       flush of a quiet cache. The reference model checks every read before, during and after,
+       and after each quiet flush every touched line is current in memory (and in no L1 after an
+       invalidating flush). The flush time is printed.
+     - Registers chapter, M4, M5
+   * - maintenance errors and interrupt
+     - A start with a reserved OP or TARGET, a bank, bankset or set outside the build, and a start
+       while a flush runs answer ``pslverr`` and change nothing. The done interrupt is seen with
+       its enable clear and set, and both status bits clear.
+     - Registers chapter
    * - protocol-model counterexamples
      - Every counterexample reported by the protocol models (see the Protocol chapter) is
        replayed as a directed case.
@@ -296,9 +314,13 @@ agents and the AXI memory model reset at the same time as the Interface chapter 
 * Reset in mid-traffic at random cycles, with requests, snoops, fills, write-backs and migrations
   outstanding. Requests outstanding at the reset must never be answered. The reference model then
   restarts from the contents of the memory model.
+* Reset in the middle of a full flush under traffic (test ``maint_reset``). BUSY and DONE read as 0
+  after the reset, and a later flush and read-back complete.
 * An access in the first cycle after reset ends. A core request and an APB transfer are presented
   in the first cycle after ``rst_ni`` rises and held. The request must not be accepted and
-  ``pready_o`` must stay low until ``init_done_o`` is high. Both then complete normally.
+  ``pready_o`` must stay low until ``init_done_o`` is high. Both then complete normally. The test
+  ``maint_reset`` also writes MAINT_CMD with START in the first cycle after reset, and the flush
+  then runs to completion.
 
 Make targets
 ------------

@@ -151,6 +151,21 @@ module cm_bank_decide
   end
 
   assign current = dir_row_i[way];
+
+  // directory of a cleaned line, with a downgraded owner kept only as a sharer
+  logic    maint_clean;
+  cm_dir_t cleaned;
+
+  assign maint_clean = request.op == OP_MAINT_WAY && request.maint == MAINT_CLEAN;
+
+  always_comb begin
+    cleaned = current;
+    cleaned.dirty = 1'b0;
+    if (mesi_owned(current.state)) begin
+      cleaned.sharers = current.sharers & self_i.keep;
+      cleaned.state   = (cleaned.sharers != '0) ? MESI_S : MESI_I;
+    end
+  end
   assign own = current.sharers[request.core];
   assign others = current.sharers & ~self;
   assign survivors = others & self_i.keep;
@@ -368,27 +383,36 @@ module cm_bank_decide
             end else begin
               entry.pinned = 1'b1;
               remaining = (dir.state == MESI_I) ? '0 : dir.sharers;
-              if (!hit[request.way] || locked_i[request.way] ||
-                  (request.maint == MAINT_CLEAN && !dir.dirty) ||
-                  (request.maint != MAINT_CLEAN && !dir.dirty && remaining == '0)) begin
+              if (!forward_hit || (request.maint == MAINT_CLEAN && !dir.dirty && !mesi_owned(
+                      dir.state
+                  ))) begin
                 action_o.way = request.way;
-                action_o.tag_write = hit[request.way] && !locked_i[request.way] &&
-                    request.maint != MAINT_CLEAN;
                 action_o.loc_push = 1'b1;
                 action_o.loc_msg.op = OP_CMD_DONE;
                 action_o.loc_msg.way = request.way;
                 release_o = !from_queue;
-              end else if (request.maint != MAINT_CLEAN && remaining != '0) begin
+              end else if (request.maint == MAINT_CLEAN && mesi_owned(dir.state)) begin
+                // the owner drops to S and returns its dirty data
+                entry.state = ENTRY_SNOOP;
+                entry.step = STEP_WRITEBACK;
+                open_entry = 1'b1;
+                job_start_o = 1'b1;
+                job_o.snoop = dir.sharers;
+                job_o.downgrade = 1'b1;
+                job_o.owner = 1'b1;
+              end else if (request.maint == MAINT_CLEAN) begin
+                entry.state = ENTRY_READY;
+                entry.step  = STEP_WRITEBACK;
+                open_entry  = 1'b1;
+              end else begin
+                // fence the near probers, then take the line back from every L1
                 entry.state = ENTRY_SNOOP;
                 entry.step  = STEP_WRITEBACK;
                 open_entry  = 1'b1;
                 job_start_o = 1'b1;
+                job_o.fence = fence_targets;
                 job_o.snoop = remaining;
                 job_o.owner = mesi_owned(dir.state);
-              end else begin
-                entry.state = ENTRY_READY;
-                entry.step  = STEP_WRITEBACK;
-                open_entry  = 1'b1;
               end
             end
           end
@@ -452,6 +476,10 @@ module cm_bank_decide
         if (self_i.data_returned) begin
           action_o.mem_push = 1'b1;
           action_o.payload  = PAYLOAD_LINE;
+          // a cleaned line stays, so it takes the returned data too
+          if (maint_clean) begin
+            action_o.data_op = DATA_WRITE;
+          end
         end else if (request.op == OP_PARITY_EVICT) begin
           action_o.mem_push = 1'b1;
           action_o.payload  = PAYLOAD_POISON;
@@ -475,7 +503,9 @@ module cm_bank_decide
           open_entry = 1'b1;
         end else begin
           // maintenance with nothing to write
-          action_o.tag_write = (request.maint != MAINT_CLEAN);
+          action_o.tag_write = !maint_clean;
+          action_o.dir_row[way] = cleaned;
+          action_o.dir_write = maint_clean;
           action_o.loc_push = 1'b1;
           action_o.loc_msg.op = OP_CMD_DONE;
           action_o.loc_msg.way = way;
@@ -523,8 +553,9 @@ module cm_bank_decide
         action_o.loc_push = 1'b1;
         action_o.loc_msg.op = OP_CMD_DONE;
         action_o.loc_msg.way = way;
-        if (request.op == OP_MAINT_WAY && request.maint == MAINT_CLEAN) begin
-          action_o.dir_row[way].dirty = 1'b0;
+        action_o.loc_msg.dirty = 1'b1;
+        if (maint_clean) begin
+          action_o.dir_row[way] = cleaned;
           action_o.dir_write = 1'b1;
         end else begin
           action_o.tag_write = 1'b1;

@@ -102,7 +102,9 @@ module cm_bank_txn_table
       end
       if (set_hit[entry]) begin
         busy_o[entry_q[entry].req.way] = 1'b1;
-        if (entry_q[entry].req.op == OP_ALLOCATE) begin
+        // a victim and a line that maintenance invalidates answer no probe
+        if (entry_q[entry].req.op == OP_ALLOCATE || (entry_q[entry].req.op == OP_MAINT_WAY &&
+                                                      entry_q[entry].req.maint != MAINT_CLEAN)) begin
           locked_o[entry_q[entry].req.way] = 1'b1;
         end
       end

@@ -46,7 +46,9 @@ rtl/cm_bank.sv
 rtl/cm_locator_table.sv
 rtl/cm_locator_mshr.sv
 rtl/cm_locator_conflict.sv
+rtl/cm_locator_slots.sv
 rtl/cm_locator_parity.sv
+rtl/cm_locator_maint.sv
 rtl/cm_locator_credits.sv
 rtl/cm_locator_cmd.sv
 rtl/cm_locator_lookup.sv
@@ -61,5 +63,6 @@ rtl/cm_core_port_snoop.sv
 rtl/cm_core_port.sv
 rtl/cm_maint_errors.sv
 rtl/cm_maint_counters.sv
+rtl/cm_maint_ops.sv
 rtl/cm_maint.sv
 rtl/cm_l2_top.sv

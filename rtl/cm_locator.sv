@@ -175,6 +175,28 @@ module cm_locator
     end
   end
 
+  // maintenance operations
+  logic [NUM_MSHRS-1:0] mshr_choice_pending;
+  logic rx_maint;
+  logic maint_op_valid;
+  cm_loc_op_t maint_op;
+  logic maint_op_take;
+  logic maint_none;
+  logic maint_slot_free;
+  cm_loc_maint_slot_t maint_slot_index;
+  logic maint_start;
+  logic [MAINT_SLOTS-1:0] maint_slot_valid;
+  cm_laddr_t maint_slot_line[MAINT_SLOTS];
+  logic maint_done_match;
+  logic [MAINT_SLOTS-1:0] maint_end_event;
+  logic maint_clear;
+  cm_bank_t maint_clear_bank;
+  logic [SET_W-1:0] maint_clear_set;
+  cm_way_t maint_clear_way;
+  logic maint_msg_valid;
+  cm_hdr_t maint_msg_hdr;
+  logic maint_msg_ready;
+
   // Far requests are credited by the adapters, so the input queue always has room. Snoops are
   // never addressed to the locator and are taken only to be flagged.
   always_comb begin
@@ -186,6 +208,7 @@ module cm_locator
 
   assign rx_hdr = ep_rx_flit_i.hdr;
   assign rx_request = ep_rx_valid_i && rx_hdr.cls == CLASS_REQ && rx_hdr.op == OP_REQ_FAR;
+  assign rx_maint = ep_rx_valid_i && rx_hdr.cls == CLASS_REQ && rx_hdr.op == OP_MAINT_REQ;
 
   always_comb begin
     rx_op = '0;
@@ -259,7 +282,8 @@ module cm_locator
   assign cmd_done = response_valid_q && response_q.op == OP_CMD_DONE;
 
   // write-back credit returns
-  assign wb_return_own = (victim && !response_q.valid_line) || (victim_done && !response_q.dirty);
+  assign wb_return_own = (victim && !response_q.valid_line) ||
+                         ((victim_done || cmd_done) && !response_q.dirty);
   assign wb_return = WB_RETURN_W'(wb_credit_i) + WB_RETURN_W'(wb_return_own);
 
   assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == bankset_i;
@@ -269,12 +293,17 @@ module cm_locator
   assign victim_line = mshr_line[MSHR_INDEX_W'(response_q.mshr)];
 
   always_comb begin
-    table_write = victim || parity_clear;
+    table_write = victim || parity_clear || maint_clear;
     table_write_set = parity_clear_set;
     table_write_bank = parity_clear_bank;
     table_write_way = parity_clear_way;
     table_write_valid = 1'b0;
     table_write_tag = '0;
+    if (maint_clear) begin
+      table_write_set  = maint_clear_set;
+      table_write_bank = maint_clear_bank;
+      table_write_way  = maint_clear_way;
+    end
     if (victim) begin
       table_write_set   = set_t'(addr_set(victim_line, NUM_BANKSETS, BANK_KB));
       table_write_bank  = mshr_bank[MSHR_INDEX_W'(response_q.mshr)];
@@ -327,6 +356,9 @@ module cm_locator
       .request_valid_i           (request_valid),
       .request_op_i              (request_op),
       .request_take_o            (request_take),
+      .maint_valid_i             (maint_op_valid),
+      .maint_op_i                (maint_op),
+      .maint_take_o              (maint_op_take),
       .table_write_i             (table_write),
       .table_read_o              (table_read),
       .table_read_set_o          (table_read_set),
@@ -339,6 +371,10 @@ module cm_locator
       .mshr_victim_i             (mshr_victim),
       .slot_valid_i              (slot_valid),
       .slot_line_i               (slot_line),
+      .maint_slot_valid_i        (maint_slot_valid),
+      .maint_slot_line_i         (maint_slot_line),
+      .mshr_bank_i               (mshr_bank),
+      .mshr_choice_pending_i     (mshr_choice_pending),
       .victim_event_i            (victim && response_q.valid_line),
       .victim_event_addr_i       (response_q.addr),
       .victim_event_mshr_i       (response_q.mshr),
@@ -364,6 +400,10 @@ module cm_locator
       .slot_start_line_o         (slot_start_line),
       .slot_start_bank_o         (slot_start_bank),
       .slot_start_way_o          (slot_start_way),
+      .maint_slot_free_i         (maint_slot_free),
+      .maint_slot_index_i        (maint_slot_index),
+      .maint_start_o             (maint_start),
+      .maint_none_o              (maint_none),
       .cmd_valid_o               (cmd_valid),
       .cmd_hdr_o                 (cmd_hdr),
       .cmd_target_o              (cmd_target),
@@ -392,6 +432,7 @@ module cm_locator
       .victim_active_o    (mshr_victim_active),
       .victim_o           (mshr_victim),
       .bank_o             (mshr_bank),
+      .choice_pending_o   (mshr_choice_pending),
       .cmd_available_i    (cmd_available),
       .fill_available_i   (fill_available),
       .wb_available_i     (wb_available),
@@ -429,6 +470,8 @@ module cm_locator
       .mshr_free_event_i   (mshr_free_event),
       .victim_end_event_i  (victim_end_event),
       .parity_end_event_i  (parity_end_event),
+      .maint_valid_i       (maint_slot_valid),
+      .maint_end_event_i   (maint_end_event),
       .lookup_line_i       (conflict_line),
       .has_line_o          (conflict_has_line),
       .free_count_o        (conflict_free),
@@ -469,7 +512,7 @@ module cm_locator
       .start_way_i  (slot_start_way),
       .slot_valid_o (slot_valid),
       .slot_line_o  (slot_line),
-      .done_i       (cmd_done),
+      .done_i       (cmd_done && !maint_done_match),
       .done_addr_i  (response_q.addr),
       .done_way_i   (response_q.way),
       .end_event_o  (parity_end_event),
@@ -534,6 +577,9 @@ module cm_locator
       .owed_valid_i     (owed_valid),
       .owed_core_i      (owed_core),
       .owed_sent_o      (owed_sent),
+      .maint_valid_i    (maint_msg_valid),
+      .maint_hdr_i      (maint_msg_hdr),
+      .maint_ready_o    (maint_msg_ready),
       .cmd_available_i  (cmd_available),
       .wb_available_i   (wb_available),
       .cmd_take_o       (cmd_take),
@@ -543,6 +589,48 @@ module cm_locator
       .ep_tx_valid_o    (ep_tx_valid_o),
       .ep_tx_flit_o     (ep_tx_flit_o),
       .ep_tx_ready_i    (ep_tx_ready_i)
+  );
+
+  cm_locator_maint #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB)
+  ) u_maint (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bankset_i       (bankset_i),
+      .request_i       (rx_maint),
+      .request_addr_i  (rx_hdr.addr),
+      .request_bank_i  (rx_hdr.bank),
+      .request_way_i   (rx_hdr.way),
+      .request_maint_i (rx_hdr.maint),
+      .request_by_way_i(rx_hdr.valid_line),
+      .request_walk_i  (rx_hdr.keep),
+      .op_valid_o      (maint_op_valid),
+      .op_o            (maint_op),
+      .op_take_i       (maint_op_take),
+      .none_i          (maint_none),
+      .slot_free_o     (maint_slot_free),
+      .slot_index_o    (maint_slot_index),
+      .start_i         (maint_start),
+      .start_line_i    (cmd_hdr.addr),
+      .start_bank_i    (cmd_hdr.bank),
+      .start_way_i     (cmd_hdr.way),
+      .start_maint_i   (cmd_hdr.maint),
+      .slot_valid_o    (maint_slot_valid),
+      .slot_line_o     (maint_slot_line),
+      .done_i          (cmd_done),
+      .done_addr_i     (response_q.addr),
+      .done_way_i      (response_q.way),
+      .done_match_o    (maint_done_match),
+      .end_event_o     (maint_end_event),
+      .clear_o         (maint_clear),
+      .clear_bank_o    (maint_clear_bank),
+      .clear_set_o     (maint_clear_set),
+      .clear_way_o     (maint_clear_way),
+      .msg_valid_o     (maint_msg_valid),
+      .msg_hdr_o       (maint_msg_hdr),
+      .msg_ready_i     (maint_msg_ready)
   );
 
   `CM_ASSERT_INIT(
@@ -555,9 +643,11 @@ module cm_locator
   `CM_ASSERT(locator_rx_class_ready, ep_rx_valid_i |-> ep_rx_ready_o[rx_hdr.cls])
   `CM_ASSERT(locator_response_always_ready, rx_enable_q |-> ep_rx_ready_o[CLASS_RSP])
   `CM_ASSERT(locator_input_credited, (rx_request && input_in_valid) |-> input_in_ready)
-  `CM_ASSERT_NEVER(locator_maint_request, ep_rx_valid_i && rx_hdr.op == OP_MAINT_REQ)
+  `CM_ASSERT(locator_maint_bankset, (rx_maint && !rx_hdr.keep) |-> (addr_bankset(
+                                    rx_hdr.addr, NUM_BANKSETS) == bankset_i))
   `CM_ASSERT_NEVER(locator_snoop_received, ep_rx_valid_i && rx_hdr.cls == CLASS_SNP)
-  `CM_ASSERT(locator_request_op, (ep_rx_valid_i && rx_hdr.cls == CLASS_REQ) |-> rx_request)
+  `CM_ASSERT(locator_request_op,
+             (ep_rx_valid_i && rx_hdr.cls == CLASS_REQ) |-> (rx_request || rx_maint))
   `CM_ASSERT(locator_request_bankset, rx_request |-> (addr_bankset(rx_hdr.addr, NUM_BANKSETS
                                       ) == bankset_i))
   `CM_ASSERT(
@@ -570,6 +660,8 @@ module cm_locator
              ) && 32'(ep_owner_core(response_q.src)) < NUM_CORES && response_q.src == ep_yard(
              ep_owner_core(response_q.src), bankset_i)) || response_q.src == ep_hub(bankset_i)))
   `CM_ASSERT(locator_parity_report_bank, parity_report |-> (32'(response_q.bank) < BANKS))
-  `CM_ASSERT_NEVER(locator_table_write_collision, victim && parity_clear)
+  `CM_ASSERT_NEVER(
+      locator_table_write_collision,
+      (victim && parity_clear) || (victim && maint_clear) || (parity_clear && maint_clear))
 
 endmodule

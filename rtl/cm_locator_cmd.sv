@@ -36,6 +36,9 @@ module cm_locator_cmd
     input  logic     owed_valid_i,
     input  cm_core_t owed_core_i,
     output logic     owed_sent_o,
+    input  logic     maint_valid_i,
+    input  cm_hdr_t  maint_hdr_i,
+    output logic     maint_ready_o,
 
     // credit pools
     input  logic           [TARGETS-1:0] cmd_available_i,
@@ -73,6 +76,7 @@ module cm_locator_cmd
   logic    lookup_want;
 
   logic    lookup_evict;
+  logic    lookup_maint;
   logic    issue_win;
   logic    pending_q;
   logic    pending_d;
@@ -127,11 +131,14 @@ module cm_locator_cmd
 
   // A miss takes two consecutive slots of the request queue, and the lookup then gets the next
   // turn.
-  // a parity eviction always writes the line back, so it holds a write-back credit
-  assign lookup_evict = lookup_hdr_i.op == OP_PARITY_EVICT;
+  // parity evictions and maintenance may write the line back, so they hold a write-back credit
+  assign lookup_evict = lookup_hdr_i.op inside {OP_PARITY_EVICT, OP_MAINT_WAY};
   assign lookup_want = lookup_valid_i && cmd_available_i[target_index_t'(lookup_target_i)] &&
       (!lookup_evict || wb_available_i);
-  assign issue_win = issue_valid_i && !(lookup_want && prefer_lookup_q);
+  // No miss issues while a maintenance command waits, so that no new victim choice can be
+  // pending in its bank and set when it goes.
+  assign lookup_maint = lookup_valid_i && lookup_hdr_i.op == OP_MAINT_WAY;
+  assign issue_win = issue_valid_i && !lookup_maint && !(lookup_want && prefer_lookup_q);
 
   always_comb begin
     request_in_valid = 1'b0;
@@ -197,12 +204,13 @@ module cm_locator_cmd
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // stale acknowledgments first
+  // stale acknowledgments first, then maintenance messages
   always_comb begin
-    response_in_valid = ack_valid_i || owed_valid_i;
-    response_in_hdr = ack_valid_i ? ack_hdr_i : credit_hdr;
+    response_in_valid = ack_valid_i || maint_valid_i || owed_valid_i;
+    response_in_hdr = ack_valid_i ? ack_hdr_i : (maint_valid_i ? maint_hdr_i : credit_hdr);
     ack_ready_o = ack_valid_i && response_in_ready;
-    owed_sent_o = !ack_valid_i && owed_valid_i && response_in_ready;
+    maint_ready_o = !ack_valid_i && maint_valid_i && response_in_ready;
+    owed_sent_o = !ack_valid_i && !maint_valid_i && owed_valid_i && response_in_ready;
   end
 
   cm_fifo #(
@@ -232,8 +240,10 @@ module cm_locator_cmd
     ep_tx_flit_o[CLASS_RSP] = '{hdr: response_out_hdr, data: '0};
   end
 
-  `CM_ASSERT_KNOWN(cmd_control_known, {lookup_valid_i, issue_valid_i, ack_valid_i, owed_valid_i})
+  `CM_ASSERT_KNOWN(cmd_control_known, {lookup_valid_i, issue_valid_i, ack_valid_i, owed_valid_i,
+                                       maint_valid_i})
   `CM_ASSERT_NEVER(cmd_two_takes, issue_ready_o && lookup_ready_o)
+  `CM_ASSERT_NEVER(cmd_issue_past_maintenance, issue_ready_o && lookup_maint)
   `CM_ASSERT(cmd_lookup_has_credit,
              lookup_ready_o |-> cmd_available_i[target_index_t'(lookup_target_i)])
   `CM_ASSERT(cmd_request_class, request_in_valid |-> (request_in_hdr.cls == CLASS_REQ))

@@ -17,6 +17,8 @@ module cm_locator_conflict
     input logic [   NUM_MSHRS-1:0] mshr_free_event_i,
     input logic [   NUM_MSHRS-1:0] victim_end_event_i,
     input logic [PARITY_SLOTS-1:0] parity_end_event_i,
+    input logic [ MAINT_SLOTS-1:0] maint_valid_i,
+    input logic [ MAINT_SLOTS-1:0] maint_end_event_i,
 
     // membership of the line in the action stage
     input  cm_laddr_t                lookup_line_i,
@@ -92,6 +94,10 @@ module cm_locator_conflict
       WAIT_PARITY: begin
         result = !parity_valid_i[cm_loc_slot_t'(wait_tag.index)] ||
                  parity_end_event_i[cm_loc_slot_t'(wait_tag.index)];
+      end
+      WAIT_MAINT: begin
+        result = !maint_valid_i[cm_loc_maint_slot_t'(wait_tag.index)] ||
+                 maint_end_event_i[cm_loc_maint_slot_t'(wait_tag.index)];
       end
       WAIT_MSHR_FREE: begin
         result = mshr_free_any_i || (mshr_free_event_i != '0);

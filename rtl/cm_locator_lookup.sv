@@ -28,6 +28,9 @@ module cm_locator_lookup
     input  logic          request_valid_i,
     input  cm_loc_op_t    request_op_i,
     output logic          request_take_o,
+    input  logic          maint_valid_i,
+    input  cm_loc_op_t    maint_op_i,
+    output logic          maint_take_o,
 
     // tag copy
     input  logic                                  table_write_i,
@@ -39,11 +42,15 @@ module cm_locator_lookup
 
     // transient lines
     input logic      [   NUM_MSHRS-1:0] mshr_valid_i,
-    input cm_laddr_t                    mshr_line_i         [   NUM_MSHRS],
+    input cm_laddr_t                    mshr_line_i          [   NUM_MSHRS],
     input logic      [   NUM_MSHRS-1:0] mshr_victim_active_i,
-    input cm_laddr_t                    mshr_victim_i       [   NUM_MSHRS],
+    input cm_laddr_t                    mshr_victim_i        [   NUM_MSHRS],
     input logic      [PARITY_SLOTS-1:0] slot_valid_i,
-    input cm_laddr_t                    slot_line_i         [PARITY_SLOTS],
+    input cm_laddr_t                    slot_line_i          [PARITY_SLOTS],
+    input logic      [ MAINT_SLOTS-1:0] maint_slot_valid_i,
+    input cm_laddr_t                    maint_slot_line_i    [ MAINT_SLOTS],
+    input cm_bank_t                     mshr_bank_i          [   NUM_MSHRS],
+    input logic      [   NUM_MSHRS-1:0] mshr_choice_pending_i,
     input logic                         victim_event_i,
     input cm_laddr_t                    victim_event_addr_i,
     input cm_mshr_t                     victim_event_mshr_i,
@@ -75,6 +82,12 @@ module cm_locator_lookup
     output cm_laddr_t    slot_start_line_o,
     output cm_bank_t     slot_start_bank_o,
     output cm_way_t      slot_start_way_o,
+
+    // maintenance slots
+    input  logic               maint_slot_free_i,
+    input  cm_loc_maint_slot_t maint_slot_index_i,
+    output logic               maint_start_o,
+    output logic               maint_none_o,
 
     // messages
     output logic           cmd_valid_o,
@@ -138,6 +151,7 @@ module cm_locator_lookup
   logic                                 s2_done;
   logic                                 s2_new_request;
   logic                                 s2_join;
+  logic                                 s2_maint;
   logic                                 s2_alloc;
 
   logic                                 fatal_valid_q;
@@ -150,15 +164,22 @@ module cm_locator_lookup
   // A new request may end in the conflict queue, so it is only accepted while the queue has an
   // entry for it and for every new request ahead of it in the pipeline.
   assign space_needed = space_t'(1) +
-                        space_t'(s1_valid_q && !s1_replay_q && s1_op_q.kind == LOC_OP_REQUEST) +
-                        space_t'(s2_valid_q && !s2_replay_q && s2_op_q.kind == LOC_OP_REQUEST);
+                        space_t'(s1_valid_q && !s1_replay_q && s1_op_q.kind != LOC_OP_PARITY) +
+                        space_t'(s2_valid_q && !s2_replay_q && s2_op_q.kind != LOC_OP_PARITY);
   assign parity_busy = (s1_valid_q && s1_op_q.kind == LOC_OP_PARITY) ||
                        (s2_valid_q && s2_op_q.kind == LOC_OP_PARITY);
+
+  // maintenance operations and new requests take turns
+  logic maint_turn_q;
+  logic room;
+
+  assign room = conflict_free_i >= space_needed;
 
   always_comb begin
     parity_take_o = 1'b0;
     replay_take_o = 1'b0;
     request_take_o = 1'b0;
+    maint_take_o = 1'b0;
     s0_op = request_op_i;
     s0_replay = 1'b0;
     if (s0_open) begin
@@ -169,13 +190,24 @@ module cm_locator_lookup
         replay_take_o = 1'b1;
         s0_op = replay_op_i;
         s0_replay = 1'b1;
-      end else if (request_valid_i && conflict_free_i >= space_needed) begin
+      end else if (maint_valid_i && room && (maint_turn_q || !request_valid_i)) begin
+        maint_take_o = 1'b1;
+        s0_op = maint_op_i;
+      end else if (request_valid_i && room) begin
         request_take_o = 1'b1;
       end
     end
   end
 
-  assign s0_issue = parity_take_o || replay_take_o || request_take_o;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_turn_q <= 1'b0;
+    end else if (request_take_o || maint_take_o) begin
+      maint_turn_q <= request_take_o;
+    end
+  end
+
+  assign s0_issue = parity_take_o || replay_take_o || request_take_o || maint_take_o;
 
   // A held compare stage reads its set again because the array output lasts one cycle.
   assign table_read_o = s0_issue || (s1_valid_q && !s1_advance && !table_write_i);
@@ -231,11 +263,18 @@ module cm_locator_lookup
       NUM_BANKSETS,
       BANK_KB
   );
-  assign s1_line = (s1_op_q.kind == LOC_OP_PARITY) ? s1_entry_line : s1_op_q.addr;
+  // parity reports and maintenance by way name a way, which names the line
+  logic s1_by_way;
 
+  assign s1_by_way = (s1_op_q.kind == LOC_OP_PARITY) ||
+                     (s1_op_q.kind == LOC_OP_MAINT && s1_op_q.by_way);
+  assign s1_line = (s1_by_way && s1_entry_valid) ? s1_entry_line : s1_op_q.addr;
+
+  // A maintenance operation by way that waits follows its line from then on.
   always_comb begin
     s1_resolved = s1_op_q;
     s1_resolved.addr = s1_line;
+    s1_resolved.by_way = s1_op_q.by_way && !s1_entry_valid;
   end
 
   // transient check
@@ -268,6 +307,16 @@ module cm_locator_lookup
       s1_transient = 1'b1;
       s1_wait = '{kind: WAIT_PARITY, index: cm_mshr_t'(slot_index_i)};
     end
+    for (int unsigned slot = 0; slot < MAINT_SLOTS; slot++) begin
+      if (maint_slot_valid_i[slot] && maint_slot_line_i[slot] == s1_line) begin
+        s1_transient = 1'b1;
+        s1_wait = '{kind: WAIT_MAINT, index: cm_mshr_t'(slot)};
+      end
+    end
+    if (maint_start_o && s2_op_q.addr == s1_line) begin
+      s1_transient = 1'b1;
+      s1_wait = '{kind: WAIT_MAINT, index: cm_mshr_t'(maint_slot_index_i)};
+    end
     if (s2_alloc && s2_op_q.addr == s1_line) begin
       s1_transient = 1'b1;
       s1_wait = '{kind: WAIT_MSHR_LINE, index: mshr_free_index_i};
@@ -278,6 +327,14 @@ module cm_locator_lookup
     if (s1_op_q.kind == LOC_OP_PARITY) begin
       if (!s1_entry_valid || s1_entry_error || s1_transient) begin
         s1_result = RESULT_DROP;
+      end else begin
+        s1_result = RESULT_EVICT;
+      end
+    end else if (s1_op_q.kind == LOC_OP_MAINT) begin
+      if (s1_op_q.by_way ? (!s1_entry_valid || s1_entry_error) : !s1_hit_any) begin
+        s1_result = RESULT_DROP;
+      end else if (s1_transient) begin
+        s1_result = RESULT_WAIT;
       end else begin
         s1_result = RESULT_EVICT;
       end
@@ -341,27 +398,33 @@ module cm_locator_lookup
       s2_replay_q <= s1_replay_q;
       s2_index_q <= s1_index_q;
       s2_result_q <= s1_result;
-      s2_bank_q <= (s1_op_q.kind == LOC_OP_PARITY) ? s1_op_q.bank : s1_hit_bank;
-      s2_way_q <= (s1_op_q.kind == LOC_OP_PARITY) ? s1_op_q.way : s1_hit_way;
+      s2_bank_q <= s1_by_way ? s1_op_q.bank : s1_hit_bank;
+      s2_way_q <= s1_by_way ? s1_op_q.way : s1_hit_way;
       s2_wait_q <= s1_wait;
     end
   end
 
   // A new request for a line with queued operations always goes behind them.
   assign conflict_line_o = s2_op_q.addr;
-  assign s2_new_request = s2_valid_q && !s2_replay_q && s2_op_q.kind == LOC_OP_REQUEST;
+  assign s2_new_request = s2_valid_q && !s2_replay_q && s2_op_q.kind != LOC_OP_PARITY;
   assign s2_join = s2_new_request && conflict_has_line_i;
+  assign s2_maint = s2_op_q.kind == LOC_OP_MAINT;
 
   always_comb begin
     cmd_hdr_o = '0;
     cmd_hdr_o.cls = CLASS_REQ;
     cmd_hdr_o.dst = ep_bank(s2_bank_q, bankset_i, NUM_CORES);
     cmd_hdr_o.src = ep_locator(bankset_i);
-    cmd_hdr_o.op = (s2_result_q == RESULT_EVICT) ? OP_PARITY_EVICT : OP_REQ_FWD;
-    cmd_hdr_o.addr = s2_op_q.addr;
-    cmd_hdr_o.way = s2_way_q;
-    cmd_hdr_o.bank = s2_bank_q;
-    cmd_hdr_o.last = 1'b1;
+    if (s2_result_q == RESULT_EVICT) begin
+      cmd_hdr_o.op = s2_maint ? OP_MAINT_WAY : OP_PARITY_EVICT;
+    end else begin
+      cmd_hdr_o.op = OP_REQ_FWD;
+    end
+    cmd_hdr_o.maint = s2_op_q.maint;
+    cmd_hdr_o.addr  = s2_op_q.addr;
+    cmd_hdr_o.way   = s2_way_q;
+    cmd_hdr_o.bank  = s2_bank_q;
+    cmd_hdr_o.last  = 1'b1;
     if (s2_result_q == RESULT_FORWARD) begin
       cmd_hdr_o.req  = s2_op_q.req;
       cmd_hdr_o.core = s2_op_q.core;
@@ -385,11 +448,33 @@ module cm_locator_lookup
     ack_hdr_o.last = 1'b1;
   end
 
+  // A maintenance command waits while a victim choice is pending in its bank and set, because
+  // the victim may be its own line, which the bank would then find locked.
+  logic         maint_choice_wait;
+  cm_loc_wait_t maint_choice_tag;
+
+  always_comb begin
+    maint_choice_wait = 1'b0;
+    maint_choice_tag  = '{kind: WAIT_MSHR_LINE, index: '0};
+    for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+      if (mshr_choice_pending_i[entry] && mshr_bank_i[entry] == s2_bank_q && addr_set(
+              mshr_line_i[entry], NUM_BANKSETS, BANK_KB
+          ) == addr_set(
+              s2_op_q.addr, NUM_BANKSETS, BANK_KB
+          )) begin
+        maint_choice_wait = 1'b1;
+        maint_choice_tag  = '{kind: WAIT_MSHR_LINE, index: cm_mshr_t'(entry)};
+      end
+    end
+  end
+
   always_comb begin
     cmd_valid_o = 1'b0;
     ack_valid_o = 1'b0;
     s2_alloc = 1'b0;
     slot_start_o = 1'b0;
+    maint_start_o = 1'b0;
+    maint_none_o = 1'b0;
     conflict_enqueue_o = 1'b0;
     conflict_stay_o = 1'b0;
     conflict_complete_o = 1'b0;
@@ -402,6 +487,20 @@ module cm_locator_lookup
       if (s2_join) begin
         conflict_enqueue_o = 1'b1;
         s2_done = 1'b1;
+      end else if (s2_maint && s2_result_q == RESULT_EVICT && maint_choice_wait) begin
+        s2_done = 1'b1;
+        conflict_wait_o = maint_choice_tag;
+        conflict_enqueue_o = !s2_replay_q;
+        conflict_stay_o = s2_replay_q;
+      end else if (s2_maint && s2_result_q == RESULT_EVICT) begin
+        cmd_valid_o = maint_slot_free_i;
+        s2_done = cmd_ready_i;
+        maint_start_o = cmd_ready_i;
+        conflict_complete_o = cmd_ready_i && s2_replay_q;
+      end else if (s2_maint && s2_result_q == RESULT_DROP) begin
+        s2_done = 1'b1;
+        maint_none_o = 1'b1;
+        conflict_complete_o = s2_replay_q;
       end else begin
         case (s2_result_q)
           RESULT_FORWARD, RESULT_EVICT: begin
@@ -453,7 +552,12 @@ module cm_locator_lookup
   `CM_ASSERT(lookup_single_location, (s1_advance && !s1_copy_error) |-> $onehot0(s1_hit))
   `CM_ASSERT_NEVER(lookup_read_while_write, table_read_o && table_write_i)
   `CM_ASSERT(lookup_replay_is_request,
-             (s2_valid_q && s2_replay_q) |-> (s2_op_q.kind == LOC_OP_REQUEST))
+             (s2_valid_q && s2_replay_q) |-> (s2_op_q.kind != LOC_OP_PARITY))
+  `CM_ASSERT(lookup_maint_start_has_slot, maint_start_o |-> maint_slot_free_i)
+  `CM_ASSERT_NEVER(lookup_maint_behind_choice,
+                   cmd_valid_o && cmd_hdr_o.op == OP_MAINT_WAY && maint_choice_wait)
+  `CM_ASSERT(lookup_maint_counted,
+             (maint_start_o || maint_none_o) |-> (s2_op_q.kind == LOC_OP_MAINT))
   `CM_ASSERT(lookup_slot_free_at_start, slot_start_o |-> slot_free_i)
   `CM_ASSERT_HANDSHAKE(lookup_cmd, cmd_valid_o, cmd_ready_i, cmd_hdr_o)
   `CM_ASSERT_HANDSHAKE(lookup_ack, ack_valid_o, ack_ready_i, ack_hdr_o)

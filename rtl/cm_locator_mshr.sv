@@ -21,10 +21,11 @@ module cm_locator_mshr
 
     // state seen by the lookup compare and the conflict queue
     output logic      [NUM_MSHRS-1:0] valid_o,
-    output cm_laddr_t                 line_o         [NUM_MSHRS],
+    output cm_laddr_t                 line_o          [NUM_MSHRS],
     output logic      [NUM_MSHRS-1:0] victim_active_o,
-    output cm_laddr_t                 victim_o       [NUM_MSHRS],
-    output cm_bank_t                  bank_o         [NUM_MSHRS],
+    output cm_laddr_t                 victim_o        [NUM_MSHRS],
+    output cm_bank_t                  bank_o          [NUM_MSHRS],
+    output logic      [NUM_MSHRS-1:0] choice_pending_o,
 
     // Allocate and MEM_READ issue
     input  logic           [TARGETS-1:0] cmd_available_i,
@@ -248,6 +249,7 @@ module cm_locator_mshr
   assign victim_active_o = victim_active_q;
   assign victim_o = victim_q;
   assign bank_o = bank_q;
+  assign choice_pending_o = valid_q & issued_q & ~reported_q;
 
   for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_line
     assign line_o[entry] = op_q[entry].addr;

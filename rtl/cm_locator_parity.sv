@@ -43,18 +43,8 @@ module cm_locator_parity
     output cm_way_t                      clear_way_o
 );
 
-  typedef logic [PARITY_SLOTS-1:0] mask_t;
-  typedef logic [SET_W-1:0] set_t;
-
-  logic         report_ready;
-  cm_loc_op_t   report_op;
-  mask_t        valid_q;
-  mask_t        valid_d;
-  mask_t        done_match;
-  cm_laddr_t    line_q       [PARITY_SLOTS];
-  cm_bank_t     bank_q       [PARITY_SLOTS];
-  cm_way_t      way_q        [PARITY_SLOTS];
-  cm_loc_slot_t done_slot;
+  logic       report_ready;
+  cm_loc_op_t report_op;
 
   // A report that finds the queue full is dropped. The bank reports the way again on its next
   // access, because the flipped tag stays until the way is evicted.
@@ -84,72 +74,34 @@ module cm_locator_parity
   );
 
   // slots
-  always_comb begin
-    slot_free_o  = 1'b0;
-    slot_index_o = '0;
-    for (int unsigned slot = PARITY_SLOTS; slot > 0; slot--) begin
-      if (!valid_q[slot-1]) begin
-        slot_free_o  = 1'b1;
-        slot_index_o = cm_loc_slot_t'(slot - 1);
-      end
-    end
-  end
-
-  always_comb begin
-    done_slot = '0;
-    for (int unsigned slot = 0; slot < PARITY_SLOTS; slot++) begin
-      done_match[slot] = done_i && valid_q[slot] && line_q[slot] == done_addr_i &&
-                         way_q[slot] == done_way_i;
-      if (done_match[slot]) begin
-        done_slot = cm_loc_slot_t'(slot);
-      end
-    end
-  end
-
-  always_comb begin
-    valid_d = valid_q & ~done_match;
-    if (start_i) begin
-      valid_d[slot_index_o] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      line_q[slot_index_o] <= start_line_i;
-      bank_q[slot_index_o] <= start_bank_i;
-      way_q[slot_index_o]  <= start_way_i;
-    end
-  end
-
-  assign slot_valid_o = valid_q;
-  assign slot_line_o = line_q;
-  assign end_event_o = done_match;
-
-  // the evicted way leaves the copy
-  assign clear_o = |done_match;
-  assign clear_bank_o = bank_q[done_slot];
-  assign clear_set_o = set_t'(addr_set(line_q[done_slot], NUM_BANKSETS, BANK_KB));
-  assign clear_way_o = way_q[done_slot];
+  cm_locator_slots #(
+      .SLOTS       (PARITY_SLOTS),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB)
+  ) u_slots (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .free_o       (slot_free_o),
+      .free_index_o (slot_index_o),
+      .start_i      (start_i),
+      .start_line_i (start_line_i),
+      .start_bank_i (start_bank_i),
+      .start_way_i  (start_way_i),
+      .start_clear_i(1'b1),
+      .valid_o      (slot_valid_o),
+      .line_o       (slot_line_o),
+      .done_i       (done_i),
+      .done_addr_i  (done_addr_i),
+      .done_way_i   (done_way_i),
+      .end_event_o  (end_event_o),
+      .clear_o      (clear_o),
+      .clear_bank_o (clear_bank_o),
+      .clear_set_o  (clear_set_o),
+      .clear_way_o  (clear_way_o)
+  );
 
   `CM_ASSERT_KNOWN(parity_control_known, {report_i, op_take_i, start_i, done_i})
-  `CM_ASSERT_NEVER(parity_start_without_slot, start_i && !slot_free_o)
-  `CM_ASSERT_ONEHOT0(parity_done_one_slot, done_match)
-  `CM_ASSERT(parity_done_matches, done_i |-> (done_match != '0))
+  `CM_ASSERT(parity_done_matches, done_i |-> (end_event_o != '0))
   `CM_COVER(parity_report_dropped, report_i && !report_ready)
-
-  for (genvar slot = 0; slot < PARITY_SLOTS; slot++) begin : g_slot_checks
-    for (genvar other = slot + 1; other < PARITY_SLOTS; other++) begin : g_pair
-      `CM_ASSERT_NEVER(parity_line_unique,
-                       valid_q[slot] && valid_q[other] && line_q[slot] == line_q[other])
-    end
-  end
 
 endmodule

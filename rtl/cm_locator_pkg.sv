@@ -8,6 +8,8 @@ package cm_locator_pkg;
   localparam int unsigned PARITY_QUEUE_DEPTH = 2;
   localparam int unsigned PARITY_SLOTS = 2;
   localparam int unsigned PARITY_SLOT_W = $clog2(PARITY_SLOTS);
+  localparam int unsigned MAINT_SLOTS = 8;
+  localparam int unsigned MAINT_SLOT_W = $clog2(MAINT_SLOTS);
 
   // one pool per yard bank and hub sub-bank
   localparam int unsigned MAX_TARGETS = MAX_CORES + HUB_SUBBANKS;
@@ -21,13 +23,15 @@ package cm_locator_pkg;
 
   typedef logic [CONFLICT_W-1:0] cm_loc_entry_t;
   typedef logic [PARITY_SLOT_W-1:0] cm_loc_slot_t;
+  typedef logic [MAINT_SLOT_W-1:0] cm_loc_maint_slot_t;
   typedef logic [TARGET_W-1:0] cm_loc_target_t;
   typedef logic [WB_COUNT_W-1:0] cm_loc_wb_count_t;
 
   // operations that travel through the lookup pipeline
   typedef enum logic [1:0] {
     LOC_OP_REQUEST = 2'd0,
-    LOC_OP_PARITY  = 2'd1
+    LOC_OP_PARITY  = 2'd1,
+    LOC_OP_MAINT   = 2'd3
   } cm_loc_kind_e;
 
   typedef struct packed {
@@ -38,6 +42,9 @@ package cm_locator_pkg;
     cm_txn_t txn;
     cm_bank_t bank;
     cm_way_t way;
+    cm_maint_e maint;
+    logic by_way;
+    logic walk;
   } cm_loc_op_t;
 
   // the transient state a queued operation waits on
@@ -46,7 +53,8 @@ package cm_locator_pkg;
     WAIT_MSHR_VICTIM = 3'd1,
     WAIT_PARITY = 3'd2,
     WAIT_MSHR_FREE = 3'd3,
-    WAIT_NONE = 3'd4
+    WAIT_NONE = 3'd4,
+    WAIT_MAINT = 3'd6
   } cm_loc_wait_e;
 
   typedef struct packed {

@@ -61,6 +61,11 @@ module cm_maint
   typedef logic [PADDR_W-32-1:0] addr_high_t;
 
   localparam int unsigned ADDR_LOW_W = 32 - LINE_OFFSET_W;
+  localparam int unsigned SETS = 1 << set_w(BANK_KB);
+
+  function automatic word_t merge(input word_t old, input word_t mask, input word_t value);
+    return (old & ~mask) | (value & mask);
+  endfunction
 
   // byte enables as a bit mask
   word_t strobe_mask;
@@ -150,6 +155,24 @@ module cm_maint
   assign counter_index = cm_counter_e'(counter_offset[5:3]);
   assign counter_high = counter_offset[2];
 
+  // maintenance command as it would be after this write
+  logic maint_start_write;
+  logic [1:0] command_op;
+  logic [1:0] command_target;
+  logic way_in_build;
+  logic maint_busy;
+  logic maint_done;
+
+  assign maint_start_write = (paddr_i == REG_MAINT_CMD) && pstrb_i[MAINT_CMD_START/8] &&
+                             pwdata_i[MAINT_CMD_START];
+  // OP and TARGET share the lowest byte
+  assign command_op = pstrb_i[0] ? pwdata_i[MAINT_CMD_OP_LSB+:2] : maint_cmd_q[MAINT_CMD_OP_LSB+:2];
+  assign command_target = pstrb_i[0] ? pwdata_i[MAINT_CMD_TARGET_LSB+:2] :
+                                       maint_cmd_q[MAINT_CMD_TARGET_LSB+:2];
+  assign way_in_build = (32'(maint_way_q[MAINT_WAY_BANKSET_LSB+:BANKSET_W]) < NUM_BANKSETS) &&
+                        (32'(maint_way_q[MAINT_WAY_BANK_LSB+:BANK_W]) < BANKS) &&
+                        (32'(maint_way_q[MAINT_WAY_SET_LSB+:MAX_SET_W]) < SETS);
+
   // read side, registered for the access phase
   logic  read_mapped;
   word_t read_data;
@@ -181,7 +204,10 @@ module cm_maint
           read_data[BUILD_MSHRS_LSB+:5] = 5'(NUM_MSHRS);
           read_data[BUILD_BANK_KB_LSB+:16] = 16'(BANK_KB);
         end
-        REG_STATUS: read_data[STATUS_INIT_DONE] = init_done_i;
+        REG_STATUS: begin
+          read_data[STATUS_INIT_DONE]  = init_done_i;
+          read_data[STATUS_MAINT_BUSY] = maint_busy;
+        end
         REG_MIGRATION: read_data = migration_q;
         REG_RATE: read_data = rate_q;
         REG_COUNTER_CTRL: read_data = '0;
@@ -189,7 +215,10 @@ module cm_maint
         REG_MAINT_ADDR_HI: read_data = word_t'(maint_line_q[LADDR_W-1:ADDR_LOW_W]);
         REG_MAINT_WAY: read_data = maint_way_q;
         REG_MAINT_CMD: read_data = maint_cmd_q;
-        REG_MAINT_STATUS: read_data[MAINT_STATUS_DONE] = maint_done_q;
+        REG_MAINT_STATUS: begin
+          read_data[MAINT_STATUS_DONE] = maint_done_q;
+          read_data[MAINT_STATUS_BUSY] = maint_busy;
+        end
         REG_IRQ_STATUS: read_data = irq_status_q;
         REG_IRQ_ENABLE: read_data = irq_enable_q;
         REG_INJECT: read_data = inject_q;
@@ -214,9 +243,10 @@ module cm_maint
   always_comb begin
     write_mapped  = read_mapped;
     write_refused = 1'b0;
-    if (paddr_i == REG_MAINT_CMD) begin
-      // the operation engine is not part of this build, so a start is refused
-      write_refused = pstrb_i[MAINT_CMD_START/8] && pwdata_i[MAINT_CMD_START];
+    if (maint_start_write) begin
+      write_refused = maint_busy || (command_op == 2'd3) ||
+                      (command_target == 2'd3) ||
+                      (command_target == 2'(MAINT_TARGET_WAY) && !way_in_build);
     end
     if (paddr_i == REG_INJECT && pstrb_i[INJECT_ARM/8] && pwdata_i[INJECT_ARM]) begin
       write_refused = (inject_kind > 2'(cm_bank_pkg::INJECT_TAG_PARITY)) ||
@@ -260,8 +290,12 @@ module cm_maint
   assign pslverr_o = psel_i && penable_i && error_q;
 
   // register writes
-  logic                   write_inject;
-  logic [ERROR_KINDS-1:0] irq_error;
+  logic                    write_inject;
+  logic  [ERROR_KINDS-1:0] irq_error;
+  word_t                   irq_event;
+  logic                    maint_start;
+
+  assign maint_start = write && maint_start_write;
 
   assign write_inject = write && (paddr_i == REG_INJECT) && pstrb_i[INJECT_ARM/8] &&
                         pwdata_i[INJECT_ARM];
@@ -273,11 +307,9 @@ module cm_maint
                           (32'(error_offset) == ERROR_STATUS) && write_value[ERROR_STATUS_VALID];
     end
     irq_error = error_logged;
+    irq_event = word_t'(irq_error);
+    irq_event[IRQ_MAINT_DONE] = maint_done;
   end
-
-  function automatic word_t merge(input word_t old, input word_t mask, input word_t value);
-    return (old & ~mask) | (value & mask);
-  endfunction
 
   word_t address_low;
 
@@ -302,9 +334,12 @@ module cm_maint
 
       // events set status bits after the write-one-to-clear of this cycle
       if (write && (paddr_i == REG_IRQ_STATUS)) begin
-        irq_status_q <= (irq_status_q & ~write_value) | word_t'(irq_error);
+        irq_status_q <= (irq_status_q & ~write_value) | irq_event;
       end else begin
-        irq_status_q <= irq_status_q | word_t'(irq_error);
+        irq_status_q <= irq_status_q | irq_event;
+      end
+      if (maint_done) begin
+        maint_done_q <= 1'b1;
       end
 
       if (write) begin
@@ -329,7 +364,7 @@ module cm_maint
             maint_cmd_q <= merge(maint_cmd_q, strobe_mask, pwdata_i & 32'h0000_0033);
           end
           REG_MAINT_STATUS: begin
-            if (write_value[MAINT_STATUS_DONE]) begin
+            if (write_value[MAINT_STATUS_DONE] && !maint_done) begin
               maint_done_q <= 1'b0;
             end
           end
@@ -389,19 +424,51 @@ module cm_maint
     end
   end
 
-  // the maintenance endpoint carries no traffic in this build
-  assign ep_tx_valid_o = '0;
+  // maintenance operations
+  logic     ops_tx_valid;
+  cm_flit_t ops_tx_flit;
+
+  cm_maint_ops #(
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB)
+  ) u_ops (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (maint_start),
+      .op_i       (cm_maint_e'(command_op)),
+      .target_i   (cm_maint_target_e'(command_target)),
+      .line_i     (maint_line_q),
+      .bankset_i  (maint_way_q[MAINT_WAY_BANKSET_LSB+:BANKSET_W]),
+      .bank_i     (maint_way_q[MAINT_WAY_BANK_LSB+:BANK_W]),
+      .set_i      (maint_way_q[MAINT_WAY_SET_LSB+:MAX_SET_W]),
+      .way_i      (maint_way_q[MAINT_WAY_WAY_LSB+:WAY_W]),
+      .busy_o     (maint_busy),
+      .done_o     (maint_done),
+      .tx_valid_o (ops_tx_valid),
+      .tx_flit_o  (ops_tx_flit),
+      .tx_ready_i (ep_tx_ready_i[CLASS_REQ]),
+      .rx_valid_i (ep_rx_valid_i && ep_rx_flit_i.hdr.cls == CLASS_RSP),
+      .rx_op_i    (ep_rx_flit_i.hdr.op),
+      .rx_src_i   (ep_rx_flit_i.hdr.src),
+      .rx_credit_i(ep_rx_flit_i.hdr.credit)
+  );
+
+  // requests only, and every answer is taken at once
   always_comb begin
+    ep_tx_valid_o = '0;
+    ep_tx_valid_o[CLASS_REQ] = ops_tx_valid;
     for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       ep_tx_flit_o[class_index] = '0;
     end
+    ep_tx_flit_o[CLASS_REQ] = ops_tx_flit;
   end
   assign ep_rx_ready_o[CLASS_REQ] = 1'b0;
   assign ep_rx_ready_o[CLASS_SNP] = 1'b0;
   assign ep_rx_ready_o[CLASS_RSP] = 1'b1;
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, ep_tx_ready_i, ep_rx_flit_i, address_low[LINE_OFFSET_W-1:0]};
+  assign unused_inputs = ^{pprot_i, ep_tx_ready_i[CLASS_SNP], ep_tx_ready_i[CLASS_RSP],
+                           ep_rx_flit_i, address_low[LINE_OFFSET_W-1:0]};
 
   `CM_ASSERT_INIT(maint_build_valid,
                   NUM_CORES <= MAX_CORES && NUM_BANKSETS <= MAX_BANKSETS && NUM_MSHRS <= MAX_MSHRS)
@@ -410,6 +477,7 @@ module cm_maint
   `CM_ASSERT(maint_apb_stable, (psel_i && penable_i) |-> ($stable(paddr_i) && $stable(pwrite_i)
                                && $stable(pwdata_i)))
   `CM_ASSERT_NEVER(maint_ready_before_init, pready_o && !init_done_i)
-  `CM_ASSERT_NEVER(maint_rx_unexpected, ep_rx_valid_i)
+  `CM_ASSERT(maint_rx_response, ep_rx_valid_i |-> (ep_rx_flit_i.hdr.cls == CLASS_RSP))
+  `CM_ASSERT(maint_done_after_busy, maint_done |-> maint_busy)
 
 endmodule

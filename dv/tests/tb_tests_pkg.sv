@@ -12,6 +12,7 @@ package tb_tests_pkg;
   `include "tb_test_targets.svh"
   `include "tb_test_errors.svh"
   `include "tb_test_regs.svh"
+  `include "tb_test_maint.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -102,6 +103,22 @@ package tb_tests_pkg;
       end
       "maintenance": begin
         tb_test_maintenance selected = new(env);
+        test = selected;
+      end
+      "maint_ops": begin
+        tb_test_maint_ops selected = new(env);
+        test = selected;
+      end
+      "maint_flush": begin
+        tb_test_maint_flush selected = new(env);
+        test = selected;
+      end
+      "maint_errors": begin
+        tb_test_maint_errors selected = new(env);
+        test = selected;
+      end
+      "maint_reset": begin
+        tb_test_maint_reset selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));

@@ -50,6 +50,9 @@ module tb_maint;
   cm_event_t                     events           [   NUM_CORES];
   logic        [NUM_CLASSES-1:0] ep_tx_valid;
   cm_flit_t                      ep_tx_flit       [ NUM_CLASSES];
+  logic        [NUM_CLASSES-1:0] ep_tx_ready;
+  logic                          ep_rx_valid;
+  cm_flit_t                      ep_rx_flit;
   logic        [NUM_CLASSES-1:0] ep_rx_ready;
 
   cm_maint #(
@@ -87,9 +90,9 @@ module tb_maint;
       .event_i                 (events),
       .ep_tx_valid_o           (ep_tx_valid),
       .ep_tx_flit_o            (ep_tx_flit),
-      .ep_tx_ready_i           ('1),
-      .ep_rx_valid_i           (1'b0),
-      .ep_rx_flit_i            ('0),
+      .ep_tx_ready_i           (ep_tx_ready),
+      .ep_rx_valid_i           (ep_rx_valid),
+      .ep_rx_flit_i            (ep_rx_flit),
       .ep_rx_ready_o           (ep_rx_ready)
   );
 
@@ -487,19 +490,225 @@ module tb_maint;
   endtask
 
   task automatic test_refused_writes();
-    // a maintenance start is refused and changes nothing
-    for (int round = 0; round < 8; round++) begin
+    // a start with a reserved OP or TARGET, or a way outside the build, is refused
+    for (int round = 0; round < 12; round++) begin
       word_t data;
       data = $urandom | 32'h8000_0000;
+      case (round % 3)
+        0: data[1:0] = 2'd3;
+        1: data[5:4] = 2'd3;
+        default: begin
+          word_t bad_way;
+          data[5:4] = 2'd1;
+          data[1:0] = 2'($urandom_range(0, 2));
+          bad_way   = word_t'($urandom_range(BANKS, 15)) << 24;
+          apb_write(REG_MAINT_WAY, bad_way, 4'hF, 1'b0);
+          model_maint_way = bad_way;
+        end
+      endcase
       apb_write(REG_MAINT_CMD, data, 4'hF, 1'b1);
       expect_read(REG_MAINT_CMD, model_maint_cmd, "maintenance command after a start");
       expect_read(REG_MAINT_STATUS, 32'h0, "maintenance status after a start");
     end
+    apb_write(REG_MAINT_WAY, 32'h0, 4'hF, 1'b0);
+    model_maint_way = 32'h0;
 
     // a start bit without its byte strobe is not a start
     apb_write(REG_MAINT_CMD, 32'h8000_0012, 4'h1, 1'b0);
     model_maint_cmd = merge(model_maint_cmd, 32'h8000_0012, 4'h1, 32'h0000_0033);
     expect_read(REG_MAINT_CMD, model_maint_cmd, "maintenance command without start strobe");
+  endtask
+
+  // locator model: takes requests with random readiness, returns the credit and later the done
+  typedef struct {
+    int unsigned due;
+    cm_hdr_t hdr;
+  } answer_t;
+
+  answer_t     answers      [           $];
+  cm_hdr_t     requests     [           $];
+  bit          model_credit [NUM_BANKSETS];
+  int unsigned dones_owed;
+  int unsigned done_latency;
+
+  function automatic cm_hdr_t locator_answer(input int bankset, input cm_op_e op);
+    cm_hdr_t hdr;
+    hdr = '0;
+    hdr.cls = CLASS_RSP;
+    hdr.dst = EP_MAINT;
+    hdr.src = EP_LOC_BASE + cm_ep_t'(bankset);
+    hdr.op = op;
+    hdr.credit = (op == OP_CREDIT) ? CREDIT_MAINT : cm_credit_e'(0);
+    hdr.last = 1'b1;
+    return hdr;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ep_tx_ready <= '0;
+      ep_rx_valid <= 1'b0;
+      ep_rx_flit  <= '0;
+      answers.delete();
+      dones_owed = 0;
+      for (int bankset = 0; bankset < NUM_BANKSETS; bankset++) model_credit[bankset] = 1'b1;
+    end else begin
+      if (ep_tx_valid[CLASS_REQ] && ep_tx_ready[CLASS_REQ]) begin
+        cm_hdr_t hdr;
+        int      bankset;
+        answer_t answer;
+        hdr = ep_tx_flit[CLASS_REQ].hdr;
+        bankset = int'(hdr.dst) - int'(EP_LOC_BASE);
+        if (hdr.cls != CLASS_REQ || hdr.op != OP_MAINT_REQ || hdr.src != EP_MAINT ||
+            bankset < 0 || bankset >= NUM_BANKSETS || !hdr.last) begin
+          fail($sformatf("malformed maintenance request op %0d dst %0d", hdr.op, hdr.dst));
+        end else begin
+          if (!model_credit[bankset])
+            fail($sformatf("request to locator %0d without credit", bankset));
+          model_credit[bankset] = 1'b0;
+          requests.push_back(hdr);
+          answer.due = cycle + $urandom_range(1, 12);
+          answer.hdr = locator_answer(bankset, OP_CREDIT);
+          answers.push_back(answer);
+          answer.due = cycle + $urandom_range(done_latency / 2, done_latency);
+          answer.hdr = locator_answer(bankset, OP_MAINT_DONE);
+          answers.push_back(answer);
+          dones_owed++;
+        end
+      end
+      ep_tx_ready <= '0;
+      ep_tx_ready[CLASS_REQ] <= ($urandom_range(0, 2) != 0);
+
+      // one answer a cycle, the earliest due first
+      ep_rx_valid <= 1'b0;
+      begin
+        int pick;
+        pick = -1;
+        foreach (answers[index]) begin
+          if (answers[index].due <= cycle && (pick < 0 || answers[index].due < answers[pick].due))
+            pick = index;
+        end
+        if (pick >= 0) begin
+          int bankset;
+          ep_rx_valid <= 1'b1;
+          ep_rx_flit  <= '{hdr: answers[pick].hdr, data: '0};
+          bankset = int'(answers[pick].hdr.src) - int'(EP_LOC_BASE);
+          if (answers[pick].hdr.op == OP_CREDIT) model_credit[bankset] = 1'b1;
+          else dones_owed--;
+          answers.delete(pick);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ep_rx_valid && !ep_rx_ready[CLASS_RSP]) begin
+      fail("maintenance endpoint refuses an answer");
+    end
+  end
+
+  // requests that one operation must send, checked in any order
+  task automatic check_requests(input int target, input int op, input cm_laddr_t line,
+                                input word_t way_fields);
+    int expected_count;
+    bit seen[NUM_BANKSETS];
+    expected_count = (target == 2) ? NUM_BANKSETS : 1;
+    if (requests.size() != expected_count) begin
+      fail($sformatf(
+           "target %0d sent %0d requests, expected %0d", target, requests.size(), expected_count));
+    end
+    foreach (seen[bankset]) seen[bankset] = 0;
+    foreach (requests[index]) begin
+      cm_hdr_t hdr;
+      int      bankset;
+      hdr = requests[index];
+      bankset = int'(hdr.dst) - int'(EP_LOC_BASE);
+      if (hdr.maint != cm_maint_e'(op))
+        fail($sformatf("request carries op %0d, expected %0d", hdr.maint, op));
+      if (seen[bankset]) fail($sformatf("two requests to locator %0d", bankset));
+      seen[bankset] = 1;
+      case (target)
+        0: begin
+          if (hdr.addr != line || hdr.valid_line || hdr.keep || bankset != int'(line[1:0])) begin
+            fail($sformatf(
+                 "request by address to %0d for line %h, expected %h", bankset, hdr.addr, line));
+          end
+        end
+        1: begin
+          if (!hdr.valid_line || hdr.keep || bankset != int'(way_fields[29:28]) ||
+              hdr.bank != way_fields[27:24] || hdr.way != way_fields[19:16] ||
+              hdr.addr[9:2] != way_fields[7:0] || hdr.addr[1:0] != way_fields[29:28]) begin
+            fail($sformatf(
+                 "request by way to %0d: bank %0d way %0d set %0d",
+                 bankset,
+                 hdr.bank,
+                 hdr.way,
+                 hdr.addr[9:2]
+                 ));
+          end
+        end
+        default: begin
+          if (!hdr.keep || hdr.valid_line) fail("flush request does not name every line");
+        end
+      endcase
+    end
+    requests.delete();
+  endtask
+
+  task automatic test_operations(input int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int        target;
+      int        op;
+      cm_laddr_t line;
+      word_t     way_fields;
+      word_t     status;
+      int        polls;
+      target = $urandom_range(0, 2);
+      op = $urandom_range(0, 2);
+      line = {$urandom, $urandom};
+      way_fields = (word_t'($urandom_range(0, NUM_BANKSETS - 1)) << 28) |
+          (word_t'($urandom_range(0, BANKS - 1)) << 24) | (word_t'($urandom_range(0, 15)) << 16) |
+          word_t'($urandom_range(0, 255));
+      done_latency = (round % 4 == 0) ? 200 : 30;
+      apb_write(REG_MAINT_ADDR_LO, {line[25:0], 6'b0}, 4'hF, 1'b0);
+      apb_write(REG_MAINT_ADDR_HI, word_t'(line[33:26]), 4'hF, 1'b0);
+      apb_write(REG_MAINT_WAY, way_fields, 4'hF, 1'b0);
+      model_maint_lo  = {line[25:0], 6'b0};
+      model_maint_hi  = word_t'(line[33:26]);
+      model_maint_way = way_fields;
+      model_maint_cmd = word_t'(target << 4) | word_t'(op);
+      apb_write(REG_MAINT_CMD, 32'h8000_0000 | model_maint_cmd, 4'hF, 1'b0);
+      expect_read(REG_MAINT_CMD, model_maint_cmd, "maintenance command after a start");
+
+      // a second start is refused while the first runs
+      if (done_latency > 100) begin
+        expect_read(REG_MAINT_STATUS, 32'h2, "maintenance status while busy");
+        expect_read(REG_STATUS, 32'h3, "status while busy");
+        apb_write(REG_MAINT_CMD, 32'h8000_0000, 4'hF, 1'b1);
+      end
+
+      polls = 0;
+      do begin
+        apb_read(REG_MAINT_STATUS, status, 1'b0);
+        polls++;
+        if (polls > 1000) fail("maintenance operation never completes");
+      end while (!status[MAINT_STATUS_DONE] && polls <= 1000);
+      if (status !== 32'h1) fail($sformatf("maintenance status %08h at completion", status));
+      if (dones_owed != 0) fail("done before every locator answered");
+      check_requests(target, op, line, way_fields);
+      model_irq_status[IRQ_MAINT_DONE] = 1'b1;
+      settle();
+      expect_read(REG_IRQ_STATUS, model_irq_status, "interrupt status after completion");
+      if (irq !== model_irq()) fail("interrupt level after completion");
+
+      apb_write(REG_MAINT_STATUS, 32'h1, 4'h1, 1'b0);
+      expect_read(REG_MAINT_STATUS, 32'h0, "maintenance status after the clear");
+      if (round % 2 == 0) begin
+        apb_write(REG_IRQ_STATUS, 32'h1 << IRQ_MAINT_DONE, 4'hF, 1'b0);
+        model_irq_status[IRQ_MAINT_DONE] = 1'b0;
+      end
+    end
+    settle();
+    if (requests.size() != 0 || answers.size() != 0) fail("locator traffic left over");
   endtask
 
   // injection pulses are watched for the whole test
@@ -708,6 +917,12 @@ module tb_maint;
     test_read_write();
     test_unmapped();
     test_refused_writes();
+    test_operations(60);
+    apb_write(REG_IRQ_ENABLE, 32'h0000_0100, 4'hF, 1'b0);
+    model_irq_enable = 32'h0000_0100;
+    test_operations(20);
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    model_irq_status = 0;
     test_injection();
     test_error_log();
     test_interrupt();
@@ -715,7 +930,7 @@ module tb_maint;
     clear_counters();
     test_counters(500);
 
-    if (ep_tx_valid !== '0 || ep_rx_ready !== 3'b100) begin
+    if (ep_tx_valid !== '0 || ep_rx_ready !== 3'b100 || requests.size() != 0) begin
       fail("maintenance endpoint is not idle");
     end
     if (errors != 0) begin
