@@ -21,11 +21,14 @@ Features not built
        The banks assert that no migration command arrives. The migration payoff target (at least
        20% lower average latency for the apache-shaped workload, and the ocean-shaped comparison
        with Equation 1) cannot be measured yet.
-   * - Maintenance operations
-     - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
-       in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set
-       answers ``pslverr``, and the maintenance endpoint sends nothing. The bank does not yet fence
-       the adapters on a maintenance invalidation.
+   * - Maintenance operations and migration
+     - A maintenance operation that finds its line migrating must cancel the migration before its
+       commit and wait. The lookup treats a maintenance operation like a request, but the
+       migrating check and the cancellation come with the migration engine and are not connected
+       in this release.
+   * - Flush time of the default build
+     - The flush time of the default build (8 cores, 4 banksets, 256 KiB) has not been measured.
+       The walk alone takes at least 36,864 lookups per locator (9 banks, 16 ways, 256 sets).
    * - ``make coverage``, ``make formal``, ``make synth``, ``make pnr``
      - Not yet written. No coverage figure, SymbiYosys proof, synthesis or layout result exists.
    * - Mutant table
@@ -68,8 +71,9 @@ Failing tests
      - Reason
    * - ``bandwidth``, ``hub_throughput``
      - The targets above are missed.
-   * - ``maintenance``
-     - The maintenance engine is not built.
+   * - ``maintenance_small``
+     - The full-flush part runs random traffic, and a request stays unanswered until the watchdog
+       fires (seed 1, small build, request accepted at cycle 1134), as in the random tests below.
    * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``, ``counters``
      - Under long random traffic with backpressure a request can stay unanswered until the
        watchdog fires (seen for a ReadShared and a ReadUnique in the small build). The cause is
@@ -95,6 +99,14 @@ Weaknesses found by reading
      - In the small build (seed 2 of ``random``), an Allocate reaches the yard bank of core 2 and
        both fill beats arrive, but the bank never reports a victim and never installs the line, so
        the miss and every later request to the line wait for good.
+   * - Flush racing a migration
+     - A full flush walks each set bank by bank. A migration that swaps a line from a way that the
+       walk has not reached into a way of the same set that it has passed leaves that line
+       unflushed. Migration starts are not refused during a flush. No test covers the case.
+   * - Maintenance operation behind a victim choice
+     - The rule that an OP_MAINT_WAY waits while a victim choice is pending in its bank and set is
+       built, but no directed test makes the two meet. Only random traffic during flushes covers
+       it.
    * - Protocol model findings not yet in the RTL
      - The protocol models found that the locator must keep one write-back credit for parity
        evictions (otherwise misses holding every credit and a miss waiting for the parity-locked
