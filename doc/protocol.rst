@@ -128,31 +128,31 @@ a line.
      - 4
      - req
      - locator to source bank
-     - addr, way
+     - addr, way, bank, mshr (slot)
      - 1
    * - OP_LOCK_VICTIM
      - 5
      - req
      - locator to destination bank
-     - addr (of the moving line)
+     - addr (of the moving line), bank, mshr (slot)
      - 1
    * - OP_INSTALL
      - 6
      - req
      - locator to bank
-     - addr, way, state, sharers, dirty, poison, data
+     - addr, way, bank, mshr (slot), state, sharers, dirty, poison, data
      - 2
    * - OP_RELEASE
      - 7
      - req
      - locator to source bank
-     - addr, way
+     - addr, way, bank, mshr (slot)
      - 1
    * - OP_UNLOCK
      - 8
      - req
      - locator to bank
-     - addr, way
+     - addr, way, bank, mshr (slot)
      - 1
    * - OP_PARITY_EVICT
      - 9
@@ -296,13 +296,13 @@ a line.
      - 39
      - rsp
      - bank to migration engine
-     - addr, way, valid_line, state, sharers, dirty, poison, data
+     - addr, way, bank, mshr (slot), valid_line, state, sharers, dirty, poison, data
      - 2
    * - OP_NACK
      - 40
      - rsp
      - bank to migration engine
-     - addr, way
+     - addr, way, bank, mshr (slot)
      - 1
    * - OP_CANDIDATE
      - 41
@@ -314,7 +314,7 @@ a line.
      - 42
      - rsp
      - bank to locator
-     - addr, way, dirty
+     - addr, way, dirty, and bank and mshr (slot) for a migration command
      - 1
    * - OP_MAINT_DONE
      - 43
@@ -498,11 +498,17 @@ on. A fill then runs as follows.
    number and the fill id, and the Read carries the static bank number.
 #. The bank picks a victim way. It takes an invalid way first and otherwise the pseudo-LRU way,
    never a locked way or one with an open transaction. It locks the way and reports it with
-   OP_VICTIM.
+   OP_VICTIM. When no way can be chosen, the Allocate is set aside in its fill buffer entry and
+   chosen again when a way of the set is unlocked or its transaction ends, and the commands behind
+   it go on, because the Install, Release, Unlock or parity eviction that frees a way may be among
+   them.
 #. The locator clears the pending victim choice of that bank and set and checks the victim against
    its miss-status registers and migration slots. A migration that moves the victim line is
-   cancelled. A valid victim becomes transient. A victim with ``valid_line`` = 0 also counts as
-   VictimDone, and its write-back credit returns at once.
+   cancelled. A valid victim becomes transient until VictimDone. A victim with ``valid_line`` = 0
+   also counts as VictimDone, and its write-back credit returns at once. In the same cycle the
+   locator writes the new line's tag into the victim's way in its table. The new line stays
+   transient behind its miss-status register, so no lookup forwards to it before step 7, and a
+   lookup in that cycle treats the victim line as transient.
 #. For a valid victim the bank fences, for the victim line, the adapters that near-probe it (the
    core of a yard bank, every core for a hub bank) and waits for every fence answer. It then sends
    OP_SNP_INVALIDATE to every sharer, with owner set for an E or M owner, and collects the answers
@@ -515,8 +521,8 @@ on. A fill then runs as follows.
    Allocate. Once the Allocate and both beats are present and the victim has left, the bank
    installs the line, grants E for a ReadShared and M for a ReadUnique or Upgrade, sends
    OP_RSP_DATA with ``miss`` = 1, and returns the fill buffer with OP_CREDIT (CREDIT_FILL).
-#. The locator frees the miss-status register when both FillSent and VictimDone have arrived,
-   writes the new tag into its table and replays the line's conflict queue.
+#. The locator frees the miss-status register when both FillSent and VictimDone have arrived and
+   replays the line's conflict queue. The table already holds the new tag.
 
 Because the register is freed at FillSent, a forwarded request can reach the bank before the line
 is installed, and the bank holds it behind the allocation. A fill buffer id is reused only after
@@ -559,8 +565,9 @@ joins the queue even after the transient state has ended, so no request overtake
 When the conflict queue is full, the locator stops taking requests from its input queue, and
 replays continue.
 
-At most one victim choice, an Allocate or a LockVictim, is pending per bank and set. A Lock for a
-line waits at the locator while a victim choice is pending in the line's bank and set.
+At most one victim choice, an Allocate or a LockVictim, is pending per bank and set. A Lock and an
+OP_MAINT_WAY for a line wait at the locator while a victim choice is pending in the line's bank and
+set, because the victim choice may take the line's way.
 
 Core port adapter
 -----------------
@@ -660,6 +667,8 @@ start, commit and cancellation on direct ports.
 #. Z picks a victim way as for a fill, locks it and reports it to the locator with OP_VICTIM. The
    locator marks B migrating. When the way is valid, Z fences B and sends OP_LOCK_DATA for B.
    An empty way is sent as OP_LOCK_DATA with ``valid_line`` = 0, and the migration becomes a move.
+   When no way of the set can be chosen (every way is locked or has an open transaction), Z
+   answers OP_NACK instead of waiting, and the locator clears the pending victim choice.
 #. When the engine holds both lock answers, it asks the locator to commit. In one step the locator
    sends OP_INSTALL (A) to Z's way and either OP_INSTALL (B) or OP_RELEASE to X's way, rewrites
    both table entries, and ends the migrating state of A and B. Install carries the directory
@@ -685,13 +694,161 @@ replayed requests reach each bank behind its Unlock. An Unlock makes the line va
 contents it had when it was locked, and the engine discards its buffered copy. The slot is freed
 when the Unlocks have been answered.
 
-A Nack from X cancels the migration in the same way, and only Z then receives an Unlock.
+A Nack from X cancels the migration in the same way, and only Z then receives an Unlock. A Nack
+from Z cancels it too, and only X then receives an Unlock.
+
+A LockVictim never waits for a way. Two migrations whose lines sit in each other's destination set
+would otherwise each hold the way that the other's LockVictim waits for, and only their own
+Install, Release or Unlock could free it.
 
 Hub spill
 ~~~~~~~~~
 
 When the destination is the hub and its set holds no invalid way, the victim is the hub set's
 pseudo-LRU line. It spills to the yard slot that A leaves and loses its sticky shared bit.
+
+Migration fields
+~~~~~~~~~~~~~~~~
+
+Every migration command carries the migration slot number in ``mshr`` and the number of the bank it
+is addressed to in ``bank``. Every answer to a migration command (OP_LOCK_DATA, OP_NACK, the OP_VICTIM
+that answers a LockVictim and the OP_CMD_DONE that answers an Install, Release or Unlock) copies
+``mshr`` from the command and carries the answering bank's own number in ``bank``. The locator tells
+these answers from those of fills, parity evictions and maintenance by its own state. At most one
+victim choice is pending per bank and set, so an OP_VICTIM belongs to the LockVictim or the Allocate
+pending in its bank and set. A migration way receives no other command while its slot waits for
+its OP_CMD_DONE, so the first OP_CMD_DONE from that bank, set and way belongs to the slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Message
+     - Contents
+   * - OP_CANDIDATE
+     - ``addr`` and ``way`` of the line in the sending bank, and ``bank`` = the destination (the
+       hub bank NUM_CORES for a shared line, the accessing core's yard bank for a private line).
+       The source bank is given by ``src``.
+   * - OP_LOCK
+     - ``addr`` = A and ``way`` = A's way in X.
+   * - OP_LOCK_VICTIM
+     - ``addr`` = A, whose set index selects the set. ``way`` is 0.
+   * - OP_VICTIM (LockVictim)
+     - as for an Allocate: ``addr`` = B, or A when the chosen way is empty, ``way``,
+       ``valid_line``, ``state``, ``sharers`` and ``dirty`` of B.
+   * - OP_LOCK_DATA
+     - two flits to ``ep_migration`` of the bankset, beat 0 first. ``addr`` is the locked line (A,
+       B, or A for an empty way), ``way`` the locked way, ``valid_line`` = 0 for an empty way.
+       ``state``, ``sharers`` and ``dirty`` are the same in both flits, ``poison`` belongs to the
+       beat. An empty way sends zero data.
+   * - OP_NACK
+     - ``addr`` = A and ``way`` from the Lock.
+   * - OP_INSTALL
+     - two flits from the locator, beat 0 first. ``addr`` is the line installed, ``way`` the locked
+       way, ``state``, ``sharers`` and ``dirty`` from the line's lock data, ``poison`` and data of
+       the beat. The two flits leave the locator back to back, but near probes and other request
+       flits may reach the bank between them. An Install takes one command credit.
+   * - OP_RELEASE
+     - ``addr`` = A and ``way`` = A's way in X.
+   * - OP_UNLOCK
+     - ``addr`` and ``way`` of the locked way, as in its OP_LOCK_DATA.
+   * - OP_CMD_DONE
+     - ``addr`` and ``way`` of the command, ``dirty`` = 0.
+
+The banks and the migration engines read the migration settings from the control registers as
+``cm_config_t`` (``config_i``). A bank raises candidates only while MIGRATION.ENABLE is 1, with
+YARD_THRESHOLD in a yard bank and HUB_THRESHOLD in a hub bank, where a threshold of 0 acts as 1. A
+bank never raises a candidate whose destination is its own bank. One enable covers both directions.
+
+The engine takes a token when it accepts a candidate into its queue, so a start that the locator
+refuses has spent its token. The queue holds four candidates. A candidate waits there until a slot
+is free, and the engine asks the locator to start in queue order.
+
+The migration engine takes only response-class messages from the mesh and sends none. Its Install
+data reaches the banks through the locator. When the locator commits, it reads the directory fields
+and both beats of each line from the engine's line buffer on the direct ports below and sends them
+in the Install flits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Port
+     - Direction
+     - Meaning
+   * - start
+     - engine to locator
+     - valid and ready, with the slot, A, X, A's way in X and Z
+   * - start answer
+     - locator to engine
+     - one cycle, the slot and whether the start was taken or refused
+   * - locked
+     - engine to locator
+     - one cycle when both lock answers of a slot are in, with whether X answered OP_LOCK_DATA
+   * - cancel
+     - locator to engine
+     - one cycle when a taken migration is cancelled before its commit
+   * - done
+     - locator to engine
+     - one cycle when every Install, Release or Unlock of the slot is answered, with whether the
+       migration committed. The engine frees the slot and its line buffers.
+   * - buffer read
+     - locator from engine
+     - slot, line (moving line or victim) and beat in, lock data fields, beat data and poison out,
+       without a register
+
+The locator sends OP_LOCK and OP_LOCK_VICTIM back to back once no victim choice is pending in the
+set of X or of Z and command credits for X and Z are available. A slot that is cancelled before
+then sends neither and is done at once. The locator commits a slot when the engine has reported it locked with OP_LOCK_DATA from X, the
+victim report of its LockVictim has arrived, the slot is not cancelled, and command credits for X
+and Z are available. A slot whose victim report names a line that is transient or migrating in
+another slot is cancelled. A cancelled slot waits for its locked report, then sends OP_UNLOCK to Z
+and, when X answered OP_LOCK_DATA, to X.
+
+Maintenance operations
+----------------------
+
+The maintenance unit sends an operation by address to the locator of the line's bankset as
+OP_MAINT_REQ. The locator looks it up in order with the requests, so the operation is serialized
+with every other access to the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lookup result
+     - Action
+   * - resident, not transient, no victim choice pending in its bank and set
+     - OP_MAINT_WAY to the bank and way that hold the line, with a write-back credit. The line is
+       transient (maintenance) until OP_CMD_DONE.
+   * - transient, or requests for the line already queued
+     - the operation joins the line's conflict queue
+   * - migrating
+     - the migration is cancelled, and the operation joins the conflict queue
+   * - not resident
+     - OP_MAINT_DONE at once, with no effect
+
+The bank serves OP_MAINT_WAY behind an open transaction of the line and behind the allocation of
+the line's way, like a forwarded request.
+
+* Clean. When the directory shows an E or M owner, the bank sends it OP_SNP_DOWNGRADE (owner 1)
+  and merges any dirty data. A dirty line is then written back with OP_MEM_WRITE, and the dirty bit
+  is cleared at OP_WB_ACK. The line stays valid and unlocked, and requests to it wait behind the
+  transaction.
+* Invalidate, and clean and invalidate. The bank locks the way, so that near probes miss and
+  forwarded requests are answered with OP_RSP_RETRY. It fences the adapters that near-probe it,
+  sends OP_SNP_INVALIDATE to every sharer (owner set for an E or M owner), merges any dirty data,
+  writes a dirty line back, waits for OP_WB_ACK and invalidates the way.
+
+The bank then sends OP_CMD_DONE, with ``dirty`` = 1 when it wrote back. A way whose tag fails
+parity answers OP_CMD_DONE at once and is left to its parity eviction. At OP_CMD_DONE the locator
+ends the maintenance state, invalidates its entry after an invalidation, returns the write-back
+credit when ``dirty`` = 0, answers OP_MAINT_DONE and replays the line's queue.
+
+The lock is needed because a near probe would otherwise wait behind the invalidation while the
+fence waits for that probe. A maintenance operation on a line whose migration has committed
+follows the Install into its new bank, because the locator already shows the new location and
+the command queue keeps the order.
 
 Errors
 ------
@@ -717,7 +874,9 @@ way and bank to the locator with OP_PARITY_ERR. A victim way whose tag fails par
 the same way, with the address from the locator table.
 
 The locator reads the line address of that way from its own table, makes the line transient and
-sends OP_PARITY_EVICT with the address and way. The bank fences the line as for a victim. It
+sends OP_PARITY_EVICT with the address and way. A report whose line is transient waits until the
+transient state has ended and is then looked up again. A report is never dropped, because the
+bank reports a way only once until its eviction. The bank fences the line as for a victim. It
 cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every
 answer. It then writes the line back
 poisoned, or writes the dirty data that an L1 returned with that data's own poison, waits for

@@ -3,6 +3,7 @@
 module cm_locator
   import cm_pkg::*;
   import cm_locator_pkg::*;
+  import cm_migration_pkg::*;
 #(
     parameter int unsigned NUM_CORES    = 8,
     parameter int unsigned NUM_BANKSETS = 4,
@@ -21,6 +22,24 @@ module cm_locator
     input  cm_flit_t                        ep_rx_flit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          [NUM_CLASSES-1:0] ep_rx_ready_o,
+    // migration engine of the bankset
+    input  logic                            mig_start_valid_i,
+    input  cm_mig_start_t                   mig_start_i,
+    output logic                            mig_start_ready_o,
+    output logic                            mig_answer_valid_o,
+    output cm_mig_slot_t                    mig_answer_slot_o,
+    output logic                            mig_answer_taken_o,
+    input  logic                            mig_locked_valid_i,
+    input  cm_mig_slot_t                    mig_locked_slot_i,
+    input  logic                            mig_locked_source_i,
+    output cm_mig_mask_t                    mig_cancel_o,
+    output logic                            mig_done_valid_o,
+    output cm_mig_slot_t                    mig_done_slot_o,
+    output logic                            mig_done_committed_o,
+    output cm_mig_slot_t                    mig_read_slot_o,
+    output cm_mig_line_e                    mig_read_line_o,
+    output logic                            mig_read_beat_o,
+    input  cm_mig_beat_t                    mig_read_i,
     input  cm_fill_sent_t                   fill_sent_i,
     input  logic          [            1:0] wb_credit_i,
     output logic                            init_done_o,
@@ -53,118 +72,156 @@ module cm_locator
     logic       dirty;
   } response_t;
 
-  logic                                                   rx_enable_q;
-  logic                                                   init_done;
-  cm_hdr_t                                                rx_hdr;
-  logic                                                   rx_request;
-  cm_loc_op_t                                             rx_op;
-  logic                                                   input_in_valid;
-  logic                                                   input_in_ready;
-  logic                                                   input_out_valid;
-  cm_loc_op_t                                             input_out_op;
-  logic                                                   request_valid;
-  cm_loc_op_t                                             request_op;
-  logic                                                   request_take;
+  logic rx_enable_q;
+  logic init_done;
+  cm_hdr_t rx_hdr;
+  logic rx_request;
+  cm_loc_op_t rx_op;
+  logic input_in_valid;
+  logic input_in_ready;
+  logic input_out_valid;
+  cm_loc_op_t input_out_op;
+  logic request_valid;
+  cm_loc_op_t request_op;
+  logic request_take;
 
-  logic                                                   response_valid_q;
-  response_t                                              response_q;
-  logic                                                   credit_bank_cmd;
-  logic                                                   credit_fill;
-  cm_loc_target_t                                         credit_target;
-  logic                                                   victim;
-  logic                                                   victim_done;
-  logic                                                   parity_report;
-  logic                                                   cmd_done;
-  logic                                                   wb_return_own;
-  logic           [ WB_RETURN_W-1:0]                      wb_return;
-  logic                                                   fill_sent;
+  logic response_valid_q;
+  response_t response_q;
+  logic credit_bank_cmd;
+  logic credit_fill;
+  cm_loc_target_t credit_target;
+  logic victim;
+  logic victim_alloc;
+  cm_bank_t response_bank;
+  logic victim_done;
+  logic parity_report;
+  logic cmd_done;
+  logic wb_return_own;
+  logic [WB_RETURN_W-1:0] wb_return;
+  logic fill_sent;
 
-  logic                                                   table_read;
-  logic           [       SET_W-1:0]                      table_read_set;
-  logic           [       BANKS-1:0][WAYS-1:0]            table_valid;
-  logic           [       BANKS-1:0][WAYS-1:0][TAG_W-1:0] table_tag;
-  logic           [       BANKS-1:0][WAYS-1:0]            table_parity_error;
-  cm_laddr_t                                              victim_line;
-  logic                                                   table_write;
-  logic           [       SET_W-1:0]                      table_write_set;
-  cm_bank_t                                               table_write_bank;
-  cm_way_t                                                table_write_way;
-  logic                                                   table_write_valid;
-  logic           [       TAG_W-1:0]                      table_write_tag;
+  logic table_read;
+  logic [SET_W-1:0] table_read_set;
+  logic [BANKS-1:0][WAYS-1:0] table_valid;
+  logic [BANKS-1:0][WAYS-1:0][TAG_W-1:0] table_tag;
+  logic [BANKS-1:0][WAYS-1:0] table_parity_error;
+  cm_laddr_t victim_line;
+  logic table_write;
+  logic [SET_W-1:0] table_write_set;
+  cm_bank_t table_write_bank;
+  cm_way_t table_write_way;
+  logic table_write_valid;
+  logic [TAG_W-1:0] table_write_tag;
 
-  logic                                                   mshr_free_any;
-  cm_mshr_t                                               mshr_free_index;
-  logic                                                   mshr_alloc;
-  cm_loc_op_t                                             mshr_alloc_op;
-  logic           [   NUM_MSHRS-1:0]                      mshr_valid;
-  cm_laddr_t                                              mshr_line                [   NUM_MSHRS];
-  logic           [   NUM_MSHRS-1:0]                      mshr_victim_active;
-  cm_laddr_t                                              mshr_victim              [   NUM_MSHRS];
-  cm_bank_t                                               mshr_bank                [   NUM_MSHRS];
-  logic           [   NUM_MSHRS-1:0]                      mshr_free_event;
-  logic           [   NUM_MSHRS-1:0]                      victim_end_event;
-  logic                                                   issue_valid;
-  cm_mshr_t                                               issue_index;
-  cm_laddr_t                                              issue_addr;
-  cm_req_e                                                issue_req;
-  cm_core_t                                               issue_core;
-  cm_txn_t                                                issue_txn;
-  cm_bank_t                                               issue_bank;
-  cm_loc_target_t                                         issue_target;
-  logic                                                   issue_ready;
+  logic mshr_free_any;
+  cm_mshr_t mshr_free_index;
+  logic mshr_alloc;
+  cm_loc_op_t mshr_alloc_op;
+  logic [NUM_MSHRS-1:0] mshr_valid;
+  cm_laddr_t mshr_line[NUM_MSHRS];
+  logic [NUM_MSHRS-1:0] mshr_victim_active;
+  cm_laddr_t mshr_victim[NUM_MSHRS];
+  cm_bank_t mshr_bank[NUM_MSHRS];
+  logic [NUM_MSHRS-1:0] mshr_free_event;
+  logic [NUM_MSHRS-1:0] victim_end_event;
+  logic issue_valid;
+  cm_mshr_t issue_index;
+  cm_laddr_t issue_addr;
+  cm_req_e issue_req;
+  cm_core_t issue_core;
+  cm_txn_t issue_txn;
+  cm_bank_t issue_bank;
+  cm_loc_target_t issue_target;
+  logic issue_ready;
 
-  logic           [    CONFLICT_W:0]                      conflict_free;
-  cm_laddr_t                                              conflict_line;
-  logic                                                   conflict_has_line;
-  logic                                                   conflict_pool_waiting;
-  logic                                                   conflict_enqueue;
-  cm_loc_op_t                                             conflict_op;
-  cm_loc_wait_t                                           conflict_wait;
-  logic                                                   conflict_stay;
-  logic                                                   conflict_complete;
-  cm_loc_entry_t                                          conflict_index;
-  logic                                                   conflict_successor_waits;
-  cm_loc_wait_t                                           conflict_successor_wait;
-  logic                                                   replay_valid;
-  cm_loc_entry_t                                          replay_index;
-  cm_loc_op_t                                             replay_op;
-  logic                                                   replay_take;
+  logic [CONFLICT_W:0] conflict_free;
+  cm_laddr_t conflict_line;
+  logic conflict_has_line;
+  logic conflict_pool_waiting;
+  logic conflict_enqueue;
+  cm_loc_op_t conflict_op;
+  cm_loc_wait_t conflict_wait;
+  logic conflict_stay;
+  logic conflict_complete;
+  cm_loc_entry_t conflict_index;
+  logic conflict_successor_waits;
+  cm_loc_wait_t conflict_successor_wait;
+  logic replay_valid;
+  cm_loc_entry_t replay_index;
+  cm_loc_op_t replay_op;
+  logic replay_take;
 
-  logic                                                   parity_valid;
-  cm_loc_op_t                                             parity_op;
-  logic                                                   parity_take;
-  logic                                                   slot_free;
-  cm_loc_slot_t                                           slot_index;
-  logic                                                   slot_start;
-  cm_laddr_t                                              slot_start_line;
-  cm_bank_t                                               slot_start_bank;
-  cm_way_t                                                slot_start_way;
-  logic           [PARITY_SLOTS-1:0]                      slot_valid;
-  cm_laddr_t                                              slot_line                [PARITY_SLOTS];
-  logic           [PARITY_SLOTS-1:0]                      parity_end_event;
-  logic                                                   parity_clear;
-  cm_bank_t                                               parity_clear_bank;
-  logic           [       SET_W-1:0]                      parity_clear_set;
-  cm_way_t                                                parity_clear_way;
+  logic parity_valid;
+  cm_loc_op_t parity_op;
+  logic parity_take;
+  logic slot_free;
+  cm_loc_slot_t slot_index;
+  logic slot_start;
+  cm_laddr_t slot_start_line;
+  cm_bank_t slot_start_bank;
+  cm_way_t slot_start_way;
+  logic [PARITY_SLOTS-1:0] slot_valid;
+  cm_laddr_t slot_line[PARITY_SLOTS];
+  logic [PARITY_SLOTS-1:0] parity_end_event;
+  logic parity_clear;
+  cm_bank_t parity_clear_bank;
+  logic [SET_W-1:0] parity_clear_set;
+  cm_way_t parity_clear_way;
 
-  logic                                                   cmd_valid;
-  cm_hdr_t                                                cmd_hdr;
-  cm_loc_target_t                                         cmd_target;
-  logic                                                   cmd_ready;
-  logic                                                   ack_valid;
-  cm_hdr_t                                                ack_hdr;
-  logic                                                   ack_ready;
-  logic           [     TARGETS-1:0]                      cmd_available;
-  logic           [     TARGETS-1:0]                      fill_available;
-  logic                                                   wb_available;
-  logic                                                   cmd_take;
-  cm_loc_target_t                                         cmd_take_target;
-  logic                                                   fill_take;
-  cm_fill_t                                               fill_take_id;
-  logic                                                   wb_take;
-  logic                                                   owed_valid;
-  cm_core_t                                               owed_core;
-  logic                                                   owed_sent;
+  logic cmd_valid;
+  cm_hdr_t cmd_hdr;
+  cm_loc_target_t cmd_target;
+  logic cmd_ready;
+  logic ack_valid;
+  cm_hdr_t ack_hdr;
+  logic ack_ready;
+  logic [TARGETS-1:0] cmd_available;
+  logic [TARGETS-1:0] fill_available;
+  logic wb_available;
+  logic cmd_take;
+  cm_loc_target_t cmd_take_target;
+  logic fill_take;
+  cm_fill_t fill_take_id;
+  logic wb_take;
+  logic owed_valid;
+  cm_core_t owed_core;
+  logic owed_sent;
+
+  logic migrate_valid;
+  cm_loc_op_t migrate_op;
+  logic migrate_take;
+  logic decide_valid;
+  cm_mig_slot_t decide_slot;
+  logic decide_taken;
+  cm_laddr_t decide_line;
+  cm_bank_t decide_bank;
+  cm_way_t decide_way;
+  logic access_cancel;
+  cm_mig_slot_t access_cancel_slot;
+  cm_mig_mask_t mig_migrating;
+  cm_mig_mask_t mig_moving_active;
+  cm_laddr_t mig_moving_line[MIGRATION_SLOTS];
+  cm_mig_mask_t mig_victim_active;
+  cm_laddr_t mig_victim_line[MIGRATION_SLOTS];
+  cm_mig_mask_t mig_end_event;
+  logic [NUM_MSHRS-1:0] mshr_choice_pending;
+  logic [NUM_MSHRS-1:0] mshr_blocked;
+  logic mig_victim_own;
+  logic mig_cmd_done_own;
+  logic mig_commit;
+  logic [SET_W-1:0] mig_commit_set;
+  cm_bank_t mig_commit_moving_bank;
+  cm_way_t mig_commit_moving_way;
+  logic [TAG_W-1:0] mig_commit_moving_tag;
+  cm_bank_t mig_commit_victim_bank;
+  cm_way_t mig_commit_victim_way;
+  logic mig_commit_victim_valid;
+  logic [TAG_W-1:0] mig_commit_victim_tag;
+  logic mig_cmd_valid;
+  cm_flit_t mig_cmd_flit;
+  cm_loc_target_t mig_cmd_target;
+  logic mig_cmd_credit;
+  logic mig_cmd_ready;
 
   // receive side
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,7 +233,6 @@ module cm_locator
   end
 
   // maintenance operations
-  logic [NUM_MSHRS-1:0] mshr_choice_pending;
   logic rx_maint;
   logic maint_op_valid;
   cm_loc_op_t maint_op;
@@ -277,13 +333,19 @@ module cm_locator
       cm_bank_t'(NUM_CORES), response_q.addr, NUM_CORES, NUM_BANKSETS, BANK_KB
   );
   assign victim = response_valid_q && response_q.op == OP_VICTIM;
+  assign victim_alloc = victim && !mig_victim_own;
+  assign response_bank = (response_q.src == ep_hub(
+      bankset_i
+  )) ? cm_bank_t'(NUM_CORES) : cm_bank_t'(ep_owner_core(
+      response_q.src
+  ));
   assign victim_done = response_valid_q && response_q.op == OP_VICTIM_DONE;
   assign parity_report = response_valid_q && response_q.op == OP_PARITY_ERR;
   assign cmd_done = response_valid_q && response_q.op == OP_CMD_DONE;
 
   // write-back credit returns
-  assign wb_return_own = (victim && !response_q.valid_line) ||
-                         ((victim_done || cmd_done) && !response_q.dirty);
+  assign wb_return_own = (victim_alloc && !response_q.valid_line) ||
+      (victim_done && !response_q.dirty) || (maint_done_match && !response_q.dirty);
   assign wb_return = WB_RETURN_W'(wb_credit_i) + WB_RETURN_W'(wb_return_own);
 
   assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == bankset_i;
@@ -293,7 +355,7 @@ module cm_locator
   assign victim_line = mshr_line[MSHR_INDEX_W'(response_q.mshr)];
 
   always_comb begin
-    table_write = victim || parity_clear || maint_clear;
+    table_write = victim_alloc || parity_clear || mig_commit || maint_clear;
     table_write_set = parity_clear_set;
     table_write_bank = parity_clear_bank;
     table_write_way = parity_clear_way;
@@ -304,7 +366,14 @@ module cm_locator
       table_write_bank = maint_clear_bank;
       table_write_way  = maint_clear_way;
     end
-    if (victim) begin
+    if (mig_commit) begin
+      table_write_set   = mig_commit_set;
+      table_write_bank  = mig_commit_moving_bank;
+      table_write_way   = mig_commit_moving_way;
+      table_write_valid = 1'b1;
+      table_write_tag   = mig_commit_moving_tag;
+    end
+    if (victim_alloc) begin
       table_write_set   = set_t'(addr_set(victim_line, NUM_BANKSETS, BANK_KB));
       table_write_bank  = mshr_bank[MSHR_INDEX_W'(response_q.mshr)];
       table_write_way   = response_q.way;
@@ -331,7 +400,12 @@ module cm_locator
       .write_bank_i  (table_write_bank),
       .write_way_i   (table_write_way),
       .write_valid_i (table_write_valid),
-      .write_tag_i   (table_write_tag)
+      .write_tag_i   (table_write_tag),
+      .pair_i        (mig_commit),
+      .pair_bank_i   (mig_commit_victim_bank),
+      .pair_way_i    (mig_commit_victim_way),
+      .pair_valid_i  (mig_commit_victim_valid),
+      .pair_tag_i    (mig_commit_victim_tag)
   );
 
   assign init_done_o = init_done;
@@ -353,6 +427,9 @@ module cm_locator
       .replay_index_i            (replay_index),
       .replay_op_i               (replay_op),
       .replay_take_o             (replay_take),
+      .migrate_valid_i           (migrate_valid),
+      .migrate_op_i              (migrate_op),
+      .migrate_take_o            (migrate_take),
       .request_valid_i           (request_valid),
       .request_op_i              (request_op),
       .request_take_o            (request_take),
@@ -375,9 +452,21 @@ module cm_locator
       .maint_slot_line_i         (maint_slot_line),
       .mshr_bank_i               (mshr_bank),
       .mshr_choice_pending_i     (mshr_choice_pending),
-      .victim_event_i            (victim && response_q.valid_line),
+      .victim_event_i            (victim_alloc && response_q.valid_line),
       .victim_event_addr_i       (response_q.addr),
       .victim_event_mshr_i       (response_q.mshr),
+      .moving_active_i           (mig_moving_active),
+      .moving_line_i             (mig_moving_line),
+      .mig_victim_active_i       (mig_victim_active),
+      .mig_victim_line_i         (mig_victim_line),
+      .decide_valid_o            (decide_valid),
+      .decide_slot_o             (decide_slot),
+      .decide_taken_o            (decide_taken),
+      .decide_line_o             (decide_line),
+      .decide_bank_o             (decide_bank),
+      .decide_way_o              (decide_way),
+      .access_cancel_o           (access_cancel),
+      .access_cancel_slot_o      (access_cancel_slot),
       .mshr_free_any_i           (mshr_free_any),
       .mshr_free_index_i         (mshr_free_index),
       .mshr_alloc_o              (mshr_alloc),
@@ -433,6 +522,7 @@ module cm_locator
       .victim_o           (mshr_victim),
       .bank_o             (mshr_bank),
       .choice_pending_o   (mshr_choice_pending),
+      .blocked_i          (mshr_blocked),
       .cmd_available_i    (cmd_available),
       .fill_available_i   (fill_available),
       .wb_available_i     (wb_available),
@@ -445,7 +535,7 @@ module cm_locator
       .issue_bank_o       (issue_bank),
       .issue_target_o     (issue_target),
       .issue_ready_i      (issue_ready),
-      .victim_i           (victim),
+      .victim_i           (victim_alloc),
       .victim_mshr_i      (response_q.mshr),
       .victim_valid_line_i(response_q.valid_line),
       .victim_addr_i      (response_q.addr),
@@ -461,34 +551,36 @@ module cm_locator
   cm_locator_conflict #(
       .NUM_MSHRS(NUM_MSHRS)
   ) u_conflict (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .mshr_valid_i        (mshr_valid),
-      .mshr_victim_active_i(mshr_victim_active),
-      .mshr_free_any_i     (mshr_free_any),
-      .parity_valid_i      (slot_valid),
-      .mshr_free_event_i   (mshr_free_event),
-      .victim_end_event_i  (victim_end_event),
-      .parity_end_event_i  (parity_end_event),
-      .maint_valid_i       (maint_slot_valid),
-      .maint_end_event_i   (maint_end_event),
-      .lookup_line_i       (conflict_line),
-      .has_line_o          (conflict_has_line),
-      .free_count_o        (conflict_free),
-      .pool_waiting_o      (conflict_pool_waiting),
-      .enqueue_i           (conflict_enqueue),
-      .enqueue_op_i        (conflict_op),
-      .enqueue_wait_i      (conflict_wait),
-      .replay_valid_o      (replay_valid),
-      .replay_index_o      (replay_index),
-      .replay_op_o         (replay_op),
-      .replay_take_i       (replay_take),
-      .stay_i              (conflict_stay),
-      .complete_i          (conflict_complete),
-      .result_index_i      (conflict_index),
-      .stay_wait_i         (conflict_wait),
-      .successor_waits_i   (conflict_successor_waits),
-      .successor_wait_i    (conflict_successor_wait)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .mshr_valid_i         (mshr_valid),
+      .mshr_victim_active_i (mshr_victim_active),
+      .mshr_free_any_i      (mshr_free_any),
+      .parity_valid_i       (slot_valid),
+      .mshr_free_event_i    (mshr_free_event),
+      .victim_end_event_i   (victim_end_event),
+      .parity_end_event_i   (parity_end_event),
+      .maint_valid_i        (maint_slot_valid),
+      .maint_end_event_i    (maint_end_event),
+      .migration_active_i   (mig_migrating),
+      .migration_end_event_i(mig_end_event),
+      .lookup_line_i        (conflict_line),
+      .has_line_o           (conflict_has_line),
+      .free_count_o         (conflict_free),
+      .pool_waiting_o       (conflict_pool_waiting),
+      .enqueue_i            (conflict_enqueue),
+      .enqueue_op_i         (conflict_op),
+      .enqueue_wait_i       (conflict_wait),
+      .replay_valid_o       (replay_valid),
+      .replay_index_o       (replay_index),
+      .replay_op_o          (replay_op),
+      .replay_take_i        (replay_take),
+      .stay_i               (conflict_stay),
+      .complete_i           (conflict_complete),
+      .result_index_i       (conflict_index),
+      .stay_wait_i          (conflict_wait),
+      .successor_waits_i    (conflict_successor_waits),
+      .successor_wait_i     (conflict_successor_wait)
   );
 
   cm_locator_parity #(
@@ -512,7 +604,7 @@ module cm_locator
       .start_way_i  (slot_start_way),
       .slot_valid_o (slot_valid),
       .slot_line_o  (slot_line),
-      .done_i       (cmd_done && !maint_done_match),
+      .done_i       (cmd_done && !mig_cmd_done_own && !maint_done_match),
       .done_addr_i  (response_q.addr),
       .done_way_i   (response_q.way),
       .end_event_o  (parity_end_event),
@@ -551,6 +643,85 @@ module cm_locator
       .owed_sent_i         (owed_sent)
   );
 
+  cm_locator_migration #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .NUM_MSHRS   (NUM_MSHRS)
+  ) u_migration (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .bankset_i            (bankset_i),
+      .start_valid_i        (mig_start_valid_i),
+      .start_i              (mig_start_i),
+      .start_ready_o        (mig_start_ready_o),
+      .answer_valid_o       (mig_answer_valid_o),
+      .answer_slot_o        (mig_answer_slot_o),
+      .answer_taken_o       (mig_answer_taken_o),
+      .locked_valid_i       (mig_locked_valid_i),
+      .locked_slot_i        (mig_locked_slot_i),
+      .locked_source_i      (mig_locked_source_i),
+      .cancel_o             (mig_cancel_o),
+      .done_valid_o         (mig_done_valid_o),
+      .done_slot_o          (mig_done_slot_o),
+      .done_committed_o     (mig_done_committed_o),
+      .read_slot_o          (mig_read_slot_o),
+      .read_line_o          (mig_read_line_o),
+      .read_beat_o          (mig_read_beat_o),
+      .read_i               (mig_read_i),
+      .op_valid_o           (migrate_valid),
+      .op_o                 (migrate_op),
+      .op_take_i            (migrate_take),
+      .decide_valid_i       (decide_valid),
+      .decide_slot_i        (decide_slot),
+      .decide_taken_i       (decide_taken),
+      .decide_line_i        (decide_line),
+      .decide_bank_i        (decide_bank),
+      .decide_way_i         (decide_way),
+      .migrating_o          (mig_migrating),
+      .moving_active_o      (mig_moving_active),
+      .moving_line_o        (mig_moving_line),
+      .victim_active_o      (mig_victim_active),
+      .victim_line_o        (mig_victim_line),
+      .end_event_o          (mig_end_event),
+      .access_cancel_i      (access_cancel),
+      .access_cancel_slot_i (access_cancel_slot),
+      .mshr_valid_i         (mshr_valid),
+      .mshr_line_i          (mshr_line),
+      .mshr_victim_active_i (mshr_victim_active),
+      .mshr_victim_i        (mshr_victim),
+      .mshr_bank_i          (mshr_bank),
+      .mshr_choice_pending_i(mshr_choice_pending),
+      .mshr_blocked_o       (mshr_blocked),
+      .parity_valid_i       (slot_valid),
+      .parity_line_i        (slot_line),
+      .victim_i             (victim),
+      .answer_bank_i        (response_bank),
+      .answer_addr_i        (response_q.addr),
+      .answer_way_i         (response_q.way),
+      .answer_valid_line_i  (response_q.valid_line),
+      .answer_mshr_i        (response_q.mshr),
+      .victim_own_o         (mig_victim_own),
+      .cmd_done_i           (cmd_done),
+      .cmd_done_own_o       (mig_cmd_done_own),
+      .table_busy_i         (victim_alloc || parity_clear || maint_clear),
+      .commit_o             (mig_commit),
+      .commit_set_o         (mig_commit_set),
+      .commit_moving_bank_o (mig_commit_moving_bank),
+      .commit_moving_way_o  (mig_commit_moving_way),
+      .commit_moving_tag_o  (mig_commit_moving_tag),
+      .commit_victim_bank_o (mig_commit_victim_bank),
+      .commit_victim_way_o  (mig_commit_victim_way),
+      .commit_victim_valid_o(mig_commit_victim_valid),
+      .commit_victim_tag_o  (mig_commit_victim_tag),
+      .cmd_available_i      (cmd_available),
+      .cmd_valid_o          (mig_cmd_valid),
+      .cmd_flit_o           (mig_cmd_flit),
+      .cmd_target_o         (mig_cmd_target),
+      .cmd_credit_o         (mig_cmd_credit),
+      .cmd_ready_i          (mig_cmd_ready)
+  );
+
   cm_locator_cmd #(
       .NUM_CORES(NUM_CORES)
   ) u_cmd (
@@ -561,6 +732,11 @@ module cm_locator
       .lookup_hdr_i     (cmd_hdr),
       .lookup_target_i  (cmd_target),
       .lookup_ready_o   (cmd_ready),
+      .mig_valid_i      (mig_cmd_valid),
+      .mig_flit_i       (mig_cmd_flit),
+      .mig_target_i     (mig_cmd_target),
+      .mig_credit_i     (mig_cmd_credit),
+      .mig_ready_o      (mig_cmd_ready),
       .issue_valid_i    (issue_valid),
       .issue_index_i    (issue_index),
       .issue_addr_i     (issue_addr),
@@ -619,7 +795,7 @@ module cm_locator
       .start_maint_i   (cmd_hdr.maint),
       .slot_valid_o    (maint_slot_valid),
       .slot_line_o     (maint_slot_line),
-      .done_i          (cmd_done),
+      .done_i          (cmd_done && !mig_cmd_done_own),
       .done_addr_i     (response_q.addr),
       .done_way_i      (response_q.way),
       .done_match_o    (maint_done_match),
@@ -662,6 +838,8 @@ module cm_locator
   `CM_ASSERT(locator_parity_report_bank, parity_report |-> (32'(response_q.bank) < BANKS))
   `CM_ASSERT_NEVER(
       locator_table_write_collision,
-      (victim && parity_clear) || (victim && maint_clear) || (parity_clear && maint_clear))
+      (victim_alloc && parity_clear) || (victim_alloc && maint_clear) || (parity_clear && maint_clear))
+  `CM_ASSERT_NEVER(locator_commit_collision,
+                   mig_commit && (victim_alloc || parity_clear || maint_clear))
 
 endmodule

@@ -3,6 +3,7 @@
 module cm_locator_conflict
   import cm_pkg::*;
   import cm_locator_pkg::*;
+  import cm_migration_pkg::*;
 #(
     parameter int unsigned NUM_MSHRS = 16
 ) (
@@ -10,15 +11,17 @@ module cm_locator_conflict
     input logic rst_ni,
 
     // transient state and its ends
-    input logic [   NUM_MSHRS-1:0] mshr_valid_i,
-    input logic [   NUM_MSHRS-1:0] mshr_victim_active_i,
-    input logic                    mshr_free_any_i,
-    input logic [PARITY_SLOTS-1:0] parity_valid_i,
-    input logic [   NUM_MSHRS-1:0] mshr_free_event_i,
-    input logic [   NUM_MSHRS-1:0] victim_end_event_i,
-    input logic [PARITY_SLOTS-1:0] parity_end_event_i,
-    input logic [ MAINT_SLOTS-1:0] maint_valid_i,
-    input logic [ MAINT_SLOTS-1:0] maint_end_event_i,
+    input logic         [   NUM_MSHRS-1:0] mshr_valid_i,
+    input logic         [   NUM_MSHRS-1:0] mshr_victim_active_i,
+    input logic                            mshr_free_any_i,
+    input logic         [PARITY_SLOTS-1:0] parity_valid_i,
+    input logic         [   NUM_MSHRS-1:0] mshr_free_event_i,
+    input logic         [   NUM_MSHRS-1:0] victim_end_event_i,
+    input logic         [PARITY_SLOTS-1:0] parity_end_event_i,
+    input logic         [ MAINT_SLOTS-1:0] maint_valid_i,
+    input logic         [ MAINT_SLOTS-1:0] maint_end_event_i,
+    input cm_mig_mask_t                    migration_active_i,
+    input cm_mig_mask_t                    migration_end_event_i,
 
     // membership of the line in the action stage
     input  cm_laddr_t                lookup_line_i,
@@ -98,6 +101,10 @@ module cm_locator_conflict
       WAIT_MAINT: begin
         result = !maint_valid_i[cm_loc_maint_slot_t'(wait_tag.index)] ||
                  maint_end_event_i[cm_loc_maint_slot_t'(wait_tag.index)];
+      end
+      WAIT_MIGRATION: begin
+        result = !migration_active_i[cm_mig_slot_t'(wait_tag.index)] ||
+                 migration_end_event_i[cm_mig_slot_t'(wait_tag.index)];
       end
       WAIT_MSHR_FREE: begin
         result = mshr_free_any_i || (mshr_free_event_i != '0);

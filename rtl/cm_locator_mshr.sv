@@ -21,11 +21,12 @@ module cm_locator_mshr
 
     // state seen by the lookup compare and the conflict queue
     output logic      [NUM_MSHRS-1:0] valid_o,
-    output cm_laddr_t                 line_o          [NUM_MSHRS],
+    output cm_laddr_t                 line_o         [NUM_MSHRS],
     output logic      [NUM_MSHRS-1:0] victim_active_o,
-    output cm_laddr_t                 victim_o        [NUM_MSHRS],
-    output cm_bank_t                  bank_o          [NUM_MSHRS],
+    output cm_laddr_t                 victim_o       [NUM_MSHRS],
+    output cm_bank_t                  bank_o         [NUM_MSHRS],
     output logic      [NUM_MSHRS-1:0] choice_pending_o,
+    input  logic      [NUM_MSHRS-1:0] blocked_i,
 
     // Allocate and MEM_READ issue
     input  logic           [TARGETS-1:0] cmd_available_i,
@@ -130,12 +131,15 @@ module cm_locator_mshr
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
-      ready[entry] = valid_q[entry] && !issued_q[entry] && !set_pending[entry] &&
+      ready[entry] = valid_q[entry] && !issued_q[entry] && !set_pending[entry] && !blocked_i[entry] &&
                      cmd_available_i[target_index_t'(target_q[entry])] &&
                      fill_available_i[target_index_t'(target_q[entry])] &&
                      wb_available_i;
     end
   end
+
+  // Allocates sent and not yet answered with a victim
+  assign choice_pending_o = valid_q & issued_q & ~reported_q;
 
   cm_rr_arbiter #(
       .N(NUM_MSHRS)
@@ -249,7 +253,6 @@ module cm_locator_mshr
   assign victim_active_o = victim_active_q;
   assign victim_o = victim_q;
   assign bank_o = bank_q;
-  assign choice_pending_o = valid_q & issued_q & ~reported_q;
 
   for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_line
     assign line_o[entry] = op_q[entry].addr;

@@ -31,6 +31,7 @@ package cm_locator_pkg;
   typedef enum logic [1:0] {
     LOC_OP_REQUEST = 2'd0,
     LOC_OP_PARITY  = 2'd1,
+    LOC_OP_MIGRATE = 2'd2,
     LOC_OP_MAINT   = 2'd3
   } cm_loc_kind_e;
 
@@ -54,6 +55,7 @@ package cm_locator_pkg;
     WAIT_PARITY = 3'd2,
     WAIT_MSHR_FREE = 3'd3,
     WAIT_NONE = 3'd4,
+    WAIT_MIGRATION = 3'd5,
     WAIT_MAINT = 3'd6
   } cm_loc_wait_e;
 
@@ -69,7 +71,9 @@ package cm_locator_pkg;
     RESULT_STALE = 3'd2,
     RESULT_WAIT = 3'd3,
     RESULT_EVICT = 3'd4,
-    RESULT_DROP = 3'd5
+    RESULT_DROP = 3'd5,
+    RESULT_MIGRATE = 3'd6,
+    RESULT_REFUSE = 3'd7
   } cm_loc_result_e;
 
   function automatic int unsigned loc_targets(input int unsigned num_cores);

@@ -41,6 +41,9 @@ shift $((OPTIND - 1))
 [[ -n $unit && -n $test_name && $# -gt 0 ]] || usage
 [[ $class == control || $class == datapath ]] || usage
 
+# an & in a replacement must stay literal (bash 5.2 would insert the matched text)
+shopt -u patsub_replacement 2>/dev/null || true
+
 table=dv/mutants.tsv
 if [[ ! -f $table ]]; then
   {
@@ -80,7 +83,7 @@ mutate() {
       elif [[ $text == *"1'b0"* ]]; then printf '%s' "${text/1\'b0/1\'b1}"
       elif [[ $text == *"1'b1"* ]]; then printf '%s' "${text/1\'b1/1\'b0}"; fi ;;
     drop-term)
-      perl -ne 'print if s/([\w.\[\]]+) (?:&&|\|\||&|\||\^) [\w.\[\]]+/$1/' <<<"$text" ;;
+      perl -ne 'print if s/([\w.\[\]]+) (?:&&|\|\||&|\||\^) [\w.\[\]]+(?![\w\x27(])/$1/' <<<"$text" ;;
     plus-minus)
       if [[ $text == *" + "* ]]; then printf '%s' "${text/ + / - }"
       elif [[ $text == *" - "* ]]; then printf '%s' "${text/ - / + }"; fi ;;
