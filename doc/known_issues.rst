@@ -99,6 +99,10 @@ Failing tests
      - Reason
    * - ``bandwidth``, ``hub_throughput``
      - The targets above are missed.
+   * - ``maint_flush_small``
+     - Seed 1: an Upgrade of core 1 accepted at cycle 759, under random traffic before the first
+       flush starts, is never answered. Whether this is the hang of the random runs is not
+       shown yet.
    * - ``maintenance_small``
      - The full-flush part runs random traffic, and a request stays unanswered until the watchdog
        fires (seed 1, small build, request accepted at cycle 1134), as in the random tests below.
