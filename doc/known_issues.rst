@@ -21,9 +21,8 @@ Features not built
        Lock and LockVictim, cancellation by a demand request or a victim report, commit with both
        table entries rewritten in one cycle, Unlock after cancellation or Nack) and the banks'
        side (candidates, Lock, LockVictim, lock data, Nack, Install, Release, Unlock) are built
-       and wired into the top level. A maintenance operation does not cancel a migration, because
-       the maintenance engine is not built, and a tag parity report for a migrating line is
-       dropped like one for any other transient line. The migration payoff target (at least 20%
+       and wired into the top level. A tag parity report for a migrating line is dropped like one
+       for any other transient line. The migration payoff target (at least 20%
        lower average latency for the apache-shaped workload, and the ocean-shaped comparison with
        Equation 1) cannot be measured yet.
    * - Migration tests
@@ -50,6 +49,21 @@ Features not built
    * - Edge node timing
      - ``make synth`` gives -202 ps worst setup slack for ``cm_edge_node``, from ``core_tx_flit_i``
        through the router injection arbiter to ``router_flit_o``. Not fixed yet.
+     - The engine has a unit testbench (``migration``) and the banks' side is tested in the bank
+       unit testbench. The locator's unit testbench does not drive migration starts, and no
+       top-level migration test exists yet, so the locator's migration logic has been linted and
+       elaborated but not simulated.
+   * - Maintenance operations and migration
+     - A maintenance operation that finds its line migrating cancels the migration and waits,
+       through the same lookup check as a request. No test has made the two meet, because no
+       top-level test moves lines yet. A LockVictim pending in a bank and set does not yet hold
+       back an OP_MAINT_WAY to that set, and migration commands may enter the command port while
+       a maintenance command waits there.
+   * - Flush time of the default build
+     - The flush time of the default build (8 cores, 4 banksets, 256 KiB) has not been measured.
+       The walk alone takes at least 36,864 lookups per locator (9 banks, 16 ways, 256 sets).
+   * - ``make coverage``, ``make formal``, ``make synth``, ``make pnr``
+     - Not yet written. No coverage figure, SymbiYosys proof, synthesis or layout result exists.
    * - Mutant table
      - The 30 rows are drawn, 15 of them in control logic. Rows 25 and 31 left the table because
        their faults do not build, and row 32 replaced row 31. The four rows of the core port
@@ -108,8 +122,13 @@ Failing tests
      - Reason
    * - ``bandwidth``, ``hub_throughput``
      - The targets above are missed.
-   * - ``maintenance``
-     - The maintenance engine is not built.
+   * - ``maint_flush_small``
+     - Seed 1: an Upgrade of core 1 accepted at cycle 759, under random traffic before the first
+       flush starts, is never answered. Whether this is the hang of the random runs is not
+       shown yet.
+   * - ``maintenance_small``
+     - The full-flush part runs random traffic, and a request stays unanswered until the watchdog
+       fires (seed 1, small build, request accepted at cycle 1134), as in the random tests below.
    * - ``model_victim_fence``, ``model_parity_fence``, ``model_migration_fence``,
        ``model_release``, ``model_park``
      - Migration is not built yet. Each test first waits for a line to move into a yard by the
@@ -175,6 +194,14 @@ Weaknesses found by reading
      - In the small build (seed 2 of ``random``), an Allocate reaches the yard bank of core 2 and
        both fill beats arrive, but the bank never reports a victim and never installs the line, so
        the miss and every later request to the line wait for good.
+   * - Flush racing a migration
+     - A full flush walks each set bank by bank. A migration that swaps a line from a way that the
+       walk has not reached into a way of the same set that it has passed leaves that line
+       unflushed. Migration starts are not refused during a flush. No test covers the case.
+   * - Maintenance operation behind a victim choice
+     - The rule that an OP_MAINT_WAY waits while a victim choice is pending in its bank and set is
+       built, but no directed test makes the two meet. Only random traffic during flushes covers
+       it.
    * - Protocol model findings not yet in the RTL
      - The protocol models found that the locator must keep one write-back credit for parity
        evictions (otherwise misses holding every credit and a miss waiting for the parity-locked

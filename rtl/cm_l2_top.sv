@@ -203,24 +203,24 @@ module cm_l2_top
   );
 
   // sidebands
-  logic                                            init_done_q;
-  cm_event_t                                       core_event            [   NUM_CORES];
-  logic                                            bank_init_done        [NUM_BANKSETS] [BANKS];
-  logic                                            locator_init_done     [NUM_BANKSETS];
-  logic                                            bank_ecc_valid        [NUM_BANKSETS] [BANKS];
-  logic                                            bank_ecc_uncorrectable[NUM_BANKSETS] [BANKS];
-  cm_laddr_t                                       bank_ecc_addr         [NUM_BANKSETS] [BANKS];
-  logic                                            bank_parity_valid     [NUM_BANKSETS] [BANKS];
-  cm_laddr_t                                       bank_parity_addr      [NUM_BANKSETS] [BANKS];
-  logic                                            locator_fatal_valid   [NUM_BANKSETS];
-  cm_laddr_t                                       locator_fatal_addr    [NUM_BANKSETS];
-  logic                                            axi_error_valid       [   MEM_PORTS];
-  logic                                            axi_error_write       [   MEM_PORTS];
-  cm_laddr_t                                       axi_error_addr        [   MEM_PORTS];
-  cm_fill_sent_t                                   fill_sent             [   MEM_PORTS];
-  logic                    [MAX_BANKSETS-1:0][1:0] wb_credit             [   MEM_PORTS];
-  cm_config_t                                      config_out;
-  logic                    [MAX_BANKSETS-1:0]      migration_drop;
+  logic                                  init_done_q;
+  cm_event_t                             core_event            [   NUM_CORES];
+  logic                                  bank_init_done        [NUM_BANKSETS] [BANKS];
+  logic                                  locator_init_done     [NUM_BANKSETS];
+  logic                                  bank_ecc_valid        [NUM_BANKSETS] [BANKS];
+  logic                                  bank_ecc_uncorrectable[NUM_BANKSETS] [BANKS];
+  cm_laddr_t                             bank_ecc_addr         [NUM_BANKSETS] [BANKS];
+  logic                                  bank_parity_valid     [NUM_BANKSETS] [BANKS];
+  cm_laddr_t                             bank_parity_addr      [NUM_BANKSETS] [BANKS];
+  logic                                  locator_fatal_valid   [NUM_BANKSETS];
+  cm_laddr_t                             locator_fatal_addr    [NUM_BANKSETS];
+  logic                                  axi_error_valid       [   MEM_PORTS];
+  logic                                  axi_error_write       [   MEM_PORTS];
+  cm_laddr_t                             axi_error_addr        [   MEM_PORTS];
+  cm_fill_sent_t                         fill_sent             [   MEM_PORTS];
+  logic          [MAX_BANKSETS-1:0][1:0] wb_credit             [   MEM_PORTS];
+  cm_config_t                            config_out;
+  logic          [MAX_BANKSETS-1:0]      migration_drop;
 
   cm_inject_t                            inject                [NUM_BANKSETS] [BANKS];
 
@@ -327,24 +327,24 @@ module cm_l2_top
       localparam logic MEM_PORT = bankset_mem_port(cm_bankset_t'(bankset));
 
       // migration control between the engine and its locator
-      logic                           start_valid;
+      logic                            start_valid;
       cm_migration_pkg::cm_mig_start_t start;
-      logic                           start_ready;
-      logic                           answer_valid;
-      cm_migration_pkg::cm_mig_slot_t answer_slot;
-      logic                           answer_taken;
-      logic                           locked_valid;
-      cm_migration_pkg::cm_mig_slot_t locked_slot;
-      logic                           locked_source;
-      logic                           locked_victim;
-      cm_migration_pkg::cm_mig_mask_t cancel;
-      logic                           done_valid;
-      cm_migration_pkg::cm_mig_slot_t done_slot;
-      logic                           done_committed;
-      cm_migration_pkg::cm_mig_slot_t read_slot;
-      cm_migration_pkg::cm_mig_line_e read_line;
-      logic                           read_beat;
-      cm_migration_pkg::cm_mig_beat_t read_beat_data;
+      logic                            start_ready;
+      logic                            answer_valid;
+      cm_migration_pkg::cm_mig_slot_t  answer_slot;
+      logic                            answer_taken;
+      logic                            locked_valid;
+      cm_migration_pkg::cm_mig_slot_t  locked_slot;
+      logic                            locked_source;
+      logic                            locked_victim;
+      cm_migration_pkg::cm_mig_mask_t  cancel;
+      logic                            done_valid;
+      cm_migration_pkg::cm_mig_slot_t  done_slot;
+      logic                            done_committed;
+      cm_migration_pkg::cm_mig_slot_t  read_slot;
+      cm_migration_pkg::cm_mig_line_e  read_line;
+      logic                            read_beat;
+      cm_migration_pkg::cm_mig_beat_t  read_beat_data;
 
       cm_bank #(
           .NUM_CORES   (NUM_CORES),
@@ -460,7 +460,7 @@ module cm_l2_top
       assign migration_rx_ready[bankset] = '0;
       assign migration_drop[bankset] = 1'b0;
       for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
-        assign locator_tx_flit[bankset][class_index] = '0;
+        assign locator_tx_flit[bankset][class_index]   = '0;
         assign migration_tx_flit[bankset][class_index] = '0;
       end
     end

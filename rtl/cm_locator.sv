@@ -73,159 +73,159 @@ module cm_locator
     logic       dirty;
   } response_t;
 
-  logic                                                   rx_enable_q;
-  logic                                                   init_done;
-  cm_hdr_t                                                rx_hdr;
-  logic                                                   rx_request;
-  cm_loc_op_t                                             rx_op;
-  logic                                                   input_in_valid;
-  logic                                                   input_in_ready;
-  logic                                                   input_out_valid;
-  cm_loc_op_t                                             input_out_op;
-  logic                                                   request_valid;
-  cm_loc_op_t                                             request_op;
-  logic                                                   request_take;
+  logic rx_enable_q;
+  logic init_done;
+  cm_hdr_t rx_hdr;
+  logic rx_request;
+  cm_loc_op_t rx_op;
+  logic input_in_valid;
+  logic input_in_ready;
+  logic input_out_valid;
+  cm_loc_op_t input_out_op;
+  logic request_valid;
+  cm_loc_op_t request_op;
+  logic request_take;
 
-  logic                                                   response_valid_q;
-  response_t                                              response_q;
-  logic                                                   credit_bank_cmd;
-  logic                                                   credit_fill;
-  cm_loc_target_t                                         credit_target;
-  logic                                                   victim;
-  logic                                                   victim_alloc;
-  cm_bank_t                                               response_bank;
-  logic                                                   victim_done;
-  logic                                                   parity_report;
-  logic                                                   cmd_done;
-  logic                                                   wb_return_own;
-  logic           [ WB_RETURN_W-1:0]                      wb_return;
-  logic                                                   fill_sent;
+  logic response_valid_q;
+  response_t response_q;
+  logic credit_bank_cmd;
+  logic credit_fill;
+  cm_loc_target_t credit_target;
+  logic victim;
+  logic victim_alloc;
+  cm_bank_t response_bank;
+  logic victim_done;
+  logic parity_report;
+  logic cmd_done;
+  logic wb_return_own;
+  logic [WB_RETURN_W-1:0] wb_return;
+  logic fill_sent;
 
-  logic                                                   table_read;
-  logic           [       SET_W-1:0]                      table_read_set;
-  logic           [       BANKS-1:0][WAYS-1:0]            table_valid;
-  logic           [       BANKS-1:0][WAYS-1:0][TAG_W-1:0] table_tag;
-  logic           [       BANKS-1:0][WAYS-1:0]            table_parity_error;
-  cm_laddr_t                                              victim_line;
-  logic                                                   table_write;
-  logic           [       SET_W-1:0]                      table_write_set;
-  cm_bank_t                                               table_write_bank;
-  cm_way_t                                                table_write_way;
-  logic                                                   table_write_valid;
-  logic           [       TAG_W-1:0]                      table_write_tag;
+  logic table_read;
+  logic [SET_W-1:0] table_read_set;
+  logic [BANKS-1:0][WAYS-1:0] table_valid;
+  logic [BANKS-1:0][WAYS-1:0][TAG_W-1:0] table_tag;
+  logic [BANKS-1:0][WAYS-1:0] table_parity_error;
+  cm_laddr_t victim_line;
+  logic table_write;
+  logic [SET_W-1:0] table_write_set;
+  cm_bank_t table_write_bank;
+  cm_way_t table_write_way;
+  logic table_write_valid;
+  logic [TAG_W-1:0] table_write_tag;
 
-  logic                                                   mshr_free_any;
-  cm_mshr_t                                               mshr_free_index;
-  logic                                                   mshr_alloc;
-  cm_loc_op_t                                             mshr_alloc_op;
-  logic           [   NUM_MSHRS-1:0]                      mshr_valid;
-  cm_laddr_t                                              mshr_line                [   NUM_MSHRS];
-  logic           [   NUM_MSHRS-1:0]                      mshr_victim_active;
-  cm_laddr_t                                              mshr_victim              [   NUM_MSHRS];
-  cm_bank_t                                               mshr_bank                [   NUM_MSHRS];
-  logic           [   NUM_MSHRS-1:0]                      mshr_free_event;
-  logic           [   NUM_MSHRS-1:0]                      victim_end_event;
-  logic                                                   issue_valid;
-  cm_mshr_t                                               issue_index;
-  cm_laddr_t                                              issue_addr;
-  cm_req_e                                                issue_req;
-  cm_core_t                                               issue_core;
-  cm_txn_t                                                issue_txn;
-  cm_bank_t                                               issue_bank;
-  cm_loc_target_t                                         issue_target;
-  logic                                                   issue_ready;
+  logic mshr_free_any;
+  cm_mshr_t mshr_free_index;
+  logic mshr_alloc;
+  cm_loc_op_t mshr_alloc_op;
+  logic [NUM_MSHRS-1:0] mshr_valid;
+  cm_laddr_t mshr_line[NUM_MSHRS];
+  logic [NUM_MSHRS-1:0] mshr_victim_active;
+  cm_laddr_t mshr_victim[NUM_MSHRS];
+  cm_bank_t mshr_bank[NUM_MSHRS];
+  logic [NUM_MSHRS-1:0] mshr_free_event;
+  logic [NUM_MSHRS-1:0] victim_end_event;
+  logic issue_valid;
+  cm_mshr_t issue_index;
+  cm_laddr_t issue_addr;
+  cm_req_e issue_req;
+  cm_core_t issue_core;
+  cm_txn_t issue_txn;
+  cm_bank_t issue_bank;
+  cm_loc_target_t issue_target;
+  logic issue_ready;
 
-  logic           [    CONFLICT_W:0]                      conflict_free;
-  cm_laddr_t                                              conflict_line;
-  logic                                                   conflict_has_line;
-  logic                                                   conflict_pool_waiting;
-  logic                                                   conflict_enqueue;
-  cm_loc_op_t                                             conflict_op;
-  cm_loc_wait_t                                           conflict_wait;
-  logic                                                   conflict_stay;
-  logic                                                   conflict_complete;
-  cm_loc_entry_t                                          conflict_index;
-  logic                                                   conflict_successor_waits;
-  cm_loc_wait_t                                           conflict_successor_wait;
-  logic                                                   replay_valid;
-  cm_loc_entry_t                                          replay_index;
-  cm_loc_op_t                                             replay_op;
-  logic                                                   replay_take;
+  logic [CONFLICT_W:0] conflict_free;
+  cm_laddr_t conflict_line;
+  logic conflict_has_line;
+  logic conflict_pool_waiting;
+  logic conflict_enqueue;
+  cm_loc_op_t conflict_op;
+  cm_loc_wait_t conflict_wait;
+  logic conflict_stay;
+  logic conflict_complete;
+  cm_loc_entry_t conflict_index;
+  logic conflict_successor_waits;
+  cm_loc_wait_t conflict_successor_wait;
+  logic replay_valid;
+  cm_loc_entry_t replay_index;
+  cm_loc_op_t replay_op;
+  logic replay_take;
 
-  logic                                                   parity_valid;
-  cm_loc_op_t                                             parity_op;
-  logic                                                   parity_take;
-  logic                                                   parity_hold_free;
-  logic                                                   parity_hold;
-  logic                                                   slot_free;
-  cm_loc_slot_t                                           slot_index;
-  logic                                                   slot_start;
-  cm_laddr_t                                              slot_start_line;
-  cm_bank_t                                               slot_start_bank;
-  cm_way_t                                                slot_start_way;
-  logic           [PARITY_SLOTS-1:0]                      slot_valid;
-  cm_laddr_t                                              slot_line                [PARITY_SLOTS];
-  logic           [PARITY_SLOTS-1:0]                      parity_end_event;
-  logic                                                   parity_clear;
-  cm_bank_t                                               parity_clear_bank;
-  logic           [       SET_W-1:0]                      parity_clear_set;
-  cm_way_t                                                parity_clear_way;
+  logic parity_valid;
+  cm_loc_op_t parity_op;
+  logic parity_take;
+  logic parity_hold_free;
+  logic parity_hold;
+  logic slot_free;
+  cm_loc_slot_t slot_index;
+  logic slot_start;
+  cm_laddr_t slot_start_line;
+  cm_bank_t slot_start_bank;
+  cm_way_t slot_start_way;
+  logic [PARITY_SLOTS-1:0] slot_valid;
+  cm_laddr_t slot_line[PARITY_SLOTS];
+  logic [PARITY_SLOTS-1:0] parity_end_event;
+  logic parity_clear;
+  cm_bank_t parity_clear_bank;
+  logic [SET_W-1:0] parity_clear_set;
+  cm_way_t parity_clear_way;
 
-  logic                                                   cmd_valid;
-  cm_hdr_t                                                cmd_hdr;
-  cm_loc_target_t                                         cmd_target;
-  logic                                                   cmd_ready;
-  logic                                                   ack_valid;
-  cm_hdr_t                                                ack_hdr;
-  logic                                                   ack_ready;
-  logic           [     TARGETS-1:0]                      cmd_available;
-  logic           [     TARGETS-1:0]                      fill_available;
-  logic                                                   wb_available;
-  logic                                                   wb_miss_available;
-  logic                                                   cmd_take;
-  cm_loc_target_t                                         cmd_take_target;
-  logic                                                   fill_take;
-  cm_fill_t                                               fill_take_id;
-  logic                                                   wb_take;
-  logic                                                   owed_valid;
-  cm_core_t                                               owed_core;
-  logic                                                   owed_sent;
+  logic cmd_valid;
+  cm_hdr_t cmd_hdr;
+  cm_loc_target_t cmd_target;
+  logic cmd_ready;
+  logic ack_valid;
+  cm_hdr_t ack_hdr;
+  logic ack_ready;
+  logic [TARGETS-1:0] cmd_available;
+  logic [TARGETS-1:0] fill_available;
+  logic wb_available;
+  logic wb_miss_available;
+  logic cmd_take;
+  cm_loc_target_t cmd_take_target;
+  logic fill_take;
+  cm_fill_t fill_take_id;
+  logic wb_take;
+  logic owed_valid;
+  cm_core_t owed_core;
+  logic owed_sent;
 
-  logic                                                   migrate_valid;
-  cm_loc_op_t                                             migrate_op;
-  logic                                                   migrate_take;
-  logic                                                   decide_valid;
-  cm_mig_slot_t                                           decide_slot;
-  logic                                                   decide_taken;
-  cm_laddr_t                                              decide_line;
-  cm_bank_t                                               decide_bank;
-  cm_way_t                                                decide_way;
-  logic                                                   access_cancel;
-  cm_mig_slot_t                                           access_cancel_slot;
-  cm_mig_mask_t                                           mig_migrating;
-  cm_mig_mask_t                                           mig_moving_active;
-  cm_laddr_t                                              mig_moving_line          [MIGRATION_SLOTS];
-  cm_mig_mask_t                                           mig_victim_active;
-  cm_laddr_t                                              mig_victim_line          [MIGRATION_SLOTS];
-  cm_mig_mask_t                                           mig_end_event;
-  logic           [   NUM_MSHRS-1:0]                      mshr_choice_pending;
-  logic           [   NUM_MSHRS-1:0]                      mshr_blocked;
-  logic                                                   mig_victim_own;
-  logic                                                   mig_cmd_done_own;
-  logic                                                   mig_commit;
-  logic           [       SET_W-1:0]                      mig_commit_set;
-  cm_bank_t                                               mig_commit_moving_bank;
-  cm_way_t                                                mig_commit_moving_way;
-  logic           [       TAG_W-1:0]                      mig_commit_moving_tag;
-  cm_bank_t                                               mig_commit_victim_bank;
-  cm_way_t                                                mig_commit_victim_way;
-  logic                                                   mig_commit_victim_valid;
-  logic           [       TAG_W-1:0]                      mig_commit_victim_tag;
-  logic                                                   mig_cmd_valid;
-  cm_flit_t                                               mig_cmd_flit;
-  cm_loc_target_t                                         mig_cmd_target;
-  logic                                                   mig_cmd_credit;
-  logic                                                   mig_cmd_ready;
+  logic migrate_valid;
+  cm_loc_op_t migrate_op;
+  logic migrate_take;
+  logic decide_valid;
+  cm_mig_slot_t decide_slot;
+  logic decide_taken;
+  cm_laddr_t decide_line;
+  cm_bank_t decide_bank;
+  cm_way_t decide_way;
+  logic access_cancel;
+  cm_mig_slot_t access_cancel_slot;
+  cm_mig_mask_t mig_migrating;
+  cm_mig_mask_t mig_moving_active;
+  cm_laddr_t mig_moving_line[MIGRATION_SLOTS];
+  cm_mig_mask_t mig_victim_active;
+  cm_laddr_t mig_victim_line[MIGRATION_SLOTS];
+  cm_mig_mask_t mig_end_event;
+  logic [NUM_MSHRS-1:0] mshr_choice_pending;
+  logic [NUM_MSHRS-1:0] mshr_blocked;
+  logic mig_victim_own;
+  logic mig_cmd_done_own;
+  logic mig_commit;
+  logic [SET_W-1:0] mig_commit_set;
+  cm_bank_t mig_commit_moving_bank;
+  cm_way_t mig_commit_moving_way;
+  logic [TAG_W-1:0] mig_commit_moving_tag;
+  cm_bank_t mig_commit_victim_bank;
+  cm_way_t mig_commit_victim_way;
+  logic mig_commit_victim_valid;
+  logic [TAG_W-1:0] mig_commit_victim_tag;
+  logic mig_cmd_valid;
+  cm_flit_t mig_cmd_flit;
+  cm_loc_target_t mig_cmd_target;
+  logic mig_cmd_credit;
+  logic mig_cmd_ready;
 
   // receive side
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,6 +235,27 @@ module cm_locator
       rx_enable_q <= 1'b1;
     end
   end
+
+  // maintenance operations
+  logic rx_maint;
+  logic maint_op_valid;
+  cm_loc_op_t maint_op;
+  logic maint_op_take;
+  logic maint_none;
+  logic maint_slot_free;
+  cm_loc_maint_slot_t maint_slot_index;
+  logic maint_start;
+  logic [MAINT_SLOTS-1:0] maint_slot_valid;
+  cm_laddr_t maint_slot_line[MAINT_SLOTS];
+  logic maint_done_match;
+  logic [MAINT_SLOTS-1:0] maint_end_event;
+  logic maint_clear;
+  cm_bank_t maint_clear_bank;
+  logic [SET_W-1:0] maint_clear_set;
+  cm_way_t maint_clear_way;
+  logic maint_msg_valid;
+  cm_hdr_t maint_msg_hdr;
+  logic maint_msg_ready;
 
   // Far requests are credited by the adapters, so the input queue always has room. Snoops are
   // never addressed to the locator and are taken only to be flagged.
@@ -247,6 +268,7 @@ module cm_locator
 
   assign rx_hdr = ep_rx_flit_i.hdr;
   assign rx_request = ep_rx_valid_i && rx_hdr.cls == CLASS_REQ && rx_hdr.op == OP_REQ_FAR;
+  assign rx_maint = ep_rx_valid_i && rx_hdr.cls == CLASS_REQ && rx_hdr.op == OP_MAINT_REQ;
 
   always_comb begin
     rx_op = '0;
@@ -316,15 +338,18 @@ module cm_locator
   );
   assign victim = response_valid_q && response_q.op == OP_VICTIM;
   assign victim_alloc = victim && !mig_victim_own;
-  assign response_bank = (response_q.src == ep_hub(bankset_i)) ? cm_bank_t'(NUM_CORES) :
-      cm_bank_t'(ep_owner_core(response_q.src));
+  assign response_bank = (response_q.src == ep_hub(
+      bankset_i
+  )) ? cm_bank_t'(NUM_CORES) : cm_bank_t'(ep_owner_core(
+      response_q.src
+  ));
   assign victim_done = response_valid_q && response_q.op == OP_VICTIM_DONE;
   assign parity_report = response_valid_q && response_q.op == OP_PARITY_ERR;
   assign cmd_done = response_valid_q && response_q.op == OP_CMD_DONE;
 
   // write-back credit returns
   assign wb_return_own = (victim_alloc && !response_q.valid_line) ||
-      (victim_done && !response_q.dirty);
+      (victim_done && !response_q.dirty) || (maint_done_match && !response_q.dirty);
   assign wb_return = WB_RETURN_W'(wb_credit_i) + WB_RETURN_W'(wb_return_own);
 
   assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == bankset_i;
@@ -334,12 +359,17 @@ module cm_locator
   assign victim_line = mshr_line[MSHR_INDEX_W'(response_q.mshr)];
 
   always_comb begin
-    table_write = victim_alloc || parity_clear || mig_commit;
+    table_write = victim_alloc || parity_clear || mig_commit || maint_clear;
     table_write_set = parity_clear_set;
     table_write_bank = parity_clear_bank;
     table_write_way = parity_clear_way;
     table_write_valid = 1'b0;
     table_write_tag = '0;
+    if (maint_clear) begin
+      table_write_set  = maint_clear_set;
+      table_write_bank = maint_clear_bank;
+      table_write_way  = maint_clear_way;
+    end
     if (mig_commit) begin
       table_write_set   = mig_commit_set;
       table_write_bank  = mig_commit_moving_bank;
@@ -409,6 +439,9 @@ module cm_locator
       .request_valid_i           (request_valid),
       .request_op_i              (request_op),
       .request_take_o            (request_take),
+      .maint_valid_i             (maint_op_valid),
+      .maint_op_i                (maint_op),
+      .maint_take_o              (maint_op_take),
       .table_write_i             (table_write),
       .table_read_o              (table_read),
       .table_read_set_o          (table_read_set),
@@ -421,6 +454,10 @@ module cm_locator
       .mshr_victim_i             (mshr_victim),
       .slot_valid_i              (slot_valid),
       .slot_line_i               (slot_line),
+      .maint_slot_valid_i        (maint_slot_valid),
+      .maint_slot_line_i         (maint_slot_line),
+      .mshr_bank_i               (mshr_bank),
+      .mshr_choice_pending_i     (mshr_choice_pending),
       .victim_event_i            (victim_alloc && response_q.valid_line),
       .victim_event_addr_i       (response_q.addr),
       .victim_event_mshr_i       (response_q.mshr),
@@ -458,6 +495,10 @@ module cm_locator
       .slot_start_line_o         (slot_start_line),
       .slot_start_bank_o         (slot_start_bank),
       .slot_start_way_o          (slot_start_way),
+      .maint_slot_free_i         (maint_slot_free),
+      .maint_slot_index_i        (maint_slot_index),
+      .maint_start_o             (maint_start),
+      .maint_none_o              (maint_none),
       .cmd_valid_o               (cmd_valid),
       .cmd_hdr_o                 (cmd_hdr),
       .cmd_target_o              (cmd_target),
@@ -516,34 +557,36 @@ module cm_locator
   cm_locator_conflict #(
       .NUM_MSHRS(NUM_MSHRS)
   ) u_conflict (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .mshr_valid_i        (mshr_valid),
-      .mshr_victim_active_i(mshr_victim_active),
-      .mshr_free_any_i     (mshr_free_any),
-      .parity_valid_i      (slot_valid),
-      .mshr_free_event_i   (mshr_free_event),
-      .victim_end_event_i  (victim_end_event),
-      .parity_end_event_i  (parity_end_event),
-      .migration_active_i  (mig_migrating),
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .mshr_valid_i         (mshr_valid),
+      .mshr_victim_active_i (mshr_victim_active),
+      .mshr_free_any_i      (mshr_free_any),
+      .parity_valid_i       (slot_valid),
+      .mshr_free_event_i    (mshr_free_event),
+      .victim_end_event_i   (victim_end_event),
+      .parity_end_event_i   (parity_end_event),
+      .maint_valid_i        (maint_slot_valid),
+      .maint_end_event_i    (maint_end_event),
+      .migration_active_i   (mig_migrating),
       .migration_end_event_i(mig_end_event),
-      .lookup_line_i       (conflict_line),
-      .has_line_o          (conflict_has_line),
-      .free_count_o        (conflict_free),
-      .pool_waiting_o      (conflict_pool_waiting),
-      .enqueue_i           (conflict_enqueue),
-      .enqueue_op_i        (conflict_op),
-      .enqueue_wait_i      (conflict_wait),
-      .replay_valid_o      (replay_valid),
-      .replay_index_o      (replay_index),
-      .replay_op_o         (replay_op),
-      .replay_take_i       (replay_take),
-      .stay_i              (conflict_stay),
-      .complete_i          (conflict_complete),
-      .result_index_i      (conflict_index),
-      .stay_wait_i         (conflict_wait),
-      .successor_waits_i   (conflict_successor_waits),
-      .successor_wait_i    (conflict_successor_wait)
+      .lookup_line_i        (conflict_line),
+      .has_line_o           (conflict_has_line),
+      .free_count_o         (conflict_free),
+      .pool_waiting_o       (conflict_pool_waiting),
+      .enqueue_i            (conflict_enqueue),
+      .enqueue_op_i         (conflict_op),
+      .enqueue_wait_i       (conflict_wait),
+      .replay_valid_o       (replay_valid),
+      .replay_index_o       (replay_index),
+      .replay_op_o          (replay_op),
+      .replay_take_i        (replay_take),
+      .stay_i               (conflict_stay),
+      .complete_i           (conflict_complete),
+      .result_index_i       (conflict_index),
+      .stay_wait_i          (conflict_wait),
+      .successor_waits_i    (conflict_successor_waits),
+      .successor_wait_i     (conflict_successor_wait)
   );
 
   cm_locator_parity #(
@@ -577,7 +620,7 @@ module cm_locator
       .start_way_i         (slot_start_way),
       .slot_valid_o        (slot_valid),
       .slot_line_o         (slot_line),
-      .done_i              (cmd_done && !mig_cmd_done_own),
+      .done_i              (cmd_done && !mig_cmd_done_own && !maint_done_match),
       .done_addr_i         (response_q.addr),
       .done_way_i          (response_q.way),
       .end_event_o         (parity_end_event),
@@ -679,7 +722,7 @@ module cm_locator
       .victim_own_o         (mig_victim_own),
       .cmd_done_i           (cmd_done),
       .cmd_done_own_o       (mig_cmd_done_own),
-      .table_busy_i         (victim_alloc || parity_clear),
+      .table_busy_i         (victim_alloc || parity_clear || maint_clear),
       .commit_o             (mig_commit),
       .commit_set_o         (mig_commit_set),
       .commit_moving_bank_o (mig_commit_moving_bank),
@@ -728,6 +771,9 @@ module cm_locator
       .owed_valid_i     (owed_valid),
       .owed_core_i      (owed_core),
       .owed_sent_o      (owed_sent),
+      .maint_valid_i    (maint_msg_valid),
+      .maint_hdr_i      (maint_msg_hdr),
+      .maint_ready_o    (maint_msg_ready),
       .cmd_available_i  (cmd_available),
       .wb_available_i   (wb_available),
       .cmd_take_o       (cmd_take),
@@ -737,6 +783,48 @@ module cm_locator
       .ep_tx_valid_o    (ep_tx_valid_o),
       .ep_tx_flit_o     (ep_tx_flit_o),
       .ep_tx_ready_i    (ep_tx_ready_i)
+  );
+
+  cm_locator_maint #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB)
+  ) u_maint (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bankset_i       (bankset_i),
+      .request_i       (rx_maint),
+      .request_addr_i  (rx_hdr.addr),
+      .request_bank_i  (rx_hdr.bank),
+      .request_way_i   (rx_hdr.way),
+      .request_maint_i (rx_hdr.maint),
+      .request_by_way_i(rx_hdr.valid_line),
+      .request_walk_i  (rx_hdr.keep),
+      .op_valid_o      (maint_op_valid),
+      .op_o            (maint_op),
+      .op_take_i       (maint_op_take),
+      .none_i          (maint_none),
+      .slot_free_o     (maint_slot_free),
+      .slot_index_o    (maint_slot_index),
+      .start_i         (maint_start),
+      .start_line_i    (cmd_hdr.addr),
+      .start_bank_i    (cmd_hdr.bank),
+      .start_way_i     (cmd_hdr.way),
+      .start_maint_i   (cmd_hdr.maint),
+      .slot_valid_o    (maint_slot_valid),
+      .slot_line_o     (maint_slot_line),
+      .done_i          (cmd_done && !mig_cmd_done_own),
+      .done_addr_i     (response_q.addr),
+      .done_way_i      (response_q.way),
+      .done_match_o    (maint_done_match),
+      .end_event_o     (maint_end_event),
+      .clear_o         (maint_clear),
+      .clear_bank_o    (maint_clear_bank),
+      .clear_set_o     (maint_clear_set),
+      .clear_way_o     (maint_clear_way),
+      .msg_valid_o     (maint_msg_valid),
+      .msg_hdr_o       (maint_msg_hdr),
+      .msg_ready_i     (maint_msg_ready)
   );
 
   `CM_ASSERT_INIT(
@@ -749,9 +837,11 @@ module cm_locator
   `CM_ASSERT(locator_rx_class_ready, ep_rx_valid_i |-> ep_rx_ready_o[rx_hdr.cls])
   `CM_ASSERT(locator_response_always_ready, rx_enable_q |-> ep_rx_ready_o[CLASS_RSP])
   `CM_ASSERT(locator_input_credited, (rx_request && input_in_valid) |-> input_in_ready)
-  `CM_ASSERT_NEVER(locator_maint_request, ep_rx_valid_i && rx_hdr.op == OP_MAINT_REQ)
+  `CM_ASSERT(locator_maint_bankset, (rx_maint && !rx_hdr.keep) |-> (addr_bankset(
+                                    rx_hdr.addr, NUM_BANKSETS) == bankset_i))
   `CM_ASSERT_NEVER(locator_snoop_received, ep_rx_valid_i && rx_hdr.cls == CLASS_SNP)
-  `CM_ASSERT(locator_request_op, (ep_rx_valid_i && rx_hdr.cls == CLASS_REQ) |-> rx_request)
+  `CM_ASSERT(locator_request_op,
+             (ep_rx_valid_i && rx_hdr.cls == CLASS_REQ) |-> (rx_request || rx_maint))
   `CM_ASSERT(locator_request_bankset, rx_request |-> (addr_bankset(rx_hdr.addr, NUM_BANKSETS
                                       ) == bankset_i))
   `CM_ASSERT(
@@ -764,7 +854,10 @@ module cm_locator
              ) && 32'(ep_owner_core(response_q.src)) < NUM_CORES && response_q.src == ep_yard(
              ep_owner_core(response_q.src), bankset_i)) || response_q.src == ep_hub(bankset_i)))
   `CM_ASSERT(locator_parity_report_bank, parity_report |-> (32'(response_q.bank) < BANKS))
-  `CM_ASSERT_NEVER(locator_table_write_collision, victim_alloc && parity_clear)
-  `CM_ASSERT_NEVER(locator_commit_collision, mig_commit && (victim_alloc || parity_clear))
+  `CM_ASSERT_NEVER(
+      locator_table_write_collision,
+      (victim_alloc && parity_clear) || (victim_alloc && maint_clear) || (parity_clear && maint_clear))
+  `CM_ASSERT_NEVER(locator_commit_collision,
+                   mig_commit && (victim_alloc || parity_clear || maint_clear))
 
 endmodule

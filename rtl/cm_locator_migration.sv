@@ -51,23 +51,23 @@ module cm_locator_migration
     // migrating lines seen by the lookup, and cancellation by an access
     output cm_mig_mask_t migrating_o,
     output cm_mig_mask_t moving_active_o,
-    output cm_laddr_t    moving_line_o    [MIGRATION_SLOTS],
+    output cm_laddr_t    moving_line_o       [MIGRATION_SLOTS],
     output cm_mig_mask_t victim_active_o,
-    output cm_laddr_t    victim_line_o    [MIGRATION_SLOTS],
+    output cm_laddr_t    victim_line_o       [MIGRATION_SLOTS],
     output cm_mig_mask_t end_event_o,
     input  logic         access_cancel_i,
     input  cm_mig_slot_t access_cancel_slot_i,
 
     // other transient lines
-    input logic      [   NUM_MSHRS-1:0] mshr_valid_i,
-    input cm_laddr_t                    mshr_line_i         [   NUM_MSHRS],
-    input logic      [   NUM_MSHRS-1:0] mshr_victim_active_i,
-    input cm_laddr_t                    mshr_victim_i       [   NUM_MSHRS],
-    input cm_bank_t                     mshr_bank_i         [   NUM_MSHRS],
-    input logic      [   NUM_MSHRS-1:0] mshr_choice_pending_i,
-    output logic     [   NUM_MSHRS-1:0] mshr_blocked_o,
-    input logic      [PARITY_SLOTS-1:0] parity_valid_i,
-    input cm_laddr_t                    parity_line_i       [PARITY_SLOTS],
+    input  logic      [   NUM_MSHRS-1:0] mshr_valid_i,
+    input  cm_laddr_t                    mshr_line_i          [   NUM_MSHRS],
+    input  logic      [   NUM_MSHRS-1:0] mshr_victim_active_i,
+    input  cm_laddr_t                    mshr_victim_i        [   NUM_MSHRS],
+    input  cm_bank_t                     mshr_bank_i          [   NUM_MSHRS],
+    input  logic      [   NUM_MSHRS-1:0] mshr_choice_pending_i,
+    output logic      [   NUM_MSHRS-1:0] mshr_blocked_o,
+    input  logic      [PARITY_SLOTS-1:0] parity_valid_i,
+    input  cm_laddr_t                    parity_line_i        [PARITY_SLOTS],
 
     // answers from banks
     input  logic      victim_i,
@@ -114,73 +114,73 @@ module cm_locator_migration
   } phase_e;
 
   typedef enum logic [1:0] {
-    SEQUENCE_LOCK = 2'd0,
+    SEQUENCE_LOCK   = 2'd0,
     SEQUENCE_COMMIT = 2'd1,
     SEQUENCE_UNLOCK = 2'd2
   } sequence_e;
 
   typedef logic [1:0] step_t;
 
-  phase_e                             phase_q          [MIGRATION_SLOTS];
-  phase_e                             phase_d          [MIGRATION_SLOTS];
-  cm_mig_mask_t                       cancelled_q;
-  cm_mig_mask_t                       cancelled_d;
-  cm_mig_mask_t                       choice_q;
-  cm_mig_mask_t                       choice_d;
-  cm_mig_mask_t                       reported_q;
-  cm_mig_mask_t                       reported_d;
-  cm_mig_mask_t                       locked_q;
-  cm_mig_mask_t                       locked_d;
-  cm_mig_mask_t                       source_locked_q;
-  cm_mig_mask_t                       source_locked_d;
-  cm_mig_mask_t                       destination_locked_q;
-  cm_mig_mask_t                       destination_locked_d;
-  cm_mig_mask_t                       moving_active_q;
-  cm_mig_mask_t                       moving_active_d;
-  cm_mig_mask_t                       victim_active_q;
-  cm_mig_mask_t                       victim_active_d;
-  cm_mig_mask_t                       victim_valid_q;
-  cm_mig_mask_t                       committed_q;
-  cm_mig_mask_t                       committed_d;
-  cm_mig_mask_t                       source_wait_q;
-  cm_mig_mask_t                       source_wait_d;
-  cm_mig_mask_t                       destination_wait_q;
-  cm_mig_mask_t                       destination_wait_d;
-  cm_laddr_t                          moving_q         [MIGRATION_SLOTS];
-  cm_laddr_t                          victim_q         [MIGRATION_SLOTS];
-  cm_bank_t                           source_q         [MIGRATION_SLOTS];
-  cm_way_t                            source_way_q     [MIGRATION_SLOTS];
-  cm_bank_t                           destination_q    [MIGRATION_SLOTS];
-  cm_way_t                            destination_way_q[MIGRATION_SLOTS];
+  phase_e       phase_q                [MIGRATION_SLOTS];
+  phase_e       phase_d                [MIGRATION_SLOTS];
+  cm_mig_mask_t cancelled_q;
+  cm_mig_mask_t cancelled_d;
+  cm_mig_mask_t choice_q;
+  cm_mig_mask_t choice_d;
+  cm_mig_mask_t reported_q;
+  cm_mig_mask_t reported_d;
+  cm_mig_mask_t locked_q;
+  cm_mig_mask_t locked_d;
+  cm_mig_mask_t source_locked_q;
+  cm_mig_mask_t source_locked_d;
+  cm_mig_mask_t destination_locked_q;
+  cm_mig_mask_t destination_locked_d;
+  cm_mig_mask_t moving_active_q;
+  cm_mig_mask_t moving_active_d;
+  cm_mig_mask_t victim_active_q;
+  cm_mig_mask_t victim_active_d;
+  cm_mig_mask_t victim_valid_q;
+  cm_mig_mask_t committed_q;
+  cm_mig_mask_t committed_d;
+  cm_mig_mask_t source_wait_q;
+  cm_mig_mask_t source_wait_d;
+  cm_mig_mask_t destination_wait_q;
+  cm_mig_mask_t destination_wait_d;
+  cm_laddr_t    moving_q               [MIGRATION_SLOTS];
+  cm_laddr_t    victim_q               [MIGRATION_SLOTS];
+  cm_bank_t     source_q               [MIGRATION_SLOTS];
+  cm_way_t      source_way_q           [MIGRATION_SLOTS];
+  cm_bank_t     destination_q          [MIGRATION_SLOTS];
+  cm_way_t      destination_way_q      [MIGRATION_SLOTS];
 
-  cm_mig_mask_t                       victim_match;
-  cm_mig_slot_t                       victim_slot;
-  cm_mig_mask_t                       victim_cancel;
-  cm_mig_mask_t                       done_source_match;
-  cm_mig_mask_t                       done_destination_match;
-  cm_mig_mask_t                       lock_ready;
-  cm_mig_mask_t                       end_ready;
-  cm_mig_mask_t                       quiet_end;
-  logic                               victim_transient;
-  logic                               pick_any;
-  cm_mig_slot_t                       pick_slot;
-  sequence_e                          pick_kind;
-  logic                               sequence_q;
-  cm_mig_slot_t                       sequence_slot_q;
-  sequence_e                          sequence_kind_q;
-  step_t                              sequence_step_q;
-  logic                               sequence_start;
-  logic                               busy;
-  cm_mig_slot_t                       slot;
-  sequence_e                          kind;
-  step_t                              step;
-  logic                               last_step;
-  logic                               to_source;
-  cm_mig_mask_t                       done_event;
-  cm_mig_slot_t                       done_slot;
-  logic                               done_valid_q;
-  cm_mig_slot_t                       done_slot_q;
-  logic                               done_committed_q;
+  cm_mig_mask_t victim_match;
+  cm_mig_slot_t victim_slot;
+  cm_mig_mask_t victim_cancel;
+  cm_mig_mask_t done_source_match;
+  cm_mig_mask_t done_destination_match;
+  cm_mig_mask_t lock_ready;
+  cm_mig_mask_t end_ready;
+  cm_mig_mask_t quiet_end;
+  logic         victim_transient;
+  logic         pick_any;
+  cm_mig_slot_t pick_slot;
+  sequence_e    pick_kind;
+  logic         sequence_q;
+  cm_mig_slot_t sequence_slot_q;
+  sequence_e    sequence_kind_q;
+  step_t        sequence_step_q;
+  logic         sequence_start;
+  logic         busy;
+  cm_mig_slot_t slot;
+  sequence_e    kind;
+  step_t        step;
+  logic         last_step;
+  logic         to_source;
+  cm_mig_mask_t done_event;
+  cm_mig_slot_t done_slot;
+  logic         done_valid_q;
+  cm_mig_slot_t done_slot_q;
+  logic         done_committed_q;
 
   function automatic set_t line_set(input cm_laddr_t line);
     return set_t'(addr_set(line, NUM_BANKSETS, BANK_KB));
@@ -273,14 +273,21 @@ module cm_locator_migration
     logic pending;
     pending = 1'b0;
     for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
-      if (mshr_choice_pending_i[entry] && mshr_bank_i[entry] == bank &&
-          line_set(mshr_line_i[entry]) == line_set(line)) begin
+      if (mshr_choice_pending_i[entry] && mshr_bank_i[entry] == bank && line_set(
+              mshr_line_i[entry]
+          ) == line_set(
+              line
+          )) begin
         pending = 1'b1;
       end
     end
     for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
       if (choice_q[index] && cm_mig_slot_t'(index) != self && destination_q[index] == bank &&
-          line_set(moving_q[index]) == line_set(line)) begin
+          line_set(
+              moving_q[index]
+          ) == line_set(
+              line
+          )) begin
         pending = 1'b1;
       end
     end
@@ -291,8 +298,11 @@ module cm_locator_migration
     for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
       mshr_blocked_o[entry] = 1'b0;
       for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
-        if (choice_q[index] && destination_q[index] == mshr_bank_i[entry] &&
-            line_set(moving_q[index]) == line_set(mshr_line_i[entry])) begin
+        if (choice_q[index] && destination_q[index] == mshr_bank_i[entry] && line_set(
+                moving_q[index]
+            ) == line_set(
+                mshr_line_i[entry]
+            )) begin
           mshr_blocked_o[entry] = 1'b1;
         end
       end
@@ -402,14 +412,14 @@ module cm_locator_migration
         end
       end
       default: begin
-        hdr.op = OP_UNLOCK;
+        hdr.op   = OP_UNLOCK;
         hdr.addr = to_source ? moving_q[slot] : victim_q[slot];
       end
     endcase
     cmd_flit_o.hdr = hdr;
   end
 
-  assign cmd_valid_o = busy;
+  assign cmd_valid_o  = busy;
   assign cmd_target_o = bank_target(cmd_flit_o.hdr.bank, moving_q[slot]);
   assign cmd_credit_o = !cmd_flit_o.hdr.beat;
 
@@ -622,19 +632,19 @@ module cm_locator_migration
 
   `CM_ASSERT_KNOWN(migration_control_known, {start_valid_i, locked_valid_i, victim_i, cmd_done_i,
                                              decide_valid_i, access_cancel_i, cmd_valid_o})
-  `CM_ASSERT(migration_decide_free, (decide_valid_i && decide_taken_i) |->
-                                    (phase_q[decide_slot_i] == PHASE_IDLE))
-  `CM_ASSERT(migration_locked_after_lock, locked_valid_i |->
-                                          (phase_q[locked_slot_i] == PHASE_LOCKING))
-  `CM_ASSERT(migration_victim_slot_echo, victim_own_o |-> (cm_mig_slot_t'(answer_mshr_i) ==
-                                         victim_slot))
-  `CM_ASSERT(migration_done_slot_echo, cmd_done_own_o |-> (answer_mshr_i <
-                                       cm_mshr_t'(MIGRATION_SLOTS)))
+  `CM_ASSERT(migration_decide_free,
+             (decide_valid_i && decide_taken_i) |-> (phase_q[decide_slot_i] == PHASE_IDLE))
+  `CM_ASSERT(migration_locked_after_lock,
+             locked_valid_i |-> (phase_q[locked_slot_i] == PHASE_LOCKING))
+  `CM_ASSERT(migration_victim_slot_echo,
+             victim_own_o |-> (cm_mig_slot_t'(answer_mshr_i) == victim_slot))
+  `CM_ASSERT(migration_done_slot_echo,
+             cmd_done_own_o |-> (answer_mshr_i < cm_mshr_t'(MIGRATION_SLOTS)))
   `CM_ASSERT_ONEHOT0(migration_one_victim_match, victim_match)
   `CM_ASSERT_ONEHOT0(migration_one_done_match, done_source_match | done_destination_match)
   `CM_ASSERT_ONEHOT0(migration_one_done_event, done_event)
-  `CM_ASSERT(migration_source_differs, (decide_valid_i && decide_taken_i) |->
-                                       (decide_bank_i != destination_q[decide_slot_i]))
+  `CM_ASSERT(migration_source_differs,
+             (decide_valid_i && decide_taken_i) |-> (decide_bank_i != destination_q[decide_slot_i]))
   `CM_ASSERT_HANDSHAKE(migration_cmd, cmd_valid_o, cmd_ready_i, cmd_flit_o)
   `CM_COVER(migration_commit, commit_o)
   `CM_COVER(migration_commit_move, commit_o && !commit_victim_valid_o)
@@ -643,11 +653,13 @@ module cm_locator_migration
   `CM_COVER(migration_quiet_end, quiet_end != '0)
 
   for (genvar index = 0; index < MIGRATION_SLOTS; index++) begin : g_slot_checks
-    `CM_ASSERT(migration_active_open, (moving_active_q[index] || victim_active_q[index]) |->
-                                      (phase_q[index] != PHASE_IDLE))
+    `CM_ASSERT(
+        migration_active_open,
+        (moving_active_q[index] || victim_active_q[index]) |-> (phase_q[index] != PHASE_IDLE))
     for (genvar other = index + 1; other < MIGRATION_SLOTS; other++) begin : g_pair
-      `CM_ASSERT_NEVER(migration_line_unique, moving_active_q[index] && moving_active_q[other] &&
-                       moving_q[index] == moving_q[other])
+      `CM_ASSERT_NEVER(
+          migration_line_unique,
+          moving_active_q[index] && moving_active_q[other] && moving_q[index] == moving_q[other])
     end
   end
 

@@ -21,10 +21,10 @@ module cm_locator_mshr
 
     // state seen by the lookup compare and the conflict queue
     output logic      [NUM_MSHRS-1:0] valid_o,
-    output cm_laddr_t                 line_o         [NUM_MSHRS],
+    output cm_laddr_t                 line_o          [NUM_MSHRS],
     output logic      [NUM_MSHRS-1:0] victim_active_o,
-    output cm_laddr_t                 victim_o       [NUM_MSHRS],
-    output cm_bank_t                  bank_o         [NUM_MSHRS],
+    output cm_laddr_t                 victim_o        [NUM_MSHRS],
+    output cm_bank_t                  bank_o          [NUM_MSHRS],
     output logic      [NUM_MSHRS-1:0] choice_pending_o,
     input  logic      [NUM_MSHRS-1:0] blocked_i,
 

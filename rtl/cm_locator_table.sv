@@ -130,7 +130,7 @@ module cm_locator_table
   `CM_ASSERT_NEVER(table_write_during_sweep, write_i && !init_done_q)
   `CM_ASSERT_NEVER(table_read_write_collision, read_i && write_i)
   `CM_ASSERT(table_write_bank_range, write_i |-> (32'(write_bank_i) < BANKS))
-  `CM_ASSERT(table_pair_with_write, pair_i |-> (write_i && pair_bank_i != write_bank_i &&
-                                    32'(pair_bank_i) < BANKS))
+  `CM_ASSERT(table_pair_with_write,
+             pair_i |-> (write_i && pair_bank_i != write_bank_i && 32'(pair_bank_i) < BANKS))
 
 endmodule

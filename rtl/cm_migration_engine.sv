@@ -73,62 +73,62 @@ module cm_migration_engine
   typedef logic [PERIOD_W-1:0] period_t;
   typedef logic [BEATS-1:0] beats_t;
 
-  cm_hdr_t                                rx_hdr;
-  logic                                   rx_enable_q;
-  logic                                   rx_candidate;
-  logic                                   rx_answer;
-  cm_mig_start_t                          candidate;
-  logic                                   candidate_push;
-  logic                                   candidate_ready;
-  logic                                   candidate_valid;
-  cm_mig_start_t                          candidate_head;
-  logic                                   candidate_pop;
-  logic          [COUNT_W-1:0]            candidate_count;
+  cm_hdr_t                             rx_hdr;
+  logic                                rx_enable_q;
+  logic                                rx_candidate;
+  logic                                rx_answer;
+  cm_mig_start_t                       candidate;
+  logic                                candidate_push;
+  logic                                candidate_ready;
+  logic                                candidate_valid;
+  cm_mig_start_t                       candidate_head;
+  logic                                candidate_pop;
+  logic          [        COUNT_W-1:0] candidate_count;
 
-  token_t                                 tokens_q;
-  token_t                                 tokens_d;
-  period_t                                period_count_q;
-  period_t                                period_count_d;
-  logic                                   token_available;
-  logic                                   refill;
+  token_t                              tokens_q;
+  token_t                              tokens_d;
+  period_t                             period_count_q;
+  period_t                             period_count_d;
+  logic                                token_available;
+  logic                                refill;
 
-  slot_state_e                            state_q         [MIGRATION_SLOTS];
-  slot_state_e                            state_d         [MIGRATION_SLOTS];
-  cm_bank_t                               source_q        [MIGRATION_SLOTS];
-  logic          [MIGRATION_SLOTS-1:0]    answered_q;
-  logic          [MIGRATION_SLOTS-1:0]    answered_d;
-  logic          [MIGRATION_SLOTS-1:0]    source_locked_q;
-  logic          [MIGRATION_SLOTS-1:0]    source_locked_d;
-  logic          [MIGRATION_SLOTS-1:0]    victim_locked_q;
-  logic          [MIGRATION_SLOTS-1:0]    victim_locked_d;
-  beats_t                                 beats_q         [MIGRATION_SLOTS] [SWAP_LINES];
-  beats_t                                 beats_d         [MIGRATION_SLOTS] [SWAP_LINES];
-  logic          [MIGRATION_SLOTS-1:0]    cancelled_q;
-  logic          [MIGRATION_SLOTS-1:0]    cancelled_d;
-  cm_mig_lock_t                           lock_q          [MIGRATION_SLOTS] [SWAP_LINES];
-  cm_data_t                               data_q          [MIGRATION_SLOTS] [SWAP_LINES] [BEATS];
-  logic                                   poison_q        [MIGRATION_SLOTS] [SWAP_LINES] [BEATS];
+  slot_state_e                         state_q         [MIGRATION_SLOTS];
+  slot_state_e                         state_d         [MIGRATION_SLOTS];
+  cm_bank_t                            source_q        [MIGRATION_SLOTS];
+  logic          [MIGRATION_SLOTS-1:0] answered_q;
+  logic          [MIGRATION_SLOTS-1:0] answered_d;
+  logic          [MIGRATION_SLOTS-1:0] source_locked_q;
+  logic          [MIGRATION_SLOTS-1:0] source_locked_d;
+  logic          [MIGRATION_SLOTS-1:0] victim_locked_q;
+  logic          [MIGRATION_SLOTS-1:0] victim_locked_d;
+  beats_t                              beats_q         [MIGRATION_SLOTS] [SWAP_LINES];
+  beats_t                              beats_d         [MIGRATION_SLOTS] [SWAP_LINES];
+  logic          [MIGRATION_SLOTS-1:0] cancelled_q;
+  logic          [MIGRATION_SLOTS-1:0] cancelled_d;
+  cm_mig_lock_t                        lock_q          [MIGRATION_SLOTS] [SWAP_LINES];
+  cm_data_t                            data_q          [MIGRATION_SLOTS] [SWAP_LINES] [BEATS];
+  logic                                poison_q        [MIGRATION_SLOTS] [SWAP_LINES] [BEATS];
 
-  logic          [MIGRATION_SLOTS-1:0]    slot_free;
-  logic                                   free_any;
-  cm_mig_slot_t                           free_slot;
-  logic                                   start_load;
-  logic                                   start_valid_q;
-  cm_mig_start_t                          start_q;
-  logic          [MIGRATION_SLOTS-1:0]    report_ready;
-  logic                                   report_any;
-  cm_mig_slot_t                           report_slot;
-  logic                                   locked_valid_q;
-  cm_mig_slot_t                           locked_slot_q;
-  logic                                   locked_source_q;
-  logic                                   locked_victim_q;
+  logic          [MIGRATION_SLOTS-1:0] slot_free;
+  logic                                free_any;
+  cm_mig_slot_t                        free_slot;
+  logic                                start_load;
+  logic                                start_valid_q;
+  cm_mig_start_t                       start_q;
+  logic          [MIGRATION_SLOTS-1:0] report_ready;
+  logic                                report_any;
+  cm_mig_slot_t                        report_slot;
+  logic                                locked_valid_q;
+  cm_mig_slot_t                        locked_slot_q;
+  logic                                locked_source_q;
+  logic                                locked_victim_q;
 
-  cm_bank_t                               rx_bank;
-  cm_mig_slot_t                           rx_slot;
-  cm_mig_line_e                           rx_line;
-  logic                                   rx_lock_data;
-  logic                                   rx_nack;
-  cm_mig_lock_t                           rx_lock;
+  cm_bank_t                            rx_bank;
+  cm_mig_slot_t                        rx_slot;
+  cm_mig_line_e                        rx_line;
+  logic                                rx_lock_data;
+  logic                                rx_nack;
+  cm_mig_lock_t                        rx_lock;
 
   // receive side
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,8 +148,11 @@ module cm_migration_engine
   assign rx_lock_data = ep_rx_valid_i && rx_hdr.op == OP_LOCK_DATA;
   assign rx_nack = ep_rx_valid_i && rx_hdr.op == OP_NACK;
   assign rx_slot = cm_mig_slot_t'(rx_hdr.mshr);
-  assign rx_bank = (rx_hdr.src == ep_hub(bankset_i)) ? cm_bank_t'(NUM_CORES) :
-      cm_bank_t'(ep_owner_core(rx_hdr.src));
+  assign rx_bank = (rx_hdr.src == ep_hub(
+      bankset_i
+  )) ? cm_bank_t'(NUM_CORES) : cm_bank_t'(ep_owner_core(
+      rx_hdr.src
+  ));
   assign rx_line = (rx_bank == source_q[rx_slot]) ? LINE_MOVING : LINE_VICTIM;
 
   always_comb begin
@@ -369,14 +372,14 @@ module cm_migration_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      locked_valid_q <= 1'b0;
-      locked_slot_q <= '0;
+      locked_valid_q  <= 1'b0;
+      locked_slot_q   <= '0;
       locked_source_q <= 1'b0;
       locked_victim_q <= 1'b0;
     end else begin
       locked_valid_q <= report_any;
       if (report_any) begin
-        locked_slot_q <= report_slot;
+        locked_slot_q   <= report_slot;
         locked_source_q <= source_locked_q[report_slot];
         locked_victim_q <= victim_locked_q[report_slot];
       end
@@ -399,33 +402,34 @@ module cm_migration_engine
   `CM_ASSERT_INIT(engine_build_valid,
                   (NUM_CORES == 4 || NUM_CORES == 8) && NUM_BANKSETS >= 2 && NUM_BANKSETS <= 4)
   `CM_ASSERT_KNOWN(engine_rx_valid_known, ep_rx_valid_i)
-  `CM_ASSERT_KNOWN(engine_control_known, {start_valid_o, answer_valid_i, locked_valid_o,
-                                          cancel_i, done_valid_i})
+  `CM_ASSERT_KNOWN(engine_control_known, {start_valid_o, answer_valid_i, locked_valid_o, cancel_i,
+                                          done_valid_i})
   `CM_ASSERT(engine_rx_header_known, ep_rx_valid_i |-> !$isunknown(rx_hdr))
-  `CM_ASSERT(engine_rx_response_only, ep_rx_valid_i |-> (rx_hdr.cls == CLASS_RSP && (rx_candidate ||
-                                      rx_answer)))
+  `CM_ASSERT(engine_rx_response_only,
+             ep_rx_valid_i |-> (rx_hdr.cls == CLASS_RSP && (rx_candidate || rx_answer)))
   `CM_ASSERT(engine_candidate_bankset, rx_candidate |-> (addr_bankset(rx_hdr.addr, NUM_BANKSETS
                                        ) == bankset_i))
-  `CM_ASSERT(engine_candidate_destination, rx_candidate |-> (32'(rx_hdr.bank) < BANKS &&
-                                           rx_hdr.bank != candidate.source))
-  `CM_ASSERT(engine_answer_open_slot, rx_answer |-> (state_q[rx_slot] == SLOT_LOCKING ||
-                                      state_q[rx_slot] == SLOT_STARTING))
+  `CM_ASSERT(engine_candidate_destination,
+             rx_candidate |-> (32'(rx_hdr.bank) < BANKS && rx_hdr.bank != candidate.source))
+  `CM_ASSERT(engine_answer_open_slot,
+             rx_answer |-> (state_q[rx_slot] == SLOT_LOCKING || state_q[rx_slot] == SLOT_STARTING))
   `CM_ASSERT(engine_answer_bank, rx_answer |-> (rx_hdr.bank == rx_bank))
   `CM_ASSERT_NEVER(engine_beat_twice, rx_lock_data && beats_q[rx_slot][rx_line][rx_hdr.beat])
-  `CM_ASSERT_NEVER(engine_victim_answered_twice, rx_nack && rx_line == LINE_VICTIM &&
-                   beats_q[rx_slot][LINE_VICTIM] != '0)
-  `CM_ASSERT(engine_answer_for_starting, answer_valid_i |-> (state_q[answer_slot_i] ==
-                                         SLOT_STARTING))
-  `CM_ASSERT(engine_done_open_slot, done_valid_i |-> (state_q[done_slot_i] == SLOT_LOCKING ||
-                                    state_q[done_slot_i] == SLOT_LOCKED))
-  `CM_ASSERT(engine_done_after_locked, (done_valid_i && state_q[done_slot_i] == SLOT_LOCKING) |->
-                                       cancelled_q[done_slot_i])
+  `CM_ASSERT_NEVER(engine_victim_answered_twice,
+                   rx_nack && rx_line == LINE_VICTIM && beats_q[rx_slot][LINE_VICTIM] != '0)
+  `CM_ASSERT(engine_answer_for_starting,
+             answer_valid_i |-> (state_q[answer_slot_i] == SLOT_STARTING))
+  `CM_ASSERT(
+      engine_done_open_slot,
+      done_valid_i |-> (state_q[done_slot_i] == SLOT_LOCKING || state_q[done_slot_i] == SLOT_LOCKED))
+  `CM_ASSERT(engine_done_after_locked,
+             (done_valid_i && state_q[done_slot_i] == SLOT_LOCKING) |-> cancelled_q[done_slot_i])
   for (genvar slot = 0; slot < MIGRATION_SLOTS; slot++) begin : g_slot_checks
-    `CM_ASSERT(engine_cancel_open_slot, cancel_i[slot] |-> (state_q[slot] == SLOT_LOCKING ||
-                                        state_q[slot] == SLOT_LOCKED))
+    `CM_ASSERT(engine_cancel_open_slot,
+               cancel_i[slot] |-> (state_q[slot] == SLOT_LOCKING || state_q[slot] == SLOT_LOCKED))
   end
-  `CM_ASSERT(engine_start_slot_free_held, start_valid_o |-> (state_q[start_q.slot] ==
-                                          SLOT_STARTING))
+  `CM_ASSERT(engine_start_slot_free_held,
+             start_valid_o |-> (state_q[start_q.slot] == SLOT_STARTING))
   `CM_ASSERT_HANDSHAKE(engine_start, start_valid_o, start_ready_i, start_o)
   `CM_COVER(engine_candidate_dropped, drop_o)
   `CM_COVER(engine_all_slots_busy, slot_free == '0)

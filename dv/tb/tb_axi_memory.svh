@@ -267,7 +267,7 @@ class tb_axi_memory;
     end
     read_ids[read.id] = 1'b1;
     coverage.axi_read_start(port, geometry.bankset(read.addr), read.addr);
-    read.value = memory.read(read.addr);
+    read.value   = memory.read(read.addr);
     read.resp[0] = AXI_RESP_OKAY;
     read.resp[1] = AXI_RESP_OKAY;
     if (!read_count.exists(read.addr)) read_count[read.addr] = 0;

@@ -48,11 +48,11 @@ class tb_config;
 
   // random backpressure on every core and AXI channel
   function void backpressure();
-    req_valid_percent = 70;
+    req_valid_percent   = 70;
     wdata_valid_percent = 70;
-    rsp_ready_percent = 60;
-    snp_ready_percent = 60;
-    axi_ready_percent = 60;
-    axi_valid_percent = 70;
+    rsp_ready_percent   = 60;
+    snp_ready_percent   = 60;
+    axi_ready_percent   = 60;
+    axi_valid_percent   = 70;
   endfunction
 endclass

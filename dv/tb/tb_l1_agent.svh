@@ -364,8 +364,9 @@ class tb_l1_agent;
     last_response_cycle = tb_cycle;
     if (cfg.keep_history) history.push_back(request);
     coverage.served_cg.sample(core, int'(request.served));
-    if (request.is_read() && request.served == SERVED_MEMORY &&
-        coverage.read_count(addr) == request.reads_at_accept) begin
+    if (request.is_read() && request.served == SERVED_MEMORY && coverage.read_count(
+            addr
+        ) == request.reads_at_accept) begin
       coverage.hit("transient.read_from_writeback_buffer");
     end
     if (request.is_read() && request.grant == MESI_S && request.op != REQ_READ_SHARED) begin
@@ -607,8 +608,8 @@ class tb_l1_agent;
         if ((ref_model.holders_m[request.addr] & mask) != 0) others = 3;
       end
       coverage.request_cg.sample(coverage.request_case(request.op, request.state_at_issue, others));
-      coverage.request_accepted(request.addr,
-                                coverage.request_case(request.op, request.state_at_issue, others));
+      coverage.request_accepted(request.addr, coverage.request_case(
+                                request.op, request.state_at_issue, others));
       request.reads_at_accept = coverage.read_count(request.addr);
       if (cfg.trace) tb_note({"accept ", request.describe()});
       ref_model.touch(request.addr);
@@ -622,8 +623,9 @@ class tb_l1_agent;
       answer = answer_queue.pop_front();
       answer_presented = 1'b0;
       if (cfg.trace) begin
-        tb_note($sformatf("core %0d snoop answer accepted dirty %b keep %b", core, answer.dirty,
-                          answer.keep));
+        tb_note($sformatf(
+                "core %0d snoop answer accepted dirty %b keep %b", core, answer.dirty, answer.keep
+                ));
       end
       foreach (snoop_beats[index]) begin
         if (snoop_beats[index].tag == answer.tag) snoop_beats[index].eligible = 1'b1;

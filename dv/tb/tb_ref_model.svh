@@ -48,9 +48,7 @@ class tb_ref_model;
 
   function bit may_poison(tb_addr_t addr);
     if (poison_allowed.exists(addr)) return 1;
-    return injected_bank.exists(
-        bank_key(geometry.bankset(addr), geometry.static_bank(addr))
-    );
+    return injected_bank.exists(bank_key(geometry.bankset(addr), geometry.static_bank(addr)));
   endfunction
 
   function tb_line_t current(tb_addr_t addr);
@@ -189,8 +187,11 @@ class tb_ref_model;
     if (write_lost.exists(addr)) begin
       set_value(addr, stored);
       write_lost.delete(addr);
-    end else if (before_poison.exists(addr) && tb_line_match(before_poison[addr], stored) &&
-                 stored.poison == before_poison[addr].poison) begin
+    end else if (before_poison.exists(
+            addr
+        ) && tb_line_match(
+            before_poison[addr], stored
+        ) && stored.poison == before_poison[addr].poison) begin
       set_value(addr, stored);
       refills_after_poison++;
     end else if (!tb_line_match(
@@ -225,13 +226,15 @@ class tb_ref_model;
   function void mem_write(tb_addr_t addr, tb_line_t written);
     tb_line_t line;
     open_line(addr);
-    if (clean_error_fill.exists(addr) && !injected_bank.exists(
+    if (clean_error_fill.exists(
+            addr
+        ) && !injected_bank.exists(
             bank_key(geometry.bankset(addr), geometry.static_bank(addr))
         )) begin
-      tb_fail($sformatf(
-              "AXI write of line %h, which was filled poisoned by a read error and never written",
-              addr
-              ));
+      tb_fail(
+          $sformatf(
+          "AXI write of line %h, which was filled poisoned by a read error and never written", addr
+          ));
     end
     before_poison.delete(addr);
     clean_error_fill.delete(addr);

@@ -6,8 +6,8 @@ class tb_test_sharer_read_unique extends tb_test;
   endfunction
 
   task body();
-    int unsigned banks[3];
-    tb_prefer_e prefer[2];
+    int unsigned banks [3];
+    tb_prefer_e  prefer[2];
     disable_migration();
     banks[0] = 0;
     banks[1] = cfg.num_cores;
@@ -65,7 +65,7 @@ class tb_test_parity_fill extends tb_test;
     int unsigned errors;
     disable_migration();
     bankset = 1 % cfg.num_banksets;
-    errors = 0;
+    errors  = 0;
     for (int unsigned delay = 0; delay < 48; delay += 2) begin
       tb_addr_t addr;
       tb_op first;
@@ -86,11 +86,9 @@ class tb_test_parity_fill extends tb_test;
         int unsigned count;
         tb_addr_t logged;
         read_error(ERROR_TAG_PARITY, valid, count, logged);
-        expect_true(valid && count != 0, $sformatf(
-                    "tag parity on line %h filled %0d cycles before the probes not logged",
-                    addr,
-                    delay
-                    ));
+        expect_true(
+            valid && count != 0, $sformatf(
+            "tag parity on line %h filled %0d cycles before the probes not logged", addr, delay));
         errors += count;
       end
       clear_error(ERROR_TAG_PARITY);

@@ -34,8 +34,17 @@ virtual class tb_test_migration_base extends tb_test;
     cm_served_e served;
     touch(core, addr, served);
     expect_true(served == expected, $sformatf(
-                "%s: core %0d line %h served from %s, expected %s", text, core, addr,
-                tb_served_name(served), tb_served_name(expected)));
+                "%s: core %0d line %h served from %s, expected %s",
+                text,
+                core,
+                addr,
+                tb_served_name(
+                    served
+                ),
+                tb_served_name(
+                    expected
+                )
+                ));
   endtask
 
   task wait_commit(int unsigned commits_before, string text);
@@ -55,7 +64,7 @@ virtual class tb_test_migration_base extends tb_test;
   task make_candidate(int unsigned user, tb_addr_t addr);
     cm_served_e served;
     touch(user, addr, served);
-    for (int unsigned access = 0; access < THRESHOLD; access++) begin
+    for (int unsigned access = 0; access < THRESHOLD; access ++) begin
       touch(user, addr, served);
     end
   endtask
@@ -86,7 +95,7 @@ class tb_test_migration_swap extends tb_test_migration_base;
     end
 
     commits_before = env.ctrl.migration_commits;
-    moves  = env.ctrl.migration_moves;
+    moves = env.ctrl.migration_moves;
     make_candidate(1, addr);
     wait_commit(commits_before, "swap");
     expect_true(env.ctrl.migration_moves == moves, "swap: the migration found an empty way");
@@ -98,8 +107,9 @@ class tb_test_migration_swap extends tb_test_migration_base;
       cm_served_e served;
       touch(0, fill[index], served);
       if (served == SERVED_YARD) moved_in++;
-      else expect_true(served == SERVED_FAR, $sformatf("swap: line %h served from %s", fill[index],
-                                                       tb_served_name(served)));
+      else
+        expect_true(served == SERVED_FAR, $sformatf(
+                    "swap: line %h served from %s", fill[index], tb_served_name(served)));
     end
     expect_true(moved_in == 1, $sformatf("swap: %0d victims in the source yard", moved_in));
     $display("migration_swap: %0d commits, victim found in the source yard",
@@ -122,7 +132,7 @@ class tb_test_migration_hub extends tb_test_migration_base;
     addr = geometry.find_line(0, 11, 0, 9000);
     do_load(0, addr, op);
     commits_before = env.ctrl.migration_commits;
-    for (int unsigned access = 0; access < THRESHOLD; access++) begin
+    for (int unsigned access = 0; access < THRESHOLD; access ++) begin
       touch(1, addr, served);
       expect_true(served == SERVED_FAR, "hub: access ahead of the migration not served far");
     end
@@ -172,7 +182,7 @@ class tb_test_migration_cancel extends tb_test_migration_base;
     commits = env.ctrl.migration_commits;
     for (int unsigned trial = 0; trial < TRIALS; trial++) begin
       tb_addr_t   addr;
-      tb_op       ops[$];
+      tb_op       ops    [$];
       tb_op       op;
       cm_served_e served;
       addr = geometry.find_line(0, 20 + trial, 0, 13000 + trial * 97);

@@ -111,12 +111,12 @@ class tb_test_fill_id_reuse extends tb_test;
       int unsigned set;
       int unsigned bank;
       int unsigned count;
-      set = round % cfg.num_banksets;
-      bank = (round % 2 == 0) ? cfg.num_cores : round % cfg.num_cores;
+      set   = round % cfg.num_banksets;
+      bank  = (round % 2 == 0) ? cfg.num_cores : round % cfg.num_cores;
       count = (3 * cfg.num_mshrs > ROB_DEPTH + 8) ? 3 * cfg.num_mshrs : ROB_DEPTH + 8;
       for (int index = 0; index < count; index++) begin
-        lines.push_back(geometry.find_line(set, 60 + index, bank,
-                                          3000 + round * 5000 + (index / cfg.bank_kb) * 1000));
+        lines.push_back(geometry.find_line(
+                        set, 60 + index, bank, 3000 + round * 5000 + (index / cfg.bank_kb) * 1000));
       end
 
       hold_responses(1);

@@ -12,6 +12,7 @@ package tb_tests_pkg;
   `include "tb_test_targets.svh"
   `include "tb_test_errors.svh"
   `include "tb_test_regs.svh"
+  `include "tb_test_maint.svh"
   `include "tb_test_conflicts.svh"
   `include "tb_test_review.svh"
   `include "tb_test_models.svh"
@@ -107,6 +108,22 @@ package tb_tests_pkg;
       end
       "maintenance": begin
         tb_test_maintenance selected = new(env);
+        test = selected;
+      end
+      "maint_ops": begin
+        tb_test_maint_ops selected = new(env);
+        test = selected;
+      end
+      "maint_flush": begin
+        tb_test_maint_flush selected = new(env);
+        test = selected;
+      end
+      "maint_errors": begin
+        tb_test_maint_errors selected = new(env);
+        test = selected;
+      end
+      "maint_reset": begin
+        tb_test_maint_reset selected = new(env);
         test = selected;
       end
       "set_conflict": begin

@@ -37,53 +37,53 @@ module tb_migration;
 
   typedef struct {
     cm_mig_lock_t lock;
-    cm_data_t     data   [BEATS];
-    logic         poison [BEATS];
+    cm_data_t     data[BEATS];
+    logic         poison[BEATS];
   } line_t;
 
-  logic                             clk;
-  logic                             rst_n;
-  cm_config_t                       config_in;
-  logic                             rx_valid;
-  cm_flit_t                         rx_flit;
-  logic         [NUM_CLASSES-1:0]   rx_ready;
-  logic         [NUM_CLASSES-1:0]   tx_valid;
-  cm_flit_t                         tx_flit          [NUM_CLASSES];
-  logic                             start_valid;
-  cm_mig_start_t                    start;
-  logic                             start_ready;
-  logic                             answer_valid;
-  cm_mig_slot_t                     answer_slot;
-  logic                             answer_taken;
-  logic                             locked_valid;
-  cm_mig_slot_t                     locked_slot;
-  logic                             locked_source;
-  logic                             locked_victim;
-  cm_mig_mask_t                     cancel;
-  logic                             done_valid;
-  cm_mig_slot_t                     done_slot;
-  logic                             done_committed;
-  cm_mig_slot_t                     read_slot;
-  cm_mig_line_e                     read_line;
-  logic                             read_beat;
-  cm_mig_beat_t                     read_data;
-  logic                             drop;
+  logic                            clk;
+  logic                            rst_n;
+  cm_config_t                      config_in;
+  logic                            rx_valid;
+  cm_flit_t                        rx_flit;
+  logic          [NUM_CLASSES-1:0] rx_ready;
+  logic          [NUM_CLASSES-1:0] tx_valid;
+  cm_flit_t                        tx_flit            [    NUM_CLASSES];
+  logic                            start_valid;
+  cm_mig_start_t                   start;
+  logic                            start_ready;
+  logic                            answer_valid;
+  cm_mig_slot_t                    answer_slot;
+  logic                            answer_taken;
+  logic                            locked_valid;
+  cm_mig_slot_t                    locked_slot;
+  logic                            locked_source;
+  logic                            locked_victim;
+  cm_mig_mask_t                    cancel;
+  logic                            done_valid;
+  cm_mig_slot_t                    done_slot;
+  logic                            done_committed;
+  cm_mig_slot_t                    read_slot;
+  cm_mig_line_e                    read_line;
+  logic                            read_beat;
+  cm_mig_beat_t                    read_data;
+  logic                            drop;
 
-  int unsigned                      cycle;
-  int unsigned                      errors;
-  int unsigned                      drops;
-  int unsigned                      starts;
-  int unsigned                      model_tokens;
-  int unsigned                      model_period_count;
-  int unsigned                      model_accepted;
-  bit                               model_running;
-  candidate_t                       sent             [$];
-  cm_mig_start_t                    start_log        [$];
-  plan_e                            plans            [$];
-  bit                               slot_open        [MIGRATION_SLOTS];
-  bit                               slot_locked_seen [MIGRATION_SLOTS];
-  int unsigned                      max_open;
-  int unsigned                      completed;
+  int unsigned                     cycle;
+  int unsigned                     errors;
+  int unsigned                     drops;
+  int unsigned                     starts;
+  int unsigned                     model_tokens;
+  int unsigned                     model_period_count;
+  int unsigned                     model_accepted;
+  bit                              model_running;
+  candidate_t                      sent               [              $];
+  cm_mig_start_t                   start_log          [              $];
+  plan_e                           plans              [              $];
+  bit                              slot_open          [MIGRATION_SLOTS];
+  bit                              slot_locked_seen   [MIGRATION_SLOTS];
+  int unsigned                     max_open;
+  int unsigned                     completed;
 
   cm_migration_engine #(
       .NUM_CORES   (NUM_CORES),
@@ -279,7 +279,7 @@ module tb_migration;
     line.lock.sharers = valid_line ? cm_sharers_t'($urandom) : '0;
     line.lock.dirty = valid_line && $urandom_range(1, 0) == 1;
     for (int beat = 0; beat < BEATS; beat++) begin
-      line.data[beat] = valid_line ? {8{$urandom}} : '0;
+      line.data[beat]   = valid_line ? {8{$urandom}} : '0;
       line.poison[beat] = valid_line && $urandom_range(7, 0) == 0;
     end
     return line;
@@ -336,8 +336,13 @@ module tb_migration;
       read_beat = beat[0];
       #1;
       if (read_data.lock != expected.lock) begin
-        fail($sformatf("slot %0d line %0d lock fields %p, expected %p", slot, which,
-                       read_data.lock, expected.lock));
+        fail($sformatf(
+             "slot %0d line %0d lock fields %p, expected %p",
+             slot,
+             which,
+             read_data.lock,
+             expected.lock
+             ));
       end
       if (read_data.data != expected.data[beat] || read_data.poison != expected.poison[beat]) begin
         fail($sformatf("slot %0d line %0d beat %0d data or poison differ", slot, which, beat));
@@ -386,7 +391,7 @@ module tb_migration;
 
   // locked reports
   logic expected_source_q[MIGRATION_SLOTS];
-  logic expected_victim_q [MIGRATION_SLOTS];
+  logic expected_victim_q[MIGRATION_SLOTS];
   bit   answers_complete [MIGRATION_SLOTS];
 
   always @(posedge clk) begin
@@ -398,12 +403,20 @@ module tb_migration;
         fail($sformatf("slot %0d reported locked before both answers", locked_slot));
       end
       if (locked_source != expected_source_q[locked_slot]) begin
-        fail($sformatf("slot %0d locked source %0b, expected %0b", locked_slot, locked_source,
-                       expected_source_q[locked_slot]));
+        fail($sformatf(
+             "slot %0d locked source %0b, expected %0b",
+             locked_slot,
+             locked_source,
+             expected_source_q[locked_slot]
+             ));
       end
       if (locked_victim != expected_victim_q[locked_slot]) begin
-        fail($sformatf("slot %0d locked victim %0b, expected %0b", locked_slot, locked_victim,
-                       expected_victim_q[locked_slot]));
+        fail($sformatf(
+             "slot %0d locked victim %0b, expected %0b",
+             locked_slot,
+             locked_victim,
+             expected_victim_q[locked_slot]
+             ));
       end
       slot_locked_seen[locked_slot] = 1'b1;
     end
@@ -458,8 +471,7 @@ module tb_migration;
     if (plan != PLAN_VICTIM_NACK) begin
       check_buffer(request.slot, LINE_VICTIM, victim);
     end
-    pulse_done(request.slot, plan != PLAN_CANCEL && plan != PLAN_NACK &&
-                             plan != PLAN_VICTIM_NACK);
+    pulse_done(request.slot, plan != PLAN_CANCEL && plan != PLAN_NACK && plan != PLAN_VICTIM_NACK);
     completed++;
   endtask
 
@@ -536,12 +548,12 @@ module tb_migration;
   endtask
 
   initial begin
-    cycle = 0;
+    cycle  = 0;
     errors = 0;
     for (int slot = 0; slot < MIGRATION_SLOTS; slot++) begin
       expected_source_q[slot] = 1'b0;
       expected_victim_q[slot] = 1'b0;
-      answers_complete[slot] = 1'b0;
+      answers_complete[slot]  = 1'b0;
     end
 
     // disabled: every candidate is dropped
@@ -597,8 +609,8 @@ module tb_migration;
     end
     clocks(20);
     if (starts + 1 < model_accepted || starts > model_accepted + 1 || starts + drops != 100) begin
-      fail($sformatf("rate: %0d starts, %0d drops, model %0d accepted", starts, drops,
-                     model_accepted));
+      fail($sformatf(
+           "rate: %0d starts, %0d drops, model %0d accepted", starts, drops, model_accepted));
     end
     $display("rate limiter: %0d of 100 candidates started, model %0d", starts, model_accepted);
     disable fork;
@@ -651,8 +663,8 @@ module tb_migration;
     end
     clocks(20);
     if (starts != MIGRATION_SLOTS) begin
-      fail($sformatf("slots: %0d starts with no slot freed, expected %0d", starts,
-                     MIGRATION_SLOTS));
+      fail($sformatf("slots: %0d starts with no slot freed, expected %0d", starts, MIGRATION_SLOTS
+           ));
     end
     pulse_answer(start_log[0].slot, 1'b0);
     slot_open[start_log[0].slot] = 1'b0;
