@@ -32,7 +32,7 @@ Features not built
        tests ``migration_swap``, ``migration_hub``, ``migration_move`` and ``migration_cancel``
        (default and small builds) and ``random_small_migration`` and
        ``random_default_migration`` are in the suite but have not been run yet, because their
-       builds did not finish in time. The locator's migration cases have not been run either.
+       builds did not finish in time. The locator's migration cases fail (see Failing tests).
    * - Maintenance operations
      - Clean and invalidate by address, by bankset, bank, set and way, and full flush are specified
        in the Registers chapter, but their engine is not built. A write of MAINT_CMD with START set
@@ -82,6 +82,10 @@ Failing tests
      - The targets above are missed.
    * - ``maintenance``
      - The maintenance engine is not built.
+   * - ``locator``
+     - In the migration cases of the three-bankset build (seed 1, cycle 1379), the answer read for
+       a refused start names the slot of the previous refused start, so one start was answered
+       twice or an answer was late. The cause is not found yet.
    * - ``random_*``, ``reset_traffic``, ``reset_traffic_small``, ``counters``
      - Under long random traffic with backpressure a request can stay unanswered until the
        watchdog fires (seen for a ReadShared and a ReadUnique in the small build). The cause is
