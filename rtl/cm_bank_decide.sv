@@ -26,6 +26,7 @@ module cm_bank_decide
 
     input logic                                   line_match_i,
     input cm_entry_t                              line_tail_i,
+    input logic                                   line_departs_i,
     input cm_ways_t                               locked_i,
     input cm_ways_t                               busy_i,
     input logic           [$clog2(ENTRIES+1)-1:0] free_count_i,
@@ -299,7 +300,9 @@ module cm_bank_decide
               parity_way_o = request.way;
             end
 
-            if ((request.op == OP_REQ_NEAR && !near_hit) ||
+            // A near probe never queues behind a command that will fence the line, because the
+            // fence waits for this probe's answer.
+            if ((request.op == OP_REQ_NEAR && (!near_hit || (from_queue && line_departs_i))) ||
                 (request.op == OP_REQ_FWD && !forward_hit && !(from_queue && line_match_i))) begin
               action_o.core_push = 1'b1;
               action_o.core_hdr.op = (request.op == OP_REQ_NEAR) ? OP_RSP_MISS : OP_RSP_RETRY;

@@ -226,6 +226,7 @@ module cm_bank_subbank
   // transaction table
   logic                                   line_match;
   cm_entry_t                              line_tail;
+  logic                                   line_departs;
   cm_ways_t                               locked;
   cm_ways_t                               table_locked;
   cm_ways_t                               migration_locked;
@@ -253,6 +254,7 @@ module cm_bank_subbank
       .query_self_i      (pass_s2_q.entry),
       .line_match_o      (line_match),
       .line_tail_o       (line_tail),
+      .line_departs_o    (line_departs),
       .locked_o          (table_locked),
       .busy_o            (busy),
       .free_count_o      (free_count),
@@ -353,6 +355,7 @@ module cm_bank_subbank
       .dir_row_i         (dir_row),
       .line_match_i      (line_match),
       .line_tail_i       (line_tail),
+      .line_departs_i    (line_departs),
       .locked_i          (locked),
       .busy_i            (busy),
       .free_count_i      (free_count),

@@ -17,6 +17,7 @@ module cm_bank_txn_table
     input  cm_entry_t                              query_self_i,
     output logic                                   line_match_o,
     output cm_entry_t                              line_tail_o,
+    output logic                                   line_departs_o,
     output cm_ways_t                               locked_o,
     output cm_ways_t                               busy_o,
     output logic           [$clog2(ENTRIES+1)-1:0] free_count_o,
@@ -113,6 +114,19 @@ module cm_bank_txn_table
   end
 
   assign line_match_o = (line_hit != '0);
+
+  // a queued command that locks and fences the line makes a later near probe wait on the fence
+  always_comb begin
+    line_departs_o = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (line_hit[entry] && (entry_q[entry].req.op == OP_LOCK ||
+                              entry_q[entry].req.op == OP_PARITY_EVICT ||
+                              (entry_q[entry].req.op == OP_MAINT_WAY &&
+                               entry_q[entry].req.maint != MAINT_CLEAN))) begin
+        line_departs_o = 1'b1;
+      end
+    end
+  end
   assign pull_match_o = (pull_hit != '0);
   assign self_o = entry_q[query_self_i];
 
