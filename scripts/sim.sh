@@ -90,7 +90,8 @@ result() {
 }
 
 # A top-level front end holds about 4 GiB, so one runs per 8 GiB of memory. A build that waits
-# here keeps its make job, so the limit follows memory alone.
+# here keeps its make job, so the limit follows memory alone. Unit testbenches are small and
+# never wait.
 front_end_slot() {
   local slots slot
   slots=$(awk '/^MemTotal:/ { print int($2 / 8388608) }' /proc/meminfo)
@@ -159,7 +160,9 @@ case ${1:-} in
     options=$(field "$name" 4)
     echo "build $key"
     status=0
-    front_end_slot
+    if [[ $top == tb_top ]]; then
+      front_end_slot
+    fi
     started=$SECONDS
     # Each compile loads the precompiled header of the whole model, so the C++ files are joined
     # into a fixed number of groups, enough for every core and small enough for the cache.
