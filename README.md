@@ -15,6 +15,8 @@ through two 256-bit AXI4 masters, and software sees the block through an APB4 re
            |               |  \  hub    /   |                 |
            |               |   banks 0-3    |                 |
            |               |   locators 0-3 |                 |
+           |               |   migration    |                 |
+           |               |   engines 0-3  |                 |
  y=2  [core 6 + yard]--[center]---------[center]--------[core 3 + yard]
            |               |                |                 |
  y=3  [spare]-----------[core 5 + yard]--[core 4 + yard]---[mem port 1]
@@ -35,8 +37,14 @@ locators, so every hub bank is one mesh hop from every core.
   eviction as poisoned, poison carried on every data beat and on the AXI USER signals.
 - Two AXI4 masters with 32 outstanding reads each, a 16-entry write-back buffer each and
   read-after-write checks against buffered and issued writes.
-- APB4 registers with identification, build parameters, error logs, error injection, interrupt
-  and per-core hit-location and latency counters.
+- Migration of lines between the banks of a bankset: a migration engine per bankset with a
+  candidate queue, a token-bucket rate limiter and four swap slots, migration counters and sticky
+  shared bits in the banks, and swaps committed at the locator with probe fences.
+- Maintenance operations: clean, invalidate and clean-and-invalidate by address or by bankset,
+  bank, set and way, and a full flush walked by every locator in parallel.
+- APB4 registers with identification, build parameters, migration controls, maintenance
+  operations with a done interrupt, error logs, error injection, interrupt and per-core
+  hit-location and latency counters.
 
 The documents in `doc/` are the specification: architecture, interface, protocol, registers,
 verification plan, design review and known issues.
@@ -93,7 +101,8 @@ Results are listed with the target that measured them.
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
 | back-to-back Evict hits to one hub sub-bank | 0.81 per cycle, before the change of the issue rule | 1 per cycle (missed) | `make test`, test `hub_throughput` |
 
-Migration is not built yet, so the migration payoff target is not measured.
+The figures of `latency` and `bounded_wait` were measured before migration was added. The
+workloads of the migration payoff target are not written yet, so that target is not measured.
 
 ## Build and simulation speed
 
