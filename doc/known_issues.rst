@@ -68,19 +68,16 @@ Targets not met
      - Measured by
    * - AXI read data occupancy, all cores streaming misses, 50-cycle memory (default build)
      - at least 85%
-     - 69.6% (port 0), 69.2% (port 1), with L1s that never evict
+     - 44.2% (port 0), 44.4% (port 1), with full L1s; a miss register lives 143 cycles from
+       allocation to reuse
      - ``make test``, test ``bandwidth``
-   * - Back-to-back Evict hits to one hub sub-bank
-     - one request per cycle
-     - 0.81 per cycle, before the change of the sub-bank issue rule
-     - ``make test``, test ``hub_throughput``
    * - Worst setup slack of the edge node at 333 MHz, ASAP7 slow corner
      - 0 ps or more
      - -202 ps, from ``core_tx_flit_i`` through the injection arbiter to ``router_flit_o``
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
-     - not measured end to end on an idle machine
+     - 22.5 minutes on 8 cores with a warm compiler cache, not measured on 2 cores or cold
      - ``.ci/run``
 
 The memory interface alone reaches 93% read data occupancy with a 50-cycle memory (unit test
@@ -92,11 +89,10 @@ the last R beat, against the two cycles of the budget in the Architecture chapte
 bandwidth), because sending the first fill flit from the first R beat would hold a virtual channel
 across a gap in R.
 
-A sub-bank used to issue a pass only when its output queues had room for it and for the passes
-behind the tag read, without counting a message that leaves in the same cycle. A stream of
-one-flit hits then issued four passes in five cycles, which matches the 0.81 measured. The issue
-rule now counts such a message as gone (Architecture chapter, Bank controller), and
-``hub_throughput`` also checks that data hits keep the response link busy.
+The lifetime splits into 12.7 cycles from the locator to the memory interface, 2.0 for AR issue,
+51.2 for the memory, 3.1 from the last R beat to FillSent, and 45.8 cycles that a freed register
+waits before a waiting miss reuses it. The last part, not the memory side, is what keeps the
+registers from being reused within the budget.
 
 Failing tests
 -------------
@@ -107,23 +103,47 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``bandwidth``, ``hub_throughput``
-     - The targets above are missed.
+   * - ``bandwidth``
+     - The target above is missed.
+   * - ``random_default``, ``random_default_static``, ``random_default_errors``,
+       ``random_three``, ``reset_traffic``, ``reset_traffic_small``, ``maint_flush``,
+       ``maint_flush_small``, ``maint_reset_small``
+     - A snoop for a line reaches the core between the two data beats of that core's ReadShared or
+       ReadUnique response to the same line. The L1 agents now hold their response ready low at
+       random, which widens the window. The cause in the adapter's snoop ordering is not found
+       yet. The unanswered requests that these runs used to end with are no longer seen.
+   * - ``random_default`` (seed 2)
+     - The locator's migration assertion ``migration_one_done_event`` fails (bankset 2, cycle
+       8025). The cause is not found yet.
+   * - ``maint_flush``, ``maint_reset``
+     - The locator's assertion ``lookup_parity_not_queued`` fails during a full flush. A tag
+       parity report whose line is transient is now held and looked up again, and the assertion
+       still expects a report never to wait. Which side is right is not decided yet.
    * - ``model_victim_fence``, ``model_parity_fence``, ``model_migration_fence``,
        ``model_release``, ``model_park``
      - Each test first moves a line into the yard of core 0 by private reads. The line stays in
        the hub, so the test fails at its first step (see Migration above).
-   * - ``migration_hub``, ``migration_hub_small``
+   * - ``migration_swap``
+     - In the default build no migration commits within the test's 3,000 cycles. The same test
+       passes in the small build.
+   * - ``migration_hub_small``
      - The shared line is already served from the hub before the migration the test expects, so
        the test's first check fails. Whether the test or the placement is wrong is not decided.
-   * - ``migration_cancel``, ``migration_cancel_small``
+   * - ``migration_cancel_small``
      - In twelve trials every migration committed before the demand request reached the
-       locator, so no cancellation was seen and the test fails.
-   * - ``maint_flush_small``, ``maint_reset_small``
-     - A snoop for a line reaches the core between the two data beats of that core's ReadUnique
-       or ReadShared response to the same line. The adapter delivers a sharer Invalidate at once
-       to a core whose ReadUnique for the line is not yet answered, and the check that the
-       answer has arrived does not cover a response whose beats are already leaving.
+       locator, so no cancellation was seen.
    * - ``locator``
      - In the migration cases (three-bankset build, seed 1, cycle 1379) the answer read for a
        refused start names the slot of the previous refused start. The cause is not found yet.
+   * - ``regress_random_*``, ``reset_traffic_quad``, ``set_conflict_three``,
+       ``set_conflict_quad``
+     - The runs of ``make regress`` have not been run since the fill-path fixes.
+
+Mutants
+-------
+
+Row 28 (reset value of the adapter's response lock) survives its test. The lock register feeds
+only the mask of response sources, where all ones and all zeros both pass every valid source, and
+its next value never depends on itself, so the fault is equivalent. This is argued from the source
+and not proved by eqy, and it takes the second of the two waivers in ``dv/mutants_waived.txt``.
+The six rows of the locator are skipped, because the locator's unit test fails unmutated.

@@ -96,13 +96,16 @@ Results are listed with the target that measured them.
 |---|---|---|---|
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
-| eight cores sending ReadUnique to one line, worst completion (default build) | 293 cycles | at most 600 | `make test`, test `bounded_wait` |
-| AXI read data occupancy, all cores streaming misses, 50-cycle memory (default build) | 69.6% and 69.2%, with L1s that never evict | at least 85% (missed) | `make test`, test `bandwidth` |
+| eight cores sending ReadUnique to one line, worst completion (default build) | 296 cycles | at most 600 | `make test`, test `bounded_wait` |
+| AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory (default build) | 44.2% and 44.4% | at least 85% (missed) | `make test`, test `bandwidth` |
+| miss register lifetime from allocation to reuse in that run | 143 cycles | about 75 for 85% | `make test`, test `bandwidth` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
-| back-to-back Evict hits to one hub sub-bank | 0.81 per cycle, before the change of the issue rule | 1 per cycle (missed) | `make test`, test `hub_throughput` |
+| back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
+| ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
+| `.ci/run` on 8 cores, compiler cache warm | 22.5 minutes | under 30 | `.ci/run` |
 
-The figures of `latency` and `bounded_wait` were measured before migration was added. The
-workloads of the migration payoff target are not written yet, so that target is not measured.
+The workloads of the migration payoff target are not written yet, so that target is not measured.
+The time of `.ci/run` on two cores and with a cold compiler cache is not measured.
 
 ## Build and simulation speed
 
