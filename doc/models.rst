@@ -209,9 +209,8 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - 636 s (-O0)
 
 The states and times above were not all measured with the present model. The whole target was
-started as ``make -C model model JOBS=2`` and did not finish in the session that made this change:
-the shared machine was under memory pressure from other builds, and the compilation of one
-verifier ran for more than 35 minutes (it needs about 4 minutes of processor time on an idle
+started as ``make -C model model JOBS=2`` and did not finish, because the machine was under
+memory pressure from other builds and the compilation of one verifier ran for more than 35 minutes (it needs about 4 minutes of processor time on an idle
 machine, measured with ``-ftime-report``). No time for the whole target is therefore given. Rows
 marked (previous) were measured with the previous version of the model, which differs from the
 present one only in migration and maintenance rules that these runs do not enable, and were not
