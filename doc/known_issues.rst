@@ -77,7 +77,8 @@ Targets not met
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
-     - 22.5 minutes on 8 cores with a warm compiler cache, not measured on 2 cores or cold
+     - 14.2 minutes on 8 cores with the compiler cache warm from an earlier run, not measured on 2
+       cores or with a cold cache
      - ``.ci/run``
 
 The memory interface alone reaches 93% read data occupancy with a 50-cycle memory (unit test

@@ -102,7 +102,7 @@ Results are listed with the target that measured them.
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
-| `.ci/run` on 8 cores, compiler cache warm | 22.5 minutes | under 30 | `.ci/run` |
+| `.ci/run` on 8 cores, compiler cache warm from an earlier run | 14.2 minutes | under 30 | `.ci/run` |
 
 The workloads of the migration payoff target are not written yet, so that target is not measured.
 The time of `.ci/run` on two cores and with a cold compiler cache is not measured.
