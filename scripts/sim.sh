@@ -32,7 +32,9 @@ Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ 
 the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"),
 TEST_TIMEOUT (default 3600), VERILATOR_JOBS (default 1), OPT_FAST (C++ optimization of the
 model, default -O1), OUTPUT_GROUPS (C++ files of a build, default 32), CCACHE_DIR (default
-BUILD_DIR/ccache), SKIP_TESTS (names of tests to report as skipped).
+BUILD_DIR/ccache), SKIP_TESTS (names of tests to report as skipped), LOCK_DIR (front-end
+slot locks, shared by builds that share a machine, default BUILD_DIR/locks) and FRONT_END_SLOTS
+(front ends at once, default one per 8 GiB).
 USAGE
   exit 2
 }
@@ -94,12 +96,13 @@ result() {
 # never wait.
 front_end_slot() {
   local slots slot
-  slots=$(awk '/^MemTotal:/ { print int($2 / 8388608) }' /proc/meminfo)
+  local lock_dir=${LOCK_DIR:-$build_dir/locks}
+  slots=${FRONT_END_SLOTS:-$(awk '/^MemTotal:/ { print int($2 / 8388608) }' /proc/meminfo)}
   [[ $slots -ge 1 ]] || slots=1
-  mkdir -p "$build_dir/locks"
+  mkdir -p "$lock_dir"
   while true; do
     for ((slot = 0; slot < slots; slot++)); do
-      exec 9>"$build_dir/locks/front-end.$slot"
+      exec 9>"$lock_dir/front-end.$slot"
       if flock -n 9; then
         return
       fi
