@@ -188,6 +188,26 @@ Unit protocol
      - major
      - The reorder buffer has 32 entries with a 5-bit ``txn``.
      - top-level test ``bandwidth``
+   * - P7
+     - A snoop that the adapter delivers ahead of a response, for example with the buffered grant
+       lowered while an older response is missing, waits in the snoop output register while the
+       core holds its snoop ready low. The older response then arrives, and the lowered response
+       leaves before the snoop, or its second beat follows the snoop. The core takes a grant that
+       the snoop has already lowered, or a snoop between the beats of a response to the line.
+     - critical
+     - While a snoop waits for the core's ready, the reorder buffer holds back the first beat of a
+       response to the snoop's line. An assertion in the reorder buffer checks that no snoop is
+       taken between the beats of a response to its line.
+     - top-level test ``snoop_wait``, random runs
+   * - P8
+     - The first answer to a request reaches the adapter in the cycle in which a snoop to the
+       line is ordered. The snoop sees the request as unanswered and is delivered now, while the
+       answer passes straight into the response queue, so the snoop reaches the core in the same
+       cycle as the first beat.
+     - major
+     - An answer arriving in the ordering cycle counts as answered, so the snoop follows the rows
+       for answered requests.
+     - found by reading, no directed test. The assertion of P7 covers it in every run
 
 Protocol models
 ---------------

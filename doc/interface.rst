@@ -537,7 +537,8 @@ Where requests meet
      - the later request is held in the adapter until the earlier completes
    * - a snoop crossing a response to the same core and line
      - the snoop is delivered right after the response, or before it with the response's grant
-       lowered (see the Protocol chapter, section Snoops and responses)
+       lowered (see the Protocol chapter, section Snoops and responses). The snoop is never
+       transferred between the two beats of the response or in the same cycle as its first beat
    * - two Upgrades from sharers in one cycle
      - one is granted M without data. The other core first receives an Invalidate, and its
        Upgrade is then served as a ReadUnique with data and M

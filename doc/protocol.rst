@@ -622,6 +622,15 @@ L1 answers every snoop from the state it holds when the snoop is delivered.
      - deliver at once as an Invalidate, because no answer of this bank can be behind it
 
 An OP_INV_ORDERED that finds its request answered follows the two rows for answered requests.
+An answer that reaches the adapter in the cycle in which a snoop is ordered counts as answered,
+because it can pass straight into the response queue in that cycle.
+
+A snoop that is delivered now is placed in the snoop output register, where it can wait for the
+core's ready. While it waits, the first beat of any response to its line that has not yet started
+is held back, so the core always takes the snoop in an earlier cycle than that beat. A snoop
+delivered right after a response is ordered only once the response's last beat has been taken. A
+snoop therefore never reaches the core between the beats of a response to its line, or in the
+same cycle as the first beat.
 Snoop answers go to the snooping bank as OP_SNP_RSP, followed by two data flits when the L1
 returned dirty data.
 

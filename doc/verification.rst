@@ -225,6 +225,13 @@ Directed tests
        Downgrade rounds the other core's Upgrade and its Invalidate are timed from 16 cycles
        before to 12 cycles after that retry. The retry completes in M.
      - P1, ``keep_race``
+   * - snoop waiting at the core port
+     - As in the case above, core 0 has a 150-cycle miss outstanding when its ReadUnique or
+       ReadShared of a resident line is answered, and another core's read or store snoops the
+       line. Core 0 holds its snoop ready low until 30 cycles after the older miss has completed.
+       Core 0 must take the snoop before the response, whose grant arrives lowered to S or I, and
+       a lowered ReadUnique is sent again and completes in M.
+     - P7, ``snoop_wait``
    * - delayed fill data
      - Misses to lines of one bank with memory latency of at most two cycles, while every core
        holds its response ready low for 150 to 350 cycles, so that fill data waits in the mesh

@@ -45,6 +45,9 @@ module cm_core_port_rob
     input  logic            lower_valid_i,
     input  cm_mesi_e        lower_grant_i,
     input  logic            give_valid_i,
+    input  logic            snoop_out_valid_i,
+    input  cm_laddr_t       snoop_out_addr_i,
+    input  logic            snoop_taken_i,
 
     // probe fence
     input  cm_laddr_t     fence_addr_i,
@@ -245,6 +248,12 @@ module cm_core_port_rob
   assign snoop_slot = slot_index(snoop_hits);
   assign snoop_age  = snoop_slot - retire_ptr_q;
 
+  // An answer arriving this cycle can pass straight into the output FIFO, so it counts as
+  // answered. A snoop ordered now then waits for the response instead of meeting its first beat.
+  logic answer_now;
+
+  assign answer_now = ((answer_data && !answer.beat) || answer_ack) && (answer_slot == snoop_slot);
+
   always_comb begin
     for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
       older[slot] = (cm_txn_t'(slot) - retire_ptr_q) < snoop_age;
@@ -254,7 +263,7 @@ module cm_core_port_rob
   assign snoop_match_o.found = (snoop_hits != '0);
   assign snoop_match_o.op = op_q[snoop_slot];
   assign snoop_match_o.sent = sent_q[snoop_slot];
-  assign snoop_match_o.answered = answered_q[snoop_slot];
+  assign snoop_match_o.answered = answered_q[snoop_slot] || answer_now;
   assign snoop_match_o.present = present_q[snoop_slot];
   assign snoop_match_o.older_missing = ((older & valid_q & ~present_q) != '0);
   assign snoop_match_o.grant = grant_q[snoop_slot];
@@ -321,10 +330,17 @@ module cm_core_port_rob
                         (fetch_beat_q ? present_q[fetch_slot_q] : answered_q[fetch_slot_q]) :
                         present_q[fetch_slot_q]);
   assign room = (32'(fifo_count) + 32'(stage_valid_q)) < RSP_FIFO_DEPTH;
-  assign fetch = room && fetch_ready;
+
+  // A snoop waiting for the core's ready was ordered ahead of every response to its line that
+  // has not started, so the first beat of such a response waits until the core takes the snoop.
+  logic snoop_ahead;
+
+  assign snoop_ahead = snoop_out_valid_i && !fetch_beat_q &&
+                       (addr_q[fetch_slot_q] == snoop_out_addr_i);
+  assign fetch = room && fetch_ready && !snoop_ahead;
 
   // an answer for the next beat in order skips the beat store
-  assign bypass = room && !stage_valid_q && (answer_slot == fetch_slot_q) &&
+  assign bypass = room && !stage_valid_q && !snoop_ahead && (answer_slot == fetch_slot_q) &&
                   ((answer_data && (answer.beat == fetch_beat_q)) || (answer_ack && !fetch_beat_q));
 
   assign ram_read = fetch && has_data_q[fetch_slot_q];
@@ -629,5 +645,26 @@ module cm_core_port_rob
   `CM_ASSERT(rob_lower_present, lower_valid_i |-> (snoop_match_o.found && snoop_match_o.present))
   `CM_ASSERT(rob_retire_in_order, done[retire_ptr_q] |-> valid_q[retire_ptr_q])
   `CM_ASSERT_HANDSHAKE(rob_rsp, rsp_valid_o, rsp_ready_i, rsp_o)
+
+  // no snoop taken with the first beat or between the beats of a response to its line
+  logic      between_beats_q;
+  cm_laddr_t between_line_q;
+  cm_laddr_t pop_line;
+
+  assign pop_line = addr_q[out_entry.slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      between_beats_q <= 1'b0;
+      between_line_q  <= '0;
+    end else if (pop) begin
+      between_beats_q <= !out_entry.rsp.last;
+      between_line_q  <= pop_line;
+    end
+  end
+
+  `CM_ASSERT_NEVER(
+      rob_snoop_between_beats,
+      snoop_taken_i && ((between_beats_q && (snoop_out_addr_i == between_line_q)) || (pop && !out_entry.rsp.last && (snoop_out_addr_i == pop_line))))
 
 endmodule

@@ -103,3 +103,88 @@ class tb_test_parity_fill extends tb_test;
     env.read_back();
   endtask
 endclass
+
+// A granted request waits in the reorder buffer behind an older miss while another core's read
+// or store snoops its line. The adapter lowers the buffered grant and sends the snoop ahead, but
+// the core holds its snoop ready low until the older miss has completed, so the snoop is still
+// at the core port when the lowered response could leave. The core must see the snoop first.
+class tb_test_snoop_wait extends tb_test;
+  int unsigned miss_latency = 150;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.mem_latency_min = miss_latency;
+    cfg.mem_latency_max = miss_latency;
+    cfg.upgrade_percent = 0;
+  endfunction
+
+  task body();
+    disable_migration();
+    for (int round = 0; round < 8; round++) begin
+      tb_addr_t addr;
+      tb_addr_t older_addr;
+      tb_op older;
+      tb_op first;
+      tb_op snooper;
+      bit unique_first;
+      bit downgrade;
+      cm_mesi_e lowered;
+      unique_first = round % 2 == 0;
+      downgrade = round % 4 < 2;
+      addr = fresh_line((round % 3 == 0) ? cfg.num_cores : 3 % cfg.num_cores);
+      older_addr = fresh_line(round % cfg.num_cores);
+      make_resident(addr, 2);
+
+      older = agent(0).load(older_addr);
+      env.wait_cycles(2);
+      if (unique_first) first = agent(0).store(addr, TB_PREFER_READ_UNIQUE);
+      else first = agent(0).load(addr);
+      env.wait_cycles(40);
+      expect_true(!older.done, "the older miss completed before the snoop was sent");
+
+      // the snoop waits at the core port until the older response could have left
+      agent(0).hold_snoops = 1'b1;
+      if (downgrade) snooper = agent(1).load(addr);
+      else snooper = agent(1).store(addr, TB_PREFER_READ_UNIQUE);
+      env.wait_op(older);
+      env.wait_cycles(30);
+      agent(0).hold_snoops = 1'b0;
+      env.wait_op(first);
+      env.wait_op(snooper);
+      env.wait_idle();
+
+      lowered = downgrade ? MESI_S : MESI_I;
+      expect_true(first.requests[0].snoops_seen != 0, $sformatf(
+                  "round %0d: core 0 took its %s response before the %s that lowered it",
+                  round,
+                  unique_first ? "ReadUnique" : "ReadShared",
+                  downgrade ? "Downgrade" : "Invalidate"
+                  ));
+      expect_true(first.requests[0].grant == lowered, $sformatf(
+                  "round %0d: buffered grant %s, expected %s",
+                  round,
+                  tb_mesi_name(
+                      first.requests[0].grant
+                  ),
+                  tb_mesi_name(
+                      lowered
+                  )
+                  ));
+      if (unique_first) begin
+        expect_true(first.last_request().grant == MESI_M, $sformatf(
+                    "round %0d: the retried ReadUnique completed in %s",
+                    round,
+                    tb_mesi_name(
+                        first.last_request().grant
+                    )
+                    ));
+      end
+      foreach (env.agents[core]) env.agents[core].evict_all();
+      env.wait_idle();
+    end
+    env.read_back();
+  endtask
+endclass

@@ -39,12 +39,23 @@ class tb_test_random extends tb_test;
   task inject(tb_rng rng);
     int unsigned bank;
     int unsigned bankset;
+    int unsigned bit_index;
     bit parity;
     bank = rng.range(0, cfg.num_cores);
     bankset = rng.range(0, cfg.num_banksets - 1);
     parity = rng.chance(50);
+    bit_index = rng.range(0, parity ? 30 : 511);
     if (parity) env.ref_model.allow_poison_bank(bankset, bank);
-    arm_injection(parity ? 2 : 0, rng.range(0, parity ? 30 : 511), bank, bankset);
+    if (cfg.trace) begin
+      tb_note($sformatf(
+              "arm %s bit %0d in bank %0d of bankset %0d",
+              parity ? "tag parity flip" : "data flip",
+              bit_index,
+              bank,
+              bankset
+              ));
+    end
+    arm_injection(parity ? 2 : 0, bit_index, bank, bankset);
   endtask
 
   // stretches of full write-back buffers and stalled response channels

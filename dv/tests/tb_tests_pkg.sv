@@ -206,6 +206,10 @@ package tb_tests_pkg;
         tb_test_sharer_read_unique selected = new(env);
         test = selected;
       end
+      "snoop_wait": begin
+        tb_test_snoop_wait selected = new(env);
+        test = selected;
+      end
       "parity_fill": begin
         tb_test_parity_fill selected = new(env);
         test = selected;
