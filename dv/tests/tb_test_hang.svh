@@ -132,6 +132,7 @@ class tb_test_snoop_wait extends tb_test;
       bit unique_first;
       bit downgrade;
       cm_mesi_e lowered;
+      string snoop_name;
       unique_first = round % 2 == 0;
       downgrade = round % 4 < 2;
       addr = fresh_line((round % 3 == 0) ? cfg.num_cores : 3 % cfg.num_cores);
@@ -146,22 +147,23 @@ class tb_test_snoop_wait extends tb_test;
       expect_true(!older.done, "the older miss completed before the snoop was sent");
 
       // the snoop waits at the core port until the older response could have left
-      agent(0).hold_snoops = 1'b1;
+      env.agents[0].hold_snoops = 1'b1;
       if (downgrade) snooper = agent(1).load(addr);
       else snooper = agent(1).store(addr, TB_PREFER_READ_UNIQUE);
       env.wait_op(older);
       env.wait_cycles(30);
-      agent(0).hold_snoops = 1'b0;
+      env.agents[0].hold_snoops = 1'b0;
       env.wait_op(first);
       env.wait_op(snooper);
       env.wait_idle();
 
       lowered = downgrade ? MESI_S : MESI_I;
+      snoop_name = downgrade ? "Downgrade" : "Invalidate";
       expect_true(first.requests[0].snoops_seen != 0, $sformatf(
                   "round %0d: core 0 took its %s response before the %s that lowered it",
                   round,
                   unique_first ? "ReadUnique" : "ReadShared",
-                  downgrade ? "Downgrade" : "Invalidate"
+                  snoop_name
                   ));
       expect_true(first.requests[0].grant == lowered, $sformatf(
                   "round %0d: buffered grant %s, expected %s",
