@@ -191,9 +191,9 @@ Unit protocol
    * - P7
      - A snoop that the adapter delivers ahead of a response, for example with the buffered grant
        lowered while an older response is missing, waits in the snoop output register while the
-       core holds its snoop ready low. The older response then arrives, and the lowered response
-       leaves before the snoop, or its second beat follows the snoop. The core takes a grant that
-       the snoop has already lowered, or a snoop between the beats of a response to the line.
+       core holds its snoop ready low. The older response then arrives, and the core takes the
+       lowered response, or its first beat, before the snoop. The core then applies the snoop to
+       a grant that the snoop has already lowered, or takes it between the beats of a response.
      - critical
      - While a snoop waits for the core's ready, the reorder buffer holds back the first beat of a
        response to the snoop's line. An assertion in the reorder buffer checks that no snoop is

@@ -45,7 +45,15 @@ class tb_test_random extends tb_test;
     bankset = rng.range(0, cfg.num_banksets - 1);
     parity = rng.chance(50);
     bit_index = rng.range(0, parity ? 30 : 511);
-    if (parity) env.ref_model.allow_poison_bank(bankset, bank);
+    // a migrated line can sit in any bank of its bankset, so with migration on a tag parity flip
+    // may poison any line of the bankset
+    if (parity && migration) begin
+      for (int unsigned other = 0; other <= cfg.num_cores; other++) begin
+        env.ref_model.allow_poison_bank(bankset, other);
+      end
+    end else if (parity) begin
+      env.ref_model.allow_poison_bank(bankset, bank);
+    end
     if (cfg.trace) begin
       tb_note($sformatf(
               "arm %s bit %0d in bank %0d of bankset %0d",
