@@ -598,10 +598,13 @@ never leave their bankset, so both lines of a swap are locked by the same locato
 A line is classified shared when a core accesses it while the sharer bit of another core is set.
 The sticky shared bit records this and keeps the classification until the line leaves the hub. A
 shared line belongs in the hub, and a private line belongs in the yard of the core that accesses
-it. Every access that a bank serves, near or forwarded, increments the line's 2-bit migration
-counter when the line is not where it belongs and clears it when it is. When the counter reaches
-the configured threshold (one for the yard and one for the hub), the bank sends a candidate to its
-bankset's migration engine and clears the counter.
+it. An access is a ReadShared, ReadUnique or Upgrade. Every access that a bank serves, near or
+forwarded, increments the line's 2-bit migration counter when the line is not where it belongs and
+clears it when it is. When the counter reaches the configured threshold (one for the yard and one
+for the hub), the bank sends a candidate to its bankset's migration engine and clears the counter.
+An Evict or WriteBack gives the line up, so it changes neither the counter nor the sticky shared
+bit. Counting it would mark a line shared when one core drops it while another holds it, and would
+move a line toward a core that has just let it go.
 
 Candidates are hints. The engine drops a candidate when migration toward its destination is
 disabled, when its candidate queue is full, or when the rate limiter has no token. The rate
