@@ -213,6 +213,7 @@ module cm_bank_decide
   ) u_policy (
       .bank_i          (bank_i),
       .core_i          (request.core),
+      .req_i           (request.req),
       .sticky_i        (current.sticky),
       .count_i         (current.migration),
       .others_i        (others),
@@ -515,9 +516,11 @@ module cm_bank_decide
           OP_LOCK_VICTIM: begin
             parity_detect_o = (way_parity_error_i != '0);
             if (candidates == '0) begin
-              entry.state  = ENTRY_PARK;
-              entry.pinned = 1'b0;
-              open_entry   = 1'b1;
+              // Never wait for a way, because the migration that holds it may wait for this one.
+              action_o.mig_push = 1'b1;
+              action_o.mig_hdr.op = OP_NACK;
+              action_o.mig_hdr.way = '0;
+              release_o = !from_queue;
             end else begin
               dir = dir_row_i[victim_way];
               victim_fields.state = dir.state;
@@ -815,6 +818,7 @@ module cm_bank_decide
   logic        granting_unique;
   logic        choosing_victim;
   logic        migration_release;
+  logic        refusing_victim;
   logic        departure;
 
   assign departure = job_start_o && pass_i.step == STEP_REQUEST &&
@@ -828,6 +832,8 @@ module cm_bank_decide
       request.req != REQ_READ_SHARED;
   assign choosing_victim = pass_i.valid && pass_i.step == STEP_REQUEST &&
       (request.op == OP_ALLOCATE || request.op == OP_LOCK_VICTIM) && candidates != '0;
+  assign refusing_victim = pass_i.valid && pass_i.step == STEP_REQUEST &&
+      request.op == OP_LOCK_VICTIM && candidates == '0;
   assign migration_release = pass_i.valid && pass_i.step == STEP_REQUEST &&
       (request.op == OP_INSTALL || request.op == OP_RELEASE || request.op == OP_UNLOCK);
 
@@ -845,6 +851,7 @@ module cm_bank_decide
   `CM_ASSERT_NEVER(decide_lock_unlocked_line,
                    lock_o && (locked_i[lock_way_o] || busy_i[lock_way_o]))
   `CM_COVER(decide_allocate_parked, allocating && accept_o && candidates == '0)
+  `CM_COVER(decide_lock_victim_nack, refusing_victim && accept_o)
   `CM_ASSERT(decide_allocate_absent, allocating |-> hit == '0)
   `CM_ASSERT(decide_grant_no_survivor, granting_unique |-> survivors == '0)
   `CM_ASSERT_NEVER(decide_reject_from_table, reject_o && !from_queue)

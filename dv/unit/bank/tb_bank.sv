@@ -241,6 +241,7 @@ module tb_bank;
       bit           source_locked;
       lock_answer_t source_data;
       bit           target_answered;
+      bit           target_nack;
       lock_answer_t target_data;
       int           dones;
       int           dones_expected;
@@ -345,6 +346,7 @@ module tb_bank;
     int                     line_count               [cm_laddr_t];
     bit                     plru_tree                [       EPS] [        SETS] [WAYS-1];
     int                     nacks;
+    int                     victim_nacks;
     int                     commits;
     int                     cancels;
 
@@ -1080,10 +1082,11 @@ module tb_bank;
       if (requests[core][txn].allocated || !resident_ep.exists(addr)) begin
         return;
       end
+      // an Evict or WriteBack is no access for replacement or migration
       if (requests[core][txn].req inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
         plru_touch(ep, set_of(addr), resident_way[addr]);
+        policy_access(ep, addr, core, requests[core][txn].others);
       end
-      policy_access(ep, addr, core, requests[core][txn].others);
     endfunction
 
     // migration engine model
@@ -1130,7 +1133,17 @@ module tb_bank;
       end else if (answer.ep == migrations[slot].target && !migrations[slot].target_answered) begin
         migrations[slot].target_answered = 1'b1;
         migrations[slot].target_data = answer;
-        if (head.hdr.op != OP_LOCK_DATA) begin
+        if (head.hdr.op == OP_NACK) begin
+          // no way of the set could be chosen, so no victim report follows
+          if (head.hdr.addr != migrations[slot].line || head.hdr.way != '0) begin
+            fail("Nack of a LockVictim names another line or a way");
+          end
+          lock_victim_slot[answer.ep][set_of(migrations[slot].line)] = -1;
+          migrations[slot].target_nack = 1'b1;
+          migrations[slot].victim_in = 1'b1;
+          migrations[slot].doomed_victim = 1'b1;
+          victim_nacks++;
+        end else if (head.hdr.op != OP_LOCK_DATA) begin
           fail("LockVictim answered without lock data");
         end else if (head.hdr.valid_line) begin
           check_lock_data(answer, head.hdr.addr);
@@ -2445,7 +2458,7 @@ module tb_bank;
     function void commit_now(input int slot);
       migration_t m;
       m = migrations[slot];
-      if (!m.source_locked || !m.target_answered) begin
+      if (!m.source_locked || !m.target_answered || m.target_nack) begin
         fail("commit without both lock answers");
         return;
       end
@@ -2474,7 +2487,7 @@ module tb_bank;
     function void cancel_now(input int slot);
       migration_t m;
       m = migrations[slot];
-      if (m.target >= 0) begin
+      if (m.target >= 0 && !m.target_nack) begin
         send_command(m.target, migration_command(
                      m.target, OP_UNLOCK, m.target_data.head.hdr.addr, m.target_way, slot), 0);
         migrations[slot].dones_expected++;
@@ -3107,6 +3120,7 @@ module tb_bank;
       policy_checking = 1'b0;
       plru_checking = 1'b0;
       nacks = 0;
+      victim_nacks = 0;
       commits = 0;
       cancels = 0;
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -3204,8 +3218,9 @@ module tb_bank;
       $display("fences %0d, parity reports %0d, ecc events %0d (%0d uncorrectable)",
                fences_answered, parity_reports, ecc_events, ecc_uncorrectable_events);
       $display("same-line waits %0d, heads held for a full table %0d", waits, rejects);
-      $display("migrations committed %0d, cancelled %0d, Locks refused %0d in all", commits,
-               cancels, nacks);
+      $display(
+          "migrations committed %0d, cancelled %0d, Locks refused %0d, LockVictims refused %0d in all",
+          commits, cancels, nacks, victim_nacks);
       if (errors != 0) begin
         $fatal(1, "%0d errors", errors);
       end
