@@ -799,7 +799,9 @@ in the Install flits.
    * - done
      - locator to engine
      - one cycle when every Install, Release or Unlock of the slot is answered, with whether the
-       migration committed. The engine frees the slot and its line buffers.
+       migration committed. The engine frees the slot and its line buffers. The port names one
+       slot a cycle, so slots that end in the same cycle are answered one after the other, lowest
+       slot first, and each stays migrating until its own answer.
    * - buffer read
      - locator from engine
      - slot, line (moving line or victim) and beat in, lock data fields, beat data and poison out,
@@ -811,7 +813,7 @@ then sends neither and is done at once. The locator commits a slot when the engi
 victim report of its LockVictim has arrived, the slot is not cancelled, and command credits for X
 and Z are available. A slot whose victim report names a line that is transient or migrating in
 another slot is cancelled. A cancelled slot waits for its locked report, then sends OP_UNLOCK to Z
-and, when X answered OP_LOCK_DATA, to X.
+when Z answered OP_LOCK_DATA and to X when X answered OP_LOCK_DATA.
 
 Maintenance operations
 ----------------------
@@ -886,7 +888,10 @@ sends OP_PARITY_EVICT with the address and way. The eviction takes a write-back 
 credit of the locator's share is kept for parity evictions alone, so that misses holding every
 other credit can never stop one. A report whose line is transient (being filled into that way, or
 still a victim there) is held until that transient state ends, and is then looked up again. A
-report for a way that the table shows empty, or for a line whose parity eviction has already
+report whose line is migrating cancels the migration, as a demand request does, and is held and
+looked up again until the line has left the migrating state. No commit starts while a parity report
+is in the lookup, because the report must cancel the migration before the Install rewrites the
+way. A report for a way that the table shows empty, or for a line whose parity eviction has already
 started, is dropped. The bank fences the line as for a victim. It
 cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every
 answer. It then writes the line back

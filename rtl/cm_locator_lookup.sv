@@ -74,6 +74,7 @@ module cm_locator_lookup
     output cm_way_t      decide_way_o,
     output logic         access_cancel_o,
     output cm_mig_slot_t access_cancel_slot_o,
+    output logic         parity_busy_o,
 
     // miss registers
     input  logic       mshr_free_any_i,
@@ -385,7 +386,8 @@ module cm_locator_lookup
         s1_result = RESULT_REFUSE;
       end
     end else if (s1_migrating) begin
-      s1_result = (s1_op_q.kind == LOC_OP_PARITY) ? RESULT_DROP : RESULT_WAIT;
+      // a parity report cancels the migration and is held until the line is back in place
+      s1_result = RESULT_WAIT;
     end else if (s1_op_q.kind == LOC_OP_PARITY) begin
       // A report for a line that is being filled waits for the end of that transient state,
       // then evicts the way. A line already under parity eviction needs nothing more.
@@ -484,6 +486,7 @@ module cm_locator_lookup
   assign decide_way_o = s2_op_q.way;
   assign access_cancel_o = s2_valid_q && s2_done && s2_migrating_q;
   assign access_cancel_slot_o = s2_migrating_slot_q;
+  assign parity_busy_o = parity_busy;
 
   // A new request for a line with queued operations always goes behind them.
   assign conflict_line_o = s2_op_q.addr;

@@ -57,6 +57,7 @@ module cm_locator_migration
     output cm_mig_mask_t end_event_o,
     input  logic         access_cancel_i,
     input  cm_mig_slot_t access_cancel_slot_i,
+    input  logic         parity_busy_i,
 
     // other transient lines
     input  logic      [   NUM_MSHRS-1:0] mshr_valid_i,
@@ -176,7 +177,9 @@ module cm_locator_migration
   step_t        step;
   logic         last_step;
   logic         to_source;
+  cm_mig_mask_t done_ready;
   cm_mig_mask_t done_event;
+  logic         done_any;
   cm_mig_slot_t done_slot;
   logic         done_valid_q;
   cm_mig_slot_t done_slot_q;
@@ -317,9 +320,11 @@ module cm_locator_migration
           !choice_pending(destination_q[index], moving_q[index], cm_mig_slot_t'(index)) &&
           cmd_available_i[target_index_t'(bank_target(source_q[index], moving_q[index]))] &&
           cmd_available_i[target_index_t'(bank_target(destination_q[index], moving_q[index]))];
+      // A parity report in the lookup may still cancel the slot, so no commit starts under it.
       end_ready[index] = phase_q[index] == PHASE_LOCKING && locked_q[index] &&
           reported_q[index] && !table_busy_i &&
           (source_locked_q[index] || destination_locked_q[index]) &&
+          !(parity_busy_i && !cancelled_q[index] && source_locked_q[index]) &&
           cmd_available_i[target_index_t'(bank_target(source_q[index], moving_q[index]))] &&
           cmd_available_i[target_index_t'(bank_target(destination_q[index], moving_q[index]))];
       quiet_end[index] = (phase_q[index] == PHASE_TAKEN && cancelled_q[index]) ||
@@ -456,17 +461,23 @@ module cm_locator_migration
   assign commit_victim_valid_o = victim_valid_q[pick_slot];
   assign commit_victim_tag_o = TAG_W'(addr_tag(victim_q[pick_slot], NUM_BANKSETS, BANK_KB));
 
-  // a slot ends when every Install, Release or Unlock is answered
+  // A slot ends when every Install, Release or Unlock is answered. The done port names one slot
+  // a cycle, so slots that are ready together end one after the other, lowest first.
   always_comb begin
     done_slot = '0;
-    for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
-      done_event[index] = (phase_q[index] == PHASE_ENDING &&
-                           !(sequence_q && sequence_slot_q == cm_mig_slot_t'(index)) &&
-                           !source_wait_q[index] && !destination_wait_q[index]) || quiet_end[index];
-      if (done_event[index]) begin
-        done_slot = cm_mig_slot_t'(index);
+    done_any  = 1'b0;
+    for (int unsigned index = MIGRATION_SLOTS; index > 0; index--) begin
+      done_ready[index-1] = (phase_q[index-1] == PHASE_ENDING &&
+                             !(sequence_q && sequence_slot_q == cm_mig_slot_t'(index - 1)) &&
+                             !source_wait_q[index-1] && !destination_wait_q[index-1]) ||
+          quiet_end[index-1];
+      if (done_ready[index-1]) begin
+        done_any  = 1'b1;
+        done_slot = cm_mig_slot_t'(index - 1);
       end
     end
+    done_event = '0;
+    done_event[done_slot] = done_any;
   end
 
   // slot state
@@ -527,7 +538,7 @@ module cm_locator_migration
       if (done_event[index]) begin
         phase_d[index] = PHASE_IDLE;
       end
-      if (quiet_end[index]) begin
+      if (quiet_end[index] && done_event[index]) begin
         moving_active_d[index] = 1'b0;
         victim_active_d[index] = 1'b0;
         end_event_o[index] = 1'b1;
@@ -587,7 +598,7 @@ module cm_locator_migration
       committed_q <= committed_d;
       source_wait_q <= source_wait_d;
       destination_wait_q <= destination_wait_d;
-      done_valid_q <= |done_event;
+      done_valid_q <= done_any;
       done_slot_q <= done_slot;
       done_committed_q <= committed_q[done_slot];
     end
@@ -651,6 +662,7 @@ module cm_locator_migration
   `CM_COVER(migration_unlock, sequence_start && pick_kind == SEQUENCE_UNLOCK)
   `CM_COVER(migration_access_cancel, access_cancel_i)
   `CM_COVER(migration_quiet_end, quiet_end != '0)
+  `CM_COVER(migration_done_waits, done_ready != done_event)
 
   for (genvar index = 0; index < MIGRATION_SLOTS; index++) begin : g_slot_checks
     `CM_ASSERT(

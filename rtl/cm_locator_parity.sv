@@ -3,6 +3,7 @@
 module cm_locator_parity
   import cm_pkg::*;
   import cm_locator_pkg::*;
+  import cm_migration_pkg::*;
 #(
     parameter  int unsigned NUM_CORES    = 8,
     parameter  int unsigned NUM_BANKSETS = 4,
@@ -33,6 +34,8 @@ module cm_locator_parity
     input  logic         [NUM_MSHRS-1:0] mshr_victim_active_i,
     input  logic         [NUM_MSHRS-1:0] mshr_free_event_i,
     input  logic         [NUM_MSHRS-1:0] victim_end_event_i,
+    input  cm_mig_mask_t                 migration_active_i,
+    input  cm_mig_mask_t                 migration_end_event_i,
 
     // eviction slots
     output logic                            slot_free_o,
@@ -119,6 +122,10 @@ module cm_locator_parity
         WAIT_MSHR_VICTIM: begin
           wait_over[hold] = !mshr_victim_active_i[mshr_index_t'(held_wait_q[hold].index)] ||
                             victim_end_event_i[mshr_index_t'(held_wait_q[hold].index)];
+        end
+        WAIT_MIGRATION: begin
+          wait_over[hold] = !migration_active_i[cm_mig_slot_t'(held_wait_q[hold].index)] ||
+                            migration_end_event_i[cm_mig_slot_t'(held_wait_q[hold].index)];
         end
         default: begin
           wait_over[hold] = 1'b1;
@@ -210,7 +217,7 @@ module cm_locator_parity
   `CM_COVER(parity_report_dropped, report_i && !report_ready)
   `CM_ASSERT_NEVER(parity_hold_without_room, hold_i && !hold_free_o)
   `CM_ASSERT(parity_hold_waits_for_miss,
-             hold_i |-> hold_wait_i.kind inside {WAIT_MSHR_LINE, WAIT_MSHR_VICTIM})
+             hold_i |-> hold_wait_i.kind inside {WAIT_MSHR_LINE, WAIT_MSHR_VICTIM, WAIT_MIGRATION})
   `CM_COVER(parity_held_report_evicts, op_take_i && held_ready)
 
 endmodule
