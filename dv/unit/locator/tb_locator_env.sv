@@ -50,6 +50,7 @@ module tb_locator_env
   logic                             mig_locked_valid;
   cm_mig_slot_t                     mig_locked_slot;
   logic                             mig_locked_source;
+  logic                             mig_locked_victim;
   cm_mig_mask_t                     mig_cancel;
   logic                             mig_done_valid;
   cm_mig_slot_t                     mig_done_slot;
@@ -93,7 +94,7 @@ module tb_locator_env
       .mig_locked_valid_i  (mig_locked_valid),
       .mig_locked_slot_i   (mig_locked_slot),
       .mig_locked_source_i (mig_locked_source),
-      .mig_locked_victim_i (1'b1),
+      .mig_locked_victim_i (mig_locked_victim),
       .mig_cancel_o        (mig_cancel),
       .mig_done_valid_o    (mig_done_valid),
       .mig_done_slot_o     (mig_done_slot),
@@ -669,6 +670,8 @@ module tb_locator_env
     mig_start.source = cm_bank_t'(source);
     mig_start.way = cm_way_t'(way);
     mig_start.destination = cm_bank_t'(destination);
+    // ready follows valid through the lookup's input select, so it is read a step later
+    #1;
     while (!mig_start_ready) begin
       @(negedge clk_i);
       #1;
@@ -724,11 +727,13 @@ module tb_locator_env
     void'(env.push_response(cfg.target_of(bank, line), hdr, 1));
   endtask
 
-  task automatic report_locked(input int slot, input bit source_locked);
+  task automatic report_locked(input int slot, input bit source_locked,
+                               input bit victim_locked = 1'b1);
     @(negedge clk_i);
     mig_locked_valid = 1'b1;
     mig_locked_slot = cm_mig_slot_t'(slot);
     mig_locked_source = source_locked;
+    mig_locked_victim = victim_locked;
     @(negedge clk_i);
     mig_locked_valid = 1'b0;
   endtask
@@ -802,7 +807,9 @@ module tb_locator_env
     MIGRATE_MOVE,
     MIGRATE_SWAP,
     MIGRATE_CANCEL,
-    MIGRATE_NACK
+    MIGRATE_NACK,
+    MIGRATE_VICTIM_NACK,
+    MIGRATE_PARITY
   } migrate_case_e;
 
   task automatic migrate(input migrate_case_e kind, input int slot);
@@ -812,6 +819,9 @@ module tb_locator_env
     bit         taken;
     bit         victim_valid;
     bit         commit;
+    bit         victim_nack;
+    int         evictions;
+    int         waited;
     int         source;
     int         source_way;
     int         destination;
@@ -823,6 +833,7 @@ module tb_locator_env
     place_of(moving, source, source_way);
     destination = (source + 1) % int'(cfg.banks);
     victim_valid = kind == MIGRATE_SWAP;
+    victim_nack = kind == MIGRATE_VICTIM_NACK;
     if (victim_valid) begin
       // a line whose static bank is the destination, in the same set
       int tries;
@@ -857,12 +868,30 @@ module tb_locator_env
       end
     end
 
-    bank_answer(OP_VICTIM, destination, victim, destination_way, slot, victim_valid);
+    // a tag parity report of the moving line cancels the migration, and the eviction follows it
+    evictions = env.scoreboard.parity_evictions;
+    if (kind == MIGRATE_PARITY) begin
+      env.corrupt(moving, 1'b1);
+      waited = 0;
+      while (mig_cancelled[slot] == 1'b0) begin
+        @(negedge clk_i);
+        waited++;
+        if (waited > 300) fail("parity report of a migrating line did not cancel the migration");
+      end
+    end
+
+    // Z answers a LockVictim that finds no way with a Nack, so no victim report comes
+    if (!victim_nack) begin
+      bank_answer(OP_VICTIM, destination, victim, destination_way, slot, victim_valid);
+    end
     fill_buffer(slot, LINE_MOVING, moving, source_way, 1'b1);
     fill_buffer(slot, LINE_VICTIM, victim, destination_way, victim_valid);
     wait_cycles(10);
     if (env.mig_seen.size() != 2) fail("migration command before both lock answers");
-    report_locked(slot, kind != MIGRATE_NACK);
+    if (kind == MIGRATE_PARITY && env.scoreboard.parity_evictions != evictions) begin
+      fail("parity eviction of a locked line");
+    end
+    report_locked(slot, kind != MIGRATE_NACK, !victim_nack);
 
     commit = kind == MIGRATE_MOVE || kind == MIGRATE_SWAP;
     if (commit) begin
@@ -881,6 +910,10 @@ module tb_locator_env
       if (victim_valid) move_in_model(victim, source, set, source_way);
       bank_answer(OP_CMD_DONE, destination, moving, destination_way, slot, 1'b0);
       bank_answer(OP_CMD_DONE, source, victim_valid ? victim : moving, source_way, slot, 1'b0);
+    end else if (victim_nack) begin
+      wait_commands(3);
+      expect_command(2, OP_UNLOCK, source, moving, source_way, slot);
+      bank_answer(OP_CMD_DONE, source, moving, source_way, slot, 1'b0);
     end else begin
       wait_commands(kind == MIGRATE_NACK ? 3 : 4);
       expect_command(2, OP_UNLOCK, destination, victim, destination_way, slot);
@@ -892,8 +925,15 @@ module tb_locator_env
     end
     wait_done(slot, commit);
     wait_cycles(10);
-    if (env.mig_seen.size() != (commit ? (victim_valid ? 6 : 5) : (kind == MIGRATE_NACK ? 3 : 4)))
+    if (env.mig_seen.size() != (commit ? (victim_valid ? 6 : 5) :
+                                (kind == MIGRATE_NACK || victim_nack) ? 3 : 4))
       fail("extra migration command");
+    if (kind == MIGRATE_PARITY) begin
+      wait_quiet(3000);
+      if (env.scoreboard.parity_evictions != evictions + 1) begin
+        fail("parity report of a cancelled migration did not evict the line");
+      end
+    end
 
     if (kind == MIGRATE_CANCEL) begin
       wait_quiet(3000);
@@ -904,6 +944,68 @@ module tb_locator_env
       expect_forward(moving, destination, destination_way);
       if (victim_valid) expect_forward(victim, source, source_way);
     end
+    wait_quiet(3000);
+  endtask
+
+  // One slot ends after its commit while another ends on two Nacks. The done port names one slot
+  // a cycle, so both must be answered whatever the offset between the two ends.
+  task automatic end_together(input int offset);
+    cm_laddr_t first;
+    cm_laddr_t second;
+    bit        taken;
+    int        first_source;
+    int        first_way;
+    int        first_destination;
+    int        first_destination_way;
+    int        second_source;
+    int        second_way;
+    int        set;
+    int        dones;
+    bit        seen         [2];
+    set = env.random(0, int'(cfg.sets) - 1);
+    first = resident_line(set);
+    second = resident_line((set + 1) % int'(cfg.sets));
+    wait_quiet(3000);
+    place_of(first, first_source, first_way);
+    place_of(second, second_source, second_way);
+    first_destination = (first_source + 1) % int'(cfg.banks);
+    first_destination_way = empty_way(first_destination, set);
+    env.mig_seen.delete();
+    mig_installs.delete();
+    start_migration(0, first, first_source, first_way, first_destination, taken);
+    if (!taken) fail("start of the first line refused");
+    start_migration(1, second, second_source, second_way, (second_source + 1) % int'(cfg.banks),
+                    taken);
+    if (!taken) fail("start of the second line refused");
+    wait_commands(4);
+    bank_answer(OP_VICTIM, first_destination, first, first_destination_way, 0, 1'b0);
+    fill_buffer(0, LINE_MOVING, first, first_way, 1'b1);
+    fill_buffer(0, LINE_VICTIM, first, first_destination_way, 1'b0);
+    report_locked(0, 1'b1, 1'b1);
+    wait_commands(7);
+    bank_answer(OP_CMD_DONE, first_destination, first, first_destination_way, 0, 1'b0);
+    fork
+      bank_answer(OP_CMD_DONE, first_source, first, first_way, 0, 1'b0);
+      begin
+        repeat (offset) @(negedge clk_i);
+        report_locked(1, 1'b0, 1'b0);
+      end
+    join
+    dones = 0;
+    seen = '{default: 1'b0};
+    wait_cycles(20);
+    while (mig_dones.size() != 0) begin
+      int done;
+      done = mig_dones.pop_front();
+      if (done[1:0] > 1 || seen[done[1:0]] || done[2] != (done[1:0] == 0)) begin
+        fail($sformatf("done %b when slots 0 and 1 end together", done));
+      end
+      seen[done[1:0]] = 1'b1;
+      dones++;
+    end
+    if (dones != 2) fail($sformatf("%0d of two slots done at offset %0d", dones, offset));
+    env.way_at(env.way_index(first_source, set, first_way)).state = WAY_INVALID;
+    move_in_model(first, first_destination, set, first_destination_way);
     wait_quiet(3000);
   endtask
 
@@ -926,7 +1028,12 @@ module tb_locator_env
     migrate(MIGRATE_CANCEL, 2);
     migrate(MIGRATE_NACK, 3);
     migrate(MIGRATE_SWAP, 0);
-    $display("[%s] migrations: move, swap, cancelled by a request, Nack and two refusals", NAME);
+    migrate(MIGRATE_VICTIM_NACK, 1);
+    migrate(MIGRATE_PARITY, 2);
+    for (int offset = 0; offset < 6; offset++) end_together(offset);
+    $display(
+        "[%s] migrations: move, swap, cancelled by a request, Nack from each bank, parity report, two refusals and slots ending together",
+        NAME);
   endtask
 
   task automatic random_phase(input int cycles);
@@ -971,6 +1078,7 @@ module tb_locator_env
     mig_locked_valid = 1'b0;
     mig_locked_slot = '0;
     mig_locked_source = 1'b0;
+    mig_locked_victim = 1'b0;
     mig_cancelled = '0;
     rx_valid = 1'b0;
     rx_flit = '0;
