@@ -326,6 +326,21 @@ module tb_migration;
   endfunction
 
   // the buffer must hand back exactly what the banks sent
+  // candidates that the locator will refuse, sent gap cycles apart
+  task automatic send_refused(input int unsigned first, input int unsigned count,
+                              input int unsigned gap);
+    for (int unsigned index = first; index < first + count; index++) begin
+      send_candidate(index, PLAN_REFUSE);
+      clocks(gap);
+    end
+  endtask
+
+  // a limiter run whose starts are taken at once
+  task automatic limit_run(input int unsigned tokens, input int unsigned period);
+    apply_reset(1'b1, tokens, period);
+    start_ready = 1'b1;
+  endtask
+
   task automatic check_buffer(input cm_mig_slot_t slot, input cm_mig_line_e which,
                               input line_t expected);
     read_port.get(1);
@@ -582,15 +597,11 @@ module tb_migration;
     end
 
     // bucket of two without refill: two starts, then drops
-    apply_reset(1'b1, 2, 65535);
-    start_ready = 1'b1;
+    limit_run(2, 65535);
     fork
       serve_all(2);
     join_none
-    for (int index = 0; index < 4; index++) begin
-      send_candidate(index, PLAN_REFUSE);
-      clocks(4);
-    end
+    send_refused(0, 4, 4);
     clocks(20);
     if (starts != 2 || drops != 2 || model_accepted != 2) begin
       fail($sformatf("no token: %0d starts, %0d drops, model %0d", starts, drops, model_accepted));
@@ -598,21 +609,36 @@ module tb_migration;
     disable fork;
 
     // rate limiting: one token every 40 cycles
-    apply_reset(1'b1, 1, 40);
-    start_ready = 1'b1;
+    limit_run(1, 40);
     fork
       serve_all(1000);
     join_none
-    for (int index = 0; index < 100; index++) begin
-      send_candidate(index, PLAN_REFUSE);
-      clocks(3);
-    end
+    send_refused(0, 100, 3);
     clocks(20);
     if (starts + 1 < model_accepted || starts > model_accepted + 1 || starts + drops != 100) begin
       fail($sformatf(
            "rate: %0d starts, %0d drops, model %0d accepted", starts, drops, model_accepted));
     end
     $display("rate limiter: %0d of 100 candidates started, model %0d", starts, model_accepted);
+    disable fork;
+
+    // a period adds one token to an empty bucket of four, never more
+    limit_run(4, 40);
+    fork
+      serve_all(1000);
+    join_none
+    send_refused(0, 5, 1);
+    clocks(45);
+    send_refused(5, 3, 1);
+    clocks(20);
+    if (starts != 5 || drops != 3 || model_accepted != 5) begin
+      fail($sformatf(
+           "refill: %0d starts, %0d drops, model %0d, expected 5, 3 and 5",
+           starts,
+           drops,
+           model_accepted
+           ));
+    end
     disable fork;
 
     // queue full: the locator takes no start
