@@ -84,7 +84,11 @@ checks that a start of an absent line or of a line named at the wrong way is ref
 and LockVictim carry the slot, line, bank and way, that nothing else is sent before both lock
 answers, that a commit sends the Installs with the buffered fields and data and a Release for a
 move, and that later requests are forwarded to the new ways. A request for a migrating line must
-cancel the migration, wait, and be forwarded to the line's own way after the Unlocks.
+cancel the migration, wait, and be forwarded to the line's own way after the Unlocks. A Nack from
+X must be followed by an Unlock of Z alone, and a Nack from Z by an Unlock of X alone. A tag parity
+report of the moving line must cancel the migration, and the line's parity eviction must follow the
+Unlocks. Two slots that end in the same cycle, one after its commit and one on two Nacks, must both
+be answered on the done port, at six offsets between the two ends.
 
 The top-level migration tests take their expected locations from the migration policy. After a
 private line has been served from another core's yard as often as the yard threshold, it must be
@@ -92,7 +96,10 @@ served from its user's yard, and for a swap exactly one line of the user's full 
 found in the yard that the line left. A line read by two cores must be served from the hub. The
 cancellation test sends requests from two other cores at increasing delays after the access that
 raises the candidate and requires at least one cancelled migration, counted in the testbench from
-the locator's cancel output.
+the locator's cancel output. In the other migration tests, and in the protocol model tests that
+start from a line in its user's yard, the read that raises the candidate keeps the line in its L1
+until the migration has committed, because an Evict that reaches the locator before the commit
+cancels the migration.
 
 The bank controller's testbench plays the locator and the migration engine for the migration
 commands. Its directed cases move a line into an empty hub way, swap a line into a full hub set

@@ -59,14 +59,19 @@ virtual class tb_test_migration_base extends tb_test;
     env.wait_idle();
   endtask
 
-  // a line in the yard bank of core source, brought in by core user and touched until the
-  // counter reaches the threshold
-  task make_candidate(int unsigned user, tb_addr_t addr);
+  // A line brought in by core user and read until the counter reaches the threshold. The read
+  // that raises the candidate keeps the line in the L1 until the migration has committed,
+  // because an Evict that reaches the locator before the commit cancels the migration.
+  task make_candidate(int unsigned user, tb_addr_t addr, int unsigned commits_before, string text);
     cm_served_e served;
+    tb_op op;
     touch(user, addr, served);
-    for (int unsigned access = 0; access < THRESHOLD; access ++) begin
+    for (int unsigned access = 1; access < THRESHOLD; access ++) begin
       touch(user, addr, served);
     end
+    do_load(user, addr, op);
+    wait_commit(commits_before, text);
+    do_evict(user, addr, op);
   endtask
 endclass
 
@@ -96,8 +101,7 @@ class tb_test_migration_swap extends tb_test_migration_base;
 
     commits_before = env.ctrl.migration_commits;
     moves = env.ctrl.migration_moves;
-    make_candidate(1, addr);
-    wait_commit(commits_before, "swap");
+    make_candidate(1, addr, commits_before, "swap");
     expect_true(env.ctrl.migration_moves == moves, "swap: the migration found an empty way");
     expect_served(1, addr, SERVED_YARD, "swap");
 
@@ -132,11 +136,15 @@ class tb_test_migration_hub extends tb_test_migration_base;
     addr = geometry.find_line(0, 11, 0, 9000);
     do_load(0, addr, op);
     commits_before = env.ctrl.migration_commits;
-    for (int unsigned access = 0; access < THRESHOLD; access ++) begin
+    for (int unsigned access = 1; access < THRESHOLD; access ++) begin
       touch(1, addr, served);
       expect_true(served == SERVED_FAR, "hub: access ahead of the migration not served far");
     end
+    do_load(1, addr, op);
+    expect_true(op.last_request().served == SERVED_FAR,
+                "hub: access that raises the candidate not served far");
     wait_commit(commits_before, "hub");
+    do_evict(1, addr, op);
     expect_served(2, addr, SERVED_HUB, "hub");
     do_evict(0, addr, op);
     $display("migration_hub: shared line served from the hub after %0d commit(s)",
@@ -158,8 +166,7 @@ class tb_test_migration_move extends tb_test_migration_base;
     addr = geometry.find_line(0, 13, 0, 11000);
     commits_before = env.ctrl.migration_commits;
     moves = env.ctrl.migration_moves;
-    make_candidate(2, addr);
-    wait_commit(commits_before, "move");
+    make_candidate(2, addr, commits_before, "move");
     expect_true(env.ctrl.migration_moves == moves + 1, "move: the migration was not a move");
     expect_served(2, addr, SERVED_YARD, "move");
     expect_served(0, addr, SERVED_FAR, "move");
@@ -183,14 +190,14 @@ class tb_test_migration_cancel extends tb_test_migration_base;
     for (int unsigned trial = 0; trial < TRIALS; trial++) begin
       tb_addr_t   addr;
       tb_op       ops    [$];
-      tb_op       op;
       cm_served_e served;
       addr = geometry.find_line(0, 20 + trial, 0, 13000 + trial * 97);
       touch(1, addr, served);
       touch(1, addr, served);
-      // the access that raises the candidate, then demand requests a few cycles later
-      op = agent(1).load(addr);
-      env.wait_op(op);
+      // The access that raises the candidate, then demand requests a few cycles after it is
+      // sent. A migration can commit before a request sent after the access has completed
+      // reaches the locator, so the delays count from the access's issue.
+      ops.push_back(agent(1).load(addr));
       env.wait_cycles(trial * 4);
       ops.push_back(agent(2).load(addr));
       ops.push_back(agent(3).store(addr));

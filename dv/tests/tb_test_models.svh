@@ -31,9 +31,42 @@ class tb_test_model_fill_id extends tb_test;
   endtask
 endclass
 
+// Model tests that start from a line in its user's yard. Each read keeps the line in the L1 until
+// a migration that it may have started has committed, because an Evict that reaches the locator
+// before the commit cancels the migration.
+virtual class tb_test_model_yard_base extends tb_test;
+  localparam int unsigned SETTLE_CYCLES = 400;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task place_in_yard(tb_addr_t addr, int unsigned core, int unsigned tries = 8);
+    tb_op op;
+    for (int attempt = 0; attempt < tries; attempt++) begin
+      int unsigned commits;
+      int unsigned waited;
+      commits = env.ctrl.migration_commits;
+      do_load(core, addr, op);
+      if (op.last_request().served == SERVED_YARD) begin
+        do_evict(core, addr, op);
+        return;
+      end
+      waited = 0;
+      while (env.ctrl.migration_commits == commits && waited < SETTLE_CYCLES) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      do_evict(core, addr, op);
+    end
+    tb_fail($sformatf("line %h is not served from the yard of core %0d after %0d private reads",
+                      addr, core, tries));
+  endtask
+endclass
+
 // victim_fence: a delayed hub probe of core 0 while its line leaves the yard of core 0 and is
 // refilled into the hub
-class tb_test_model_victim_fence extends tb_test;
+class tb_test_model_victim_fence extends tb_test_model_yard_base;
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -49,7 +82,7 @@ class tb_test_model_victim_fence extends tb_test;
       set = round % cfg.num_banksets;
       set_index = (round * 5 + 9) % cfg.bank_kb;
       target = geometry.find_line(set, set_index, cfg.num_cores, 900 + round * 200);
-      move_to_yard(target, 0);
+      place_in_yard(target, 0);
 
       // lines of the yard of core 0 push the target out while core 0 asks for it
       set_lines(others, set, set_index, 0, 5000 + round * 200, WAYS);
@@ -68,7 +101,7 @@ class tb_test_model_victim_fence extends tb_test;
 endclass
 
 // parity_fence: as victim_fence, with the line leaving the yard by a parity eviction
-class tb_test_model_parity_fence extends tb_test;
+class tb_test_model_parity_fence extends tb_test_model_yard_base;
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -86,7 +119,7 @@ class tb_test_model_parity_fence extends tb_test;
       env.ref_model.allow_poison(target);
       env.ref_model.allow_poison_bank(set, 0);
       arm_injection(2, round % 8, 0, set);
-      move_to_yard(target, 0);
+      place_in_yard(target, 0);
       racer = agent(1).load(target);
       env.wait_cycles(round * 3);
       probe = agent(0).load(target);
@@ -236,7 +269,7 @@ endclass
 
 // migration_fence: the yard probe of core 0 waits while its line moves from the hub into the yard
 // of core 0
-class tb_test_model_migration_fence extends tb_test;
+class tb_test_model_migration_fence extends tb_test_model_yard_base;
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -249,7 +282,7 @@ class tb_test_model_migration_fence extends tb_test;
       set = round % cfg.num_banksets;
       target = geometry.find_line(set, (round * 9 + 6) % cfg.bank_kb, cfg.num_cores,
                                   2500 + round * 100);
-      move_to_yard(target, 0);
+      place_in_yard(target, 0);
       for (int access = 0; access < 6; access++) begin
         ops.push_back(agent(0).load(target));
         ops.push_back(agent(0).evict(target, TB_PREFER_EVICT));
@@ -266,7 +299,7 @@ class tb_test_model_migration_fence extends tb_test;
 endclass
 
 // release: sixteen lines move out of one hub set into empty yard ways, then fills target that set
-class tb_test_model_release extends tb_test;
+class tb_test_model_release extends tb_test_model_yard_base;
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -281,7 +314,7 @@ class tb_test_model_release extends tb_test;
     tb_op ops[$];
     set_lines(lines, 0, 21 % cfg.bank_kb, cfg.num_cores, 3000, WAYS);
     foreach (lines[index]) make_resident(lines[index], 1);
-    foreach (lines[index]) move_to_yard(lines[index], 0);
+    foreach (lines[index]) place_in_yard(lines[index], 0);
     set_lines(newcomers, 0, 21 % cfg.bank_kb, cfg.num_cores, 9000, WAYS);
     foreach (newcomers[index]) ops.push_back(agent(2).load(newcomers[index]));
     wait_ops(ops);
@@ -291,7 +324,7 @@ class tb_test_model_release extends tb_test;
 endclass
 
 // park: a fill to a yard set whose ways are being locked by migrations into that yard
-class tb_test_model_park extends tb_test;
+class tb_test_model_park extends tb_test_model_yard_base;
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -308,7 +341,7 @@ class tb_test_model_park extends tb_test;
     foreach (residents[index]) make_resident(residents[index], 1);
     set_lines(movers, 1 % cfg.num_banksets, 12, cfg.num_cores, 9500, 4);
     foreach (movers[index]) make_resident(movers[index], 1);
-    move_to_yard(movers[0], 0);
+    place_in_yard(movers[0], 0);
     foreach (movers[index]) begin
       for (int access = 0; access < 4; access++) begin
         ops.push_back(agent(0).load(movers[index]));
