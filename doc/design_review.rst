@@ -59,8 +59,8 @@ Architecture
        and the next Allocate to it waits forever.
      - major
      - A move with no victim sends Release, which invalidates and unlocks the source slot.
-     - bank side only: bank unit test (move into an empty hub way, then Release); the top-level
-       case is not run yet, and top-level test ``model_release``
+     - bank unit test (move into an empty hub way, then Release), top-level tests
+       ``migration_move_small`` and ``model_release``
    * - R6
      - With three banksets, bits [7:6] take four values, so two addresses share one bankset, set
        and tag.
@@ -165,8 +165,7 @@ Unit protocol
      - Every departure of a valid line fences the adapters that near-probe its bank (the yard
        bank's core, or every core for the hub), and the adapter retires a request only after both
        near answers.
-     - top-level tests ``probe_race`` and ``model_victim_fence`` (the second fails until
-       migration is built)
+     - top-level tests ``probe_race`` and ``model_victim_fence``
    * - P4
      - The Invalidate of a parity eviction waits at the adapter behind the read that found the
        error, while that read waits at the locator behind the eviction.
@@ -227,13 +226,13 @@ part of the specification, and each counterexample is replayed by a top-level te
        yard, and answers a request a second time.
      - critical
      - A parity eviction fences the adapters like any departure.
-     - top-level test ``model_parity_fence``, which fails until migration is built
+     - top-level test ``model_parity_fence``
    * - M5
      - An Allocate waits at the head of the command queue for a way that the Release behind it
        would free.
      - critical
      - A victim choice that finds every way locked is set aside, and later commands go on.
-     - top-level test ``model_park``, which fails until migration is built
+     - top-level test ``model_park``
    * - M6
      - The bank's tag stage reads a stale directory state written by the request ahead of it.
      - critical
@@ -309,6 +308,48 @@ Maintenance operations
      - A flush is one request per locator. Each locator walks its own copy of the tags and keeps up
        to eight commands in flight.
      - top-level test ``maint_flush`` (flush time)
+
+Migration
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 37 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MG1
+     - A core reads a line that another core holds and then evicts it. The bank serves the Evict
+       as an access, so the line is marked shared and raises a candidate for the hub after one
+       read, and a private line can move toward a core that has just dropped it.
+     - major
+     - Only ReadShared, ReadUnique and Upgrade count for the migration counter and the sticky
+       shared bit.
+     - top-level tests ``migration_hub_small`` and ``migration_cancel_small``, bank unit test
+       (policy model)
+   * - MG2
+     - Two slots end in the same cycle, for example one on its last Install answer and one on two
+       Nacks. The done port names only one, so the engine never frees the other slot.
+     - major
+     - Slots that are ready together end one a cycle, lowest first, and stay migrating until then.
+     - locator unit test (two slots ending together at six offsets)
+   * - MG3
+     - Two migrations whose lines sit in each other's destination set each hold the way that the
+       other's LockVictim waits for.
+     - critical
+     - A LockVictim that finds no way it may choose is answered with OP_NACK, and the migration is
+       cancelled (model rule ``FIX_VICTIM_NACK``).
+     - locator and migration engine unit tests (Nack from Z); no test makes a bank run out of
+       ways, which needs tag parity errors on at least four ways of one set
+   * - MG4
+     - A tag parity report names a line that is migrating, and the locator drops it.
+     - minor
+     - The report cancels the migration and is held until the line has left the migrating state,
+       and no commit starts while a report is in the lookup.
+     - locator unit test (parity report during a migration)
 
 Two further suspects remain open. A migration can swap a line from a way that a flush has not yet
 reached into one it has passed in the same set, so that line is not flushed. Fill storage is
