@@ -56,7 +56,7 @@ $(foreach key,$(sort $(foreach entry,$(PLAN),$(call plan_key,$(entry)))),\
 $(foreach entry,$(PLAN),$(foreach seed,$(call plan_seeds,$(entry)),\
   $(eval $(call run_rule,$(call plan_name,$(entry)),$(call plan_key,$(entry)),$(seed)))))
 
-.PHONY: all lint test elab regress model format format-check mutants clean synth pnr
+.PHONY: all lint test elab regress model format format-check mutants clean synth pnr regs lint-regs
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
 all: lint test elab
@@ -66,7 +66,24 @@ check-top:
 	@grep -qsw "module $(TOP)" $$(grep -v '^[+-]' $(RTL_F)) || \
 	  { echo "error: top module $(TOP) is not in any file of $(RTL_F)"; exit 1; }
 
-lint: $(addprefix lint-,$(CONFIGS))
+lint: $(addprefix lint-,$(CONFIGS)) lint-regs
+
+# The register header is printed from the register package by sw/cm_l2_regs_gen.sv, and lint
+# fails when the committed header differs from what the package gives.
+REGS_HEADER := sw/include/cm_l2_regs.h
+REGS_GEN := $(BUILD)/regs/Vcm_l2_regs_gen
+
+$(REGS_GEN): rtl/cm_pkg.sv rtl/cm_reg_pkg.sv sw/cm_l2_regs_gen.sv
+	mkdir -p $(BUILD)/regs
+	verilator --binary -Wno-fatal $^ --top-module cm_l2_regs_gen -Mdir $(BUILD)/regs \
+	  >$(BUILD)/regs/build.log 2>&1 || { cat $(BUILD)/regs/build.log; exit 1; }
+
+regs: $(REGS_GEN)
+	$(REGS_GEN) +out=$(REGS_HEADER) >/dev/null
+
+lint-regs: $(REGS_GEN)
+	$(REGS_GEN) +out=$(BUILD)/regs/cm_l2_regs.h >/dev/null
+	diff -u $(REGS_HEADER) $(BUILD)/regs/cm_l2_regs.h
 
 $(addprefix lint-,$(CONFIGS)): lint-%: check-top
 	verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP) \

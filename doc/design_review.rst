@@ -310,6 +310,30 @@ Maintenance operations
        to eight commands in flight.
      - top-level test ``maint_flush`` (flush time)
 
-Two further suspects remain open. A migration can swap a line from a way that a flush has not yet
-reached into one it has passed in the same set, so that line is not flushed. Fill storage is
-stressed when many Allocates target one bank, which the fill-buffer credits now bound.
+   * - MA6
+     - A migration starts while a full flush walks the set of its line. It swaps the line from a
+       way that the walk has not reached into one that the walk has passed, and the line is
+       never flushed.
+     - major
+     - While the walk is in progress the locator refuses every migration start, and the walk
+       begins only once no migration is between its start and its commit or cancellation.
+     - assertion ``lookup_no_refused_start``, top-level tests ``maint_flush`` and ``maint_reset``
+       (random traffic with migration enabled)
+   * - MA7
+     - A migration's LockVictim is pending in a bank and set, and an OP_MAINT_WAY for a line of
+       that set is sent. The LockVictim chooses the line's way, and the maintenance command finds
+       the way locked by the migration.
+     - major
+     - The locator holds an OP_MAINT_WAY in the line's conflict queue while any migration whose
+       line has the same set index is between its start and its commit or cancellation.
+     - protocol model run ``maint_wait`` (victim choice of an Allocate), cover point
+       ``lookup_maint_behind_migration``, no directed top-level test
+   * - MA8
+     - MIGRATION.ENABLE is cleared while the engine still holds queued candidates. They are
+       started after the write, so migrations go on with the enable clear.
+     - minor
+     - The locators refuse every start while the enable is clear.
+     - top-level test ``migration_config``
+
+Fill storage is stressed when many Allocates target one bank, which the fill-buffer credits now
+bound. This suspect remains open.

@@ -659,8 +659,8 @@ start, commit and cancellation on direct ports.
    it when a slot is free (see the Architecture chapter, section Migration policy, for when it is
    dropped), takes the slot and two line buffers, and asks the locator to start.
 #. The locator looks A up in order with other requests. It refuses the start when A is not
-   resident in the named bank and way, is transient or has queued requests, and the engine then
-   frees the slot.
+   resident in the named bank and way, is transient or has queued requests, when MIGRATION.ENABLE
+   is 0 and while a full flush is in progress, and the engine then frees the slot.
    Otherwise it marks A migrating and sends OP_LOCK (A, way) to X and OP_LOCK_VICTIM to Z. A
    LockVictim is a victim choice in Z's set.
 #. X waits until A has no open transaction. If the named way holds A valid and unlocked, X locks
@@ -829,6 +829,8 @@ with every other access to the line.
    * - resident, not transient, no victim choice pending in its bank and set
      - OP_MAINT_WAY to the bank and way that hold the line, with a write-back credit. The line is
        transient (maintenance) until OP_CMD_DONE.
+   * - resident, not transient, a victim choice pending in its bank and set
+     - the operation joins the line's conflict queue until the choice has ended
    * - transient, or requests for the line already queued
      - the operation joins the line's conflict queue
    * - migrating
@@ -852,6 +854,19 @@ The bank then sends OP_CMD_DONE, with ``dirty`` = 1 when it wrote back. A way wh
 parity answers OP_CMD_DONE at once and is left to its parity eviction. At OP_CMD_DONE the locator
 ends the maintenance state, invalidates its entry after an invalidation, returns the write-back
 credit when ``dirty`` = 0, answers OP_MAINT_DONE and replays the line's queue.
+
+The locator knows the bank and set of an Allocate's victim choice, but not the bank in which a
+LockVictim is still choosing. An OP_MAINT_WAY therefore waits for every migration whose line A has
+the same set index, from its start until its commit or cancellation, which covers the LockVictim
+of that migration. A migration ends without any maintenance step, so the wait cannot deadlock.
+
+A full flush arrives at each locator as one OP_MAINT_REQ with ``keep`` = 1, and the locator walks
+its table set by set, every way of every bank. While the walk is in progress the locator refuses
+every migration start, and the walk begins only once no migration is between its start and its
+commit or cancellation. Without this rule a migration could swap a line from a way that the walk
+has not reached into one that it has passed in the same set, and the line would not be flushed.
+The ways of a set are read when the walk reaches them, so a line that a migration committed
+before the walk began is found in its new way.
 
 The lock is needed because a near probe would otherwise wait behind the invalidation while the
 fence waits for that probe. A maintenance operation on a line whose migration has committed

@@ -2,8 +2,10 @@ Registers
 =========
 
 Comoe-L2 is configured and observed through an APB4 slave with a 12-bit address and 32-bit data.
-Every register is 32 bits wide and word aligned. The register package ``cm_reg_pkg`` and the C
-header ``cm_l2_regs.h`` carry the same offsets and field positions as this chapter.
+Every register is 32 bits wide and word aligned. The register package ``cm_reg_pkg`` carries the
+offsets and field positions of this chapter. The C header ``sw/include/cm_l2_regs.h`` is printed
+from that package by ``sw/cm_l2_regs_gen.sv`` (``make regs``), and ``make lint`` fails when the
+committed header differs from what the package gives.
 
 Access
 ------
@@ -184,8 +186,11 @@ Migration control
 The control registers drive the migration engines and the banks' migration counters through
 the ``config_o`` output of the maintenance unit (``cm_config_t`` in ``cm_reg_pkg``). The output is
 taken straight from the register flops, so it changes in the cycle after the write completes and
-can be written at any time, also under traffic. A change takes effect for candidates raised after
-the write completes. Migrations already in flight finish.
+can be written at any time, also under traffic. A change of a threshold or of the rate limiter
+takes effect for candidates raised after the write completes. Clearing ENABLE also makes every
+locator refuse the starts of candidates that were queued before the write, so no migration starts
+later than two cycles after the write completes. A migration that had started by then commits or
+is cancelled as usual.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +201,8 @@ the write completes. Migrations already in flight finish.
      - Meaning
    * - MIGRATION.ENABLE
      - [0]
-     - 1 lets the migration engines start migrations. With 0 every candidate is dropped.
+     - 1 lets the migration engines start migrations. With 0 every candidate is dropped and every
+       start is refused.
    * - MIGRATION.YARD_THRESHOLD
      - [5:4]
      - value of a line's migration counter at which a yard bank raises a candidate

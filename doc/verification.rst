@@ -277,6 +277,26 @@ Directed tests
        and after each quiet flush every touched line is current in memory (and in no L1 after an
        invalidating flush). The flush time is printed.
      - Registers chapter, MA4, MA5
+   * - maintenance behind a miss
+     - Clean, invalidate and clean and invalidate by address of a line whose ReadShared or
+       ReadUnique miss is in flight, started 16, 28 and 40 cycles after the request is accepted,
+       to a yard bank and to the hub. The operation must wait in the line's conflict queue, so it
+       completes only after the request, and then memory is current and an invalidated line is
+       refilled from memory.
+     - Protocol chapter, Maintenance operations, ``maint_queued``
+   * - flush time
+     - An invalidating flush of the empty cache, then one after each core has read 512 lines of
+       its own and given them back, writing every fourth. Every line is current in memory and
+       in no L1 afterwards, and a sample of the lines is refilled from memory. The test prints
+       both flush times, cycles per way and cycles per resident line.
+     - MA5, ``maint_flush_time``
+   * - migration settings under traffic
+     - With random traffic on shared and private lines, the thresholds and the rate limiter are
+       rewritten while migrations are in flight, then MIGRATION.ENABLE is cleared. No migration may
+       start later than two cycles after that write, and 3,000 to 5,000 cycles later every started
+       migration must have committed or been cancelled. Setting the enable again must start
+       migrations again. The reference model checks every read.
+     - Registers chapter, Migration control, MA8, ``migration_config``
    * - maintenance errors and interrupt
      - A start with a reserved OP or TARGET, a bank, bankset or set outside the build, and a start
        while a flush runs answer ``pslverr`` and change nothing. The done interrupt is seen with

@@ -23,6 +23,7 @@ module cm_locator
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          [NUM_CLASSES-1:0] ep_rx_ready_o,
     // migration engine of the bankset
+    input  logic                            migration_enable_i,
     input  logic                            mig_start_valid_i,
     input  cm_mig_start_t                   mig_start_i,
     output logic                            mig_start_ready_o,
@@ -256,6 +257,8 @@ module cm_locator
   logic maint_msg_valid;
   cm_hdr_t maint_msg_hdr;
   logic maint_msg_ready;
+  logic maint_walk_active;
+  logic migrate_busy;
 
   // Far requests are credited by the adapters, so the input queue always has room. Snoops are
   // never addressed to the locator and are taken only to be flagged.
@@ -436,6 +439,8 @@ module cm_locator
       .migrate_valid_i           (migrate_valid),
       .migrate_op_i              (migrate_op),
       .migrate_take_o            (migrate_take),
+      .migrate_refuse_i          (maint_walk_active || !migration_enable_i),
+      .migrate_busy_o            (migrate_busy),
       .request_valid_i           (request_valid),
       .request_op_i              (request_op),
       .request_take_o            (request_take),
@@ -800,6 +805,8 @@ module cm_locator
       .request_maint_i (rx_hdr.maint),
       .request_by_way_i(rx_hdr.valid_line),
       .request_walk_i  (rx_hdr.keep),
+      .walk_hold_i     (migrate_busy || mig_migrating != '0),
+      .walk_active_o   (maint_walk_active),
       .op_valid_o      (maint_op_valid),
       .op_o            (maint_op),
       .op_take_i       (maint_op_take),

@@ -31,6 +31,8 @@ module cm_locator_lookup
     input  logic          migrate_valid_i,
     input  cm_loc_op_t    migrate_op_i,
     output logic          migrate_take_o,
+    input  logic          migrate_refuse_i,
+    output logic          migrate_busy_o,
     input  logic          request_valid_i,
     input  cm_loc_op_t    request_op_i,
     output logic          request_take_o,
@@ -200,6 +202,8 @@ module cm_locator_lookup
   ));
   assign parity_busy = (s1_valid_q && s1_op_q.kind == LOC_OP_PARITY) ||
                        (s2_valid_q && s2_op_q.kind == LOC_OP_PARITY);
+  assign migrate_busy_o = (s1_valid_q && s1_op_q.kind == LOC_OP_MIGRATE) ||
+                          (s2_valid_q && s2_op_q.kind == LOC_OP_MIGRATE);
 
   // maintenance operations and new requests take turns
   logic maint_turn_q;
@@ -379,7 +383,8 @@ module cm_locator_lookup
 
   always_comb begin
     if (s1_op_q.kind == LOC_OP_MIGRATE) begin
-      if (s1_hit[s1_op_q.bank][s1_op_q.way] && !s1_transient && !s1_migrating) begin
+      if (s1_hit[s1_op_q.bank][s1_op_q.way] && !s1_transient && !s1_migrating &&
+          !migrate_refuse_i) begin
         s1_result = RESULT_MIGRATE;
       end else begin
         s1_result = RESULT_REFUSE;
@@ -532,21 +537,31 @@ module cm_locator_lookup
   logic         parity_hold;
 
   // A maintenance command waits while a victim choice is pending in its bank and set, because
-  // the victim may be its own line, which the bank would then find locked.
+  // the victim may be its own line, which the bank would then find locked. The LockVictim of a
+  // migration is not tracked per bank here, so the command waits for every migration in its set
+  // from the start to the commit or cancellation, which covers that choice.
   logic         maint_choice_wait;
   cm_loc_wait_t maint_choice_tag;
+
+  function automatic logic same_set(input cm_laddr_t line, input cm_laddr_t other);
+    return addr_set(line, NUM_BANKSETS, BANK_KB) == addr_set(other, NUM_BANKSETS, BANK_KB);
+  endfunction
 
   always_comb begin
     maint_choice_wait = 1'b0;
     maint_choice_tag  = '{kind: WAIT_MSHR_LINE, index: '0};
     for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
-      if (mshr_choice_pending_i[entry] && mshr_bank_i[entry] == s2_bank_q && addr_set(
-              mshr_line_i[entry], NUM_BANKSETS, BANK_KB
-          ) == addr_set(
-              s2_op_q.addr, NUM_BANKSETS, BANK_KB
+      if (mshr_choice_pending_i[entry] && mshr_bank_i[entry] == s2_bank_q && same_set(
+              mshr_line_i[entry], s2_op_q.addr
           )) begin
         maint_choice_wait = 1'b1;
         maint_choice_tag  = '{kind: WAIT_MSHR_LINE, index: cm_mshr_t'(entry)};
+      end
+    end
+    for (int unsigned slot = 0; slot < MIGRATION_SLOTS; slot++) begin
+      if (moving_active_i[slot] && same_set(moving_line_i[slot], s2_op_q.addr)) begin
+        maint_choice_wait = 1'b1;
+        maint_choice_tag  = '{kind: WAIT_MIGRATION, index: cm_mshr_t'(slot)};
       end
     end
   end
@@ -649,8 +664,13 @@ module cm_locator_lookup
   `CM_ASSERT(lookup_slot_free_at_start, slot_start_o |-> slot_free_i)
   `CM_ASSERT_HANDSHAKE(lookup_cmd, cmd_valid_o, cmd_ready_i, cmd_hdr_o)
   `CM_ASSERT_HANDSHAKE(lookup_ack, ack_valid_o, ack_ready_i, ack_hdr_o)
-  `CM_ASSERT(lookup_parity_not_queued,
-             (conflict_enqueue_o || conflict_stay_o) |-> s2_op_q.kind == LOC_OP_REQUEST)
+  `CM_ASSERT(lookup_parity_not_queued, (conflict_enqueue_o || conflict_stay_o) |-> queued_kind(
+                                       s2_op_q.kind))
+  `CM_ASSERT(lookup_no_refused_start, decide_taken_o |-> !$past(migrate_refuse_i))
+  `CM_COVER(lookup_maint_queued, conflict_enqueue_o && s2_maint)
+  `CM_COVER(
+      lookup_maint_behind_migration,
+      s2_valid_q && s2_maint && s2_result_q == RESULT_EVICT && maint_choice_wait && maint_choice_tag.kind == WAIT_MIGRATION)
   `CM_COVER(lookup_parity_held, parity_hold_o)
   `CM_COVER(lookup_copy_parity_error, parity_fatal_valid_o)
   `CM_COVER(lookup_forward, s2_done && s2_result_q == RESULT_FORWARD && !s2_join)

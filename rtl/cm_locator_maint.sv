@@ -22,6 +22,11 @@ module cm_locator_maint
     input logic      request_by_way_i,
     input logic      request_walk_i,
 
+    // A full flush refuses migration starts and begins its walk once every migration has
+    // committed or been cancelled, so that no line can move behind the walk.
+    input  logic walk_hold_i,
+    output logic walk_active_o,
+
     // operations into the lookup pipeline
     output logic       op_valid_o,
     output cm_loc_op_t op_o,
@@ -111,7 +116,8 @@ module cm_locator_maint
     walk_op.walk = 1'b1;
   end
 
-  assign op_valid_o = generating_q;
+  assign op_valid_o = generating_q && !(walk_q && walk_hold_i);
+  assign walk_active_o = active_q && walk_q;
   assign op_o = walk_q ? walk_op : single_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

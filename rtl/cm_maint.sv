@@ -157,8 +157,8 @@ module cm_maint
 
   // maintenance command as it would be after this write
   logic maint_start_write;
-  logic [1:0] command_op;
-  logic [1:0] command_target;
+  logic [MAINT_CMD_OP_W-1:0] command_op;
+  logic [MAINT_CMD_TARGET_W-1:0] command_target;
   logic way_in_build;
   logic maint_busy;
   logic maint_done;
@@ -166,12 +166,13 @@ module cm_maint
   assign maint_start_write = (paddr_i == REG_MAINT_CMD) && pstrb_i[MAINT_CMD_START/8] &&
                              pwdata_i[MAINT_CMD_START];
   // OP and TARGET share the lowest byte
-  assign command_op = pstrb_i[0] ? pwdata_i[MAINT_CMD_OP_LSB+:2] : maint_cmd_q[MAINT_CMD_OP_LSB+:2];
-  assign command_target = pstrb_i[0] ? pwdata_i[MAINT_CMD_TARGET_LSB+:2] :
-                                       maint_cmd_q[MAINT_CMD_TARGET_LSB+:2];
-  assign way_in_build = (32'(maint_way_q[MAINT_WAY_BANKSET_LSB+:BANKSET_W]) < NUM_BANKSETS) &&
-                        (32'(maint_way_q[MAINT_WAY_BANK_LSB+:BANK_W]) < BANKS) &&
-                        (32'(maint_way_q[MAINT_WAY_SET_LSB+:MAX_SET_W]) < SETS);
+  assign command_op = pstrb_i[0] ? pwdata_i[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W] :
+                                   maint_cmd_q[MAINT_CMD_OP_LSB+:MAINT_CMD_OP_W];
+  assign command_target = pstrb_i[0] ? pwdata_i[MAINT_CMD_TARGET_LSB+:MAINT_CMD_TARGET_W] :
+                                       maint_cmd_q[MAINT_CMD_TARGET_LSB+:MAINT_CMD_TARGET_W];
+  assign way_in_build = (32'(maint_way_q[MAINT_WAY_BANKSET_LSB+:MAINT_WAY_BANKSET_W]) < NUM_BANKSETS) &&
+                        (32'(maint_way_q[MAINT_WAY_BANK_LSB+:MAINT_WAY_BANK_W]) < BANKS) &&
+                        (32'(maint_way_q[MAINT_WAY_SET_LSB+:MAINT_WAY_SET_W]) < SETS);
 
   // read side, registered for the access phase
   logic  read_mapped;
@@ -199,10 +200,10 @@ module cm_maint
         REG_ID: read_data = ID_VALUE;
         REG_VERSION: read_data = VERSION_VALUE;
         REG_BUILD: begin
-          read_data[BUILD_CORES_LSB+:4] = 4'(NUM_CORES);
-          read_data[BUILD_BANKSETS_LSB+:4] = 4'(NUM_BANKSETS);
-          read_data[BUILD_MSHRS_LSB+:5] = 5'(NUM_MSHRS);
-          read_data[BUILD_BANK_KB_LSB+:16] = 16'(BANK_KB);
+          read_data[BUILD_CORES_LSB+:BUILD_CORES_W] = BUILD_CORES_W'(NUM_CORES);
+          read_data[BUILD_BANKSETS_LSB+:BUILD_BANKSETS_W] = BUILD_BANKSETS_W'(NUM_BANKSETS);
+          read_data[BUILD_MSHRS_LSB+:BUILD_MSHRS_W] = BUILD_MSHRS_W'(NUM_MSHRS);
+          read_data[BUILD_BANK_KB_LSB+:BUILD_BANK_KB_W] = BUILD_BANK_KB_W'(BANK_KB);
         end
         REG_STATUS: begin
           read_data[STATUS_INIT_DONE]  = init_done_i;
@@ -232,13 +233,13 @@ module cm_maint
   logic    write_refused;
   word_t   write_value;
   inject_t inject_request;
-  logic    [1:0] inject_kind;
-  logic    [3:0] inject_bank;
-  logic    [1:0] inject_bankset;
+  logic    [INJECT_KIND_W-1:0] inject_kind;
+  logic    [INJECT_BANK_W-1:0] inject_bank;
+  logic    [INJECT_BANKSET_W-1:0] inject_bankset;
 
-  assign inject_kind = pwdata_i[INJECT_KIND_LSB+:2];
-  assign inject_bank = pwdata_i[INJECT_BANK_LSB+:4];
-  assign inject_bankset = pwdata_i[INJECT_BANKSET_LSB+:2];
+  assign inject_kind = pwdata_i[INJECT_KIND_LSB+:INJECT_KIND_W];
+  assign inject_bank = pwdata_i[INJECT_BANK_LSB+:INJECT_BANK_W];
+  assign inject_bankset = pwdata_i[INJECT_BANKSET_LSB+:INJECT_BANKSET_W];
 
   always_comb begin
     write_mapped  = read_mapped;
@@ -438,10 +439,10 @@ module cm_maint
       .op_i       (cm_maint_e'(command_op)),
       .target_i   (cm_maint_target_e'(command_target)),
       .line_i     (maint_line_q),
-      .bankset_i  (maint_way_q[MAINT_WAY_BANKSET_LSB+:BANKSET_W]),
-      .bank_i     (maint_way_q[MAINT_WAY_BANK_LSB+:BANK_W]),
-      .set_i      (maint_way_q[MAINT_WAY_SET_LSB+:MAX_SET_W]),
-      .way_i      (maint_way_q[MAINT_WAY_WAY_LSB+:WAY_W]),
+      .bankset_i  (maint_way_q[MAINT_WAY_BANKSET_LSB+:MAINT_WAY_BANKSET_W]),
+      .bank_i     (maint_way_q[MAINT_WAY_BANK_LSB+:MAINT_WAY_BANK_W]),
+      .set_i      (maint_way_q[MAINT_WAY_SET_LSB+:MAINT_WAY_SET_W]),
+      .way_i      (maint_way_q[MAINT_WAY_WAY_LSB+:MAINT_WAY_WAY_W]),
       .busy_o     (maint_busy),
       .done_o     (maint_done),
       .tx_valid_o (ops_tx_valid),

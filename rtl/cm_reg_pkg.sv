@@ -15,6 +15,10 @@ package cm_reg_pkg;
   localparam int unsigned BUILD_BANKSETS_LSB = 4;
   localparam int unsigned BUILD_MSHRS_LSB = 8;
   localparam int unsigned BUILD_BANK_KB_LSB = 16;
+  localparam int unsigned BUILD_CORES_W = 4;
+  localparam int unsigned BUILD_BANKSETS_W = 4;
+  localparam int unsigned BUILD_MSHRS_W = 5;
+  localparam int unsigned BUILD_BANK_KB_W = 16;
 
   // status
   localparam cm_reg_addr_t REG_STATUS = 12'h010;
@@ -47,8 +51,14 @@ package cm_reg_pkg;
   localparam int unsigned MAINT_WAY_WAY_LSB = 16;
   localparam int unsigned MAINT_WAY_BANK_LSB = 24;
   localparam int unsigned MAINT_WAY_BANKSET_LSB = 28;
+  localparam int unsigned MAINT_WAY_SET_W = MAX_SET_W;
+  localparam int unsigned MAINT_WAY_WAY_W = WAY_W;
+  localparam int unsigned MAINT_WAY_BANK_W = BANK_W;
+  localparam int unsigned MAINT_WAY_BANKSET_W = BANKSET_W;
   localparam int unsigned MAINT_CMD_OP_LSB = 0;
+  localparam int unsigned MAINT_CMD_OP_W = 2;
   localparam int unsigned MAINT_CMD_TARGET_LSB = 4;
+  localparam int unsigned MAINT_CMD_TARGET_W = 2;
   localparam int unsigned MAINT_CMD_START = 31;
   localparam int unsigned MAINT_STATUS_DONE = 0;
   localparam int unsigned MAINT_STATUS_BUSY = 1;
@@ -72,6 +82,9 @@ package cm_reg_pkg;
   localparam int unsigned INJECT_BANK_LSB = 16;
   localparam int unsigned INJECT_BANKSET_LSB = 20;
   localparam int unsigned INJECT_ARM = 31;
+  localparam int unsigned INJECT_KIND_W = 2;
+  localparam int unsigned INJECT_BANK_W = 4;
+  localparam int unsigned INJECT_BANKSET_W = 2;
 
   // error log, one record of four registers per kind
   localparam cm_reg_addr_t REG_ERROR_BASE = 12'h100;

@@ -234,9 +234,9 @@ module tb_top;
             moves_seen[bankset] <= moves_seen[bankset] + 1;
           end
         end
-        if (dut.g_bankset[bankset].g_present.u_locator.u_migration.cancel_o != '0) begin
-          cancels_seen[bankset] <= cancels_seen[bankset] + 1;
-        end
+        cancels_seen[bankset] <= cancels_seen[bankset] + $countones(
+            dut.g_bankset[bankset].g_present.u_locator.u_migration.cancel_o
+        );
       end
     end
   end

@@ -364,3 +364,121 @@ class tb_test_maint_reset extends tb_test_maint_base;
     env.read_back();
   endtask
 endclass
+
+// an operation by address that reaches the locator while its line is being filled
+class tb_test_maint_queued extends tb_test_maint_base;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task behind_miss(int unsigned op, bit store, int unsigned bank, int unsigned lag);
+    tb_addr_t addr;
+    tb_op l1_op;
+    string text;
+    string kind;
+    if (store) kind = "store";
+    else kind = "load";
+    addr = fresh_line(bank);
+    text = $sformatf("op %0d behind a miss of a %s to bank %0d, lag %0d", op, kind, bank, lag);
+    set_address(addr);
+    l1_op = store ? agent(1).store(addr) : agent(1).load(addr);
+
+    // the request reaches the locator first, and the fill takes the memory latency
+    while (l1_op.requests.size() == 0 || l1_op.last_request().accept_cycle == 0) env.wait_cycles(1);
+    env.wait_cycles(lag);
+    start_operation(op, MAINT_TARGET_ADDRESS);
+    wait_operation();
+    expect_true(l1_op.done, $sformatf("%s: the operation ended before the fill it waited for", text
+                ));
+    env.wait_op(l1_op);
+    env.wait_idle();
+    expect_memory_current(addr, text);
+    if (op == MAINT_CLEAN) begin
+      expect_true(agent(1).state(addr) inside {MESI_S, MESI_I}, $sformatf(
+                  "%s: owner left in %s", text, tb_mesi_name(agent(1).state(addr))));
+    end else begin
+      expect_no_l1_copy(addr, text);
+      do_load(2, addr, l1_op);
+      expect_true(l1_op.last_request().served == SERVED_MEMORY, $sformatf(
+                  "%s: the line is still resident", text));
+      do_evict(2, addr, l1_op);
+    end
+  endtask
+
+  task body();
+    disable_migration();
+    enable_done_interrupt();
+    for (int op = 0; op < 3; op++) begin
+      for (int lag = 16; lag <= 40; lag += 12) begin
+        behind_miss(op, 1'b0, 0, lag);
+        behind_miss(op, 1'b1, cfg.num_cores, lag);
+      end
+    end
+    env.drain();
+    env.read_back();
+  endtask
+endclass
+
+// flush time of an empty cache and of one that holds a known number of lines
+class tb_test_maint_flush_time extends tb_test_maint_base;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int unsigned per_core;
+    int unsigned filled;
+    int unsigned slots;
+    longint unsigned empty_cycles;
+    longint unsigned full_cycles;
+    tb_addr_t base;
+    tb_op l1_op;
+    if (!$value$plusargs("flush_lines=%d", per_core)) per_core = 512;
+    disable_migration();
+    enable_done_interrupt();
+    slots = (cfg.num_cores + 1) * WAYS * cfg.bank_kb;
+
+    run_operation(MAINT_CLEAN_INVALIDATE, MAINT_TARGET_FLUSH);
+    empty_cycles = last_duration;
+
+    // each core reads its own run of lines and gives them back, and writes every fourth one, so
+    // that the lines are resident in the L2 alone and a quarter of them are dirty
+    base = 34'h0_0a00_0000;
+    foreach (env.agents[core]) begin
+      for (int unsigned index = 0; index < per_core; index++) begin
+        tb_addr_t addr;
+        addr = base + tb_addr_t'(core * per_core + index);
+        if (index % 4 == 0) void'(agent(core).store(addr));
+        else void'(agent(core).load(addr));
+        void'(agent(core).evict(addr));
+      end
+    end
+    env.wait_idle(2000000);
+    filled = per_core * cfg.num_cores;
+
+    run_operation(MAINT_CLEAN_INVALIDATE, MAINT_TARGET_FLUSH);
+    full_cycles = last_duration;
+    expect_all_flushed(1'b1, "flush of a filled cache");
+    for (int unsigned index = 0; index < filled; index += 97) begin
+      do_load(0, base + tb_addr_t'(index), l1_op);
+      expect_true(l1_op.last_request().served == SERVED_MEMORY, $sformatf(
+                  "line %h is still resident after the flush", base + tb_addr_t'(index)));
+      do_evict(0, base + tb_addr_t'(index), l1_op);
+    end
+
+    tb_note($sformatf(
+            "flush of the empty cache: %0d cycles, %0d ways per locator, %.2f cycles per way",
+            empty_cycles,
+            slots,
+            real'(empty_cycles) / real'(slots)
+            ));
+    tb_note($sformatf(
+            "flush with %0d resident lines (%0d per locator, a quarter dirty): %0d cycles, %.2f cycles per resident line per locator above the empty flush",
+            filled,
+            filled / cfg.num_banksets,
+            full_cycles,
+            real'(full_cycles - empty_cycles) / (real'(filled) / real'(cfg.num_banksets))
+            ));
+    env.read_back();
+  endtask
+endclass

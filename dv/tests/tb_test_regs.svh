@@ -237,3 +237,93 @@ class tb_test_maintenance extends tb_test;
     env.read_back();
   endtask
 endclass
+
+// migration settings rewritten under traffic, and the enable cleared and set again
+class tb_test_migration_config extends tb_test;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.backpressure();
+  endfunction
+
+  function bit [APB_DATA_W-1:0] migration_value(bit enable, int unsigned yard, int unsigned hub);
+    return (32'(enable) << MIGRATION_ENABLE) | (32'(yard) << MIGRATION_YARD_LSB) |
+        (32'(hub) << MIGRATION_HUB_LSB);
+  endfunction
+
+  function bit [APB_DATA_W-1:0] rate_value(int unsigned tokens, int unsigned period);
+    return (32'(tokens) << RATE_TOKENS_LSB) | (32'(period) << RATE_PERIOD_LSB);
+  endfunction
+
+  task wait_starts(int unsigned count, string text);
+    int unsigned waited = 0;
+    while (env.ctrl.migration_starts < count) begin
+      env.wait_cycles(1);
+      waited++;
+      if (waited > 40000) begin
+        tb_fail($sformatf(
+                "%s: %0d migrations started, expected %0d within 40000 cycles",
+                text,
+                env.ctrl.migration_starts,
+                count
+                ));
+      end
+    end
+  endtask
+
+  task body();
+    tb_rng rng;
+    tb_addr_t shared[$];
+    int unsigned started;
+    rng = new(cfg.seed, 64'h5c7);
+
+    // lines used by every core go to the hub, and lines used by one core go to its yard
+    fill_pool(shared, 34'h0_0b00_0000 + tb_addr_t'(rng.range(0, 1 << 10)) * 64, 16);
+    foreach (env.agents[core]) begin
+      env.agents[core].pool = shared;
+      fill_pool(env.agents[core].pool, 34'h0_0c00_0000 + (tb_addr_t'(core) << 16), 16);
+    end
+    reg_write(REG_MIGRATION, migration_value(1'b1, 1, 1));
+    reg_write(REG_RATE, rate_value(15, 16));
+    env.random_traffic(1);
+    wait_starts(4, "low thresholds");
+
+    // thresholds and rate limiter rewritten while migrations are in flight
+    reg_write(REG_MIGRATION, migration_value(1'b1, 3, 3));
+    reg_write(REG_RATE, rate_value(2, 64));
+    env.wait_cycles(rng.range(200, 1000));
+    reg_write(REG_MIGRATION, migration_value(1'b1, 1, 2));
+    reg_write(REG_RATE, rate_value(8, 32));
+    wait_starts(env.ctrl.migration_starts + 2, "settings rewritten");
+
+    // A lookup that passed the compare stage before the write may still take its start, so the
+    // count is read two cycles after the write.
+    reg_write(REG_MIGRATION, migration_value(1'b0, 1, 2));
+    env.wait_cycles(2);
+    started = env.ctrl.migration_starts;
+    env.wait_cycles(rng.range(3000, 5000));
+    expect_true(
+        env.ctrl.migration_starts == started, $sformatf(
+        "%0d migrations started after the enable was cleared", env.ctrl.migration_starts - started
+        ));
+    expect_true(env.ctrl.migration_commits + env.ctrl.migration_cancels == started, $sformatf(
+                "%0d migrations started, %0d committed and %0d cancelled",
+                started,
+                env.ctrl.migration_commits,
+                env.ctrl.migration_cancels
+                ));
+    tb_note($sformatf(
+            "enable cleared after %0d starts, %0d commits and %0d cancellations",
+            started,
+            env.ctrl.migration_commits,
+            env.ctrl.migration_cancels
+            ));
+
+    reg_write(REG_MIGRATION, migration_value(1'b1, 1, 1));
+    wait_starts(started + 2, "enable set again");
+    env.drain();
+    env.read_back();
+  endtask
+endclass

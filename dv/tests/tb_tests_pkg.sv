@@ -126,6 +126,18 @@ package tb_tests_pkg;
         tb_test_maint_reset selected = new(env);
         test = selected;
       end
+      "maint_queued": begin
+        tb_test_maint_queued selected = new(env);
+        test = selected;
+      end
+      "maint_flush_time": begin
+        tb_test_maint_flush_time selected = new(env);
+        test = selected;
+      end
+      "migration_config": begin
+        tb_test_migration_config selected = new(env);
+        test = selected;
+      end
       "set_conflict": begin
         tb_test_set_conflict selected = new(env);
         test = selected;

@@ -84,6 +84,7 @@ module tb_locator_env
       .ep_rx_valid_i       (rx_valid),
       .ep_rx_flit_i        (rx_flit),
       .ep_rx_ready_o       (rx_ready),
+      .migration_enable_i  (1'b1),
       .mig_start_valid_i   (mig_start_valid),
       .mig_start_i         (mig_start),
       .mig_start_ready_o   (mig_start_ready),

@@ -65,7 +65,8 @@ installed, so a mutant recompiles only its own module.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default and the small build of `cm_l2_top` |
+| `make lint` | Verilator `-Wall` and slang on the default and the small build of `cm_l2_top`, and a check that the register header matches `cm_reg_pkg` |
+| `make regs` | prints the C register header `sw/include/cm_l2_regs.h` from `cm_reg_pkg` with `sw/cm_l2_regs_gen.sv` |
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi protocol models in `model/` |
