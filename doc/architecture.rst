@@ -387,7 +387,8 @@ Some signals travel on registered point-to-point wires instead of the mesh.
      - Content
    * - FillSent (``cm_fill_sent_t``)
      - memory interface to the locators of its banksets
-     - bankset and MSHR number, in the cycle after the last fill flit is accepted by the mesh
+     - bankset and MSHR number, in the cycle after the line leaves the read tracker for its
+       output register
    * - write-back credit return
      - memory interface to each locator
      - a 2-bit count of write-back credits returned per bankset and cycle

@@ -517,7 +517,8 @@ on. A fill then runs as follows.
    OP_MEM_WRITE and waits for OP_WB_ACK, which comes once the write-back buffer holds both beats.
    It then sends OP_VICTIM_DONE, with ``dirty`` = 1 when it sent a write-back.
 #. The memory interface reads the line and sends it to the bank as OP_FILL, two flits with the
-   fill id. In the cycle after the mesh accepts the last flit, it sends FillSent on the sideband.
+   fill id. In the cycle after the line leaves the read tracker for its output register, it sends
+   FillSent on the sideband. The two flits then wait only for the mesh, which always takes them.
 #. The fill data waits in the fill buffer named by its id, also when it arrives before the
    Allocate. Once the Allocate and both beats are present and the victim has left, the bank
    installs the line, grants E for a ReadShared and M for a ReadUnique or Upgrade, sends

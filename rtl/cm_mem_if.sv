@@ -123,8 +123,8 @@ module cm_mem_if
   logic          [EP_PORTS-1:0]            ack_valid;
   cm_flit_t      [EP_PORTS-1:0]            ack_flit;
   logic          [EP_PORTS-1:0]            ack_taken;
-  logic          [EP_PORTS-1:0]            fill_done;
-  cm_hdr_t       [EP_PORTS-1:0]            fill_done_hdr;
+  logic          [EP_PORTS-1:0]            line_sent;
+  cm_mem_read_t  [EP_PORTS-1:0]            line_sent_read;
 
   // fill sent merge
   sent_t         [EP_PORTS-1:0]            sent_done;
@@ -288,6 +288,8 @@ module cm_mem_if
       .reserve_o           (reserve),
       .line_valid_o        (line_valid),
       .line_flit_o         (line_flit),
+      .sent_valid_o        (line_sent),
+      .sent_read_o         (line_sent_read),
       .read_error_o        (read_error),
       .read_error_addr_o   (read_error_addr),
       .m_axi_arvalid_o     (m_axi_arvalid_o),
@@ -366,8 +368,6 @@ module cm_mem_if
         .ack_taken_o (ack_taken[port]),
         .sent_free_i (sent_free[port]),
         .start_ok_o  (start_ok[port]),
-        .fill_done_o (fill_done[port]),
-        .done_hdr_o  (fill_done_hdr[port]),
         .tx_valid_o  (ep_tx_valid_o[port][CLASS_RSP]),
         .tx_flit_o   (ep_tx_flit_o[port][CLASS_RSP]),
         .tx_ready_i  (ep_tx_ready_i[port][CLASS_RSP])
@@ -378,9 +378,9 @@ module cm_mem_if
     assign ep_tx_valid_o[port][CLASS_SNP] = 1'b0;
     assign ep_tx_flit_o[port][CLASS_SNP] = '0;
 
-    assign sent_done[port].valid = fill_done[port];
-    assign sent_done[port].bankset = addr_bankset(fill_done_hdr[port].addr, NUM_BANKSETS);
-    assign sent_done[port].mshr = fill_done_hdr[port].mshr;
+    assign sent_done[port].valid = line_sent[port];
+    assign sent_done[port].bankset = addr_bankset(line_sent_read[port].addr, NUM_BANKSETS);
+    assign sent_done[port].mshr = line_sent_read[port].mshr;
     assign sent_free[port] = !sent_pending_q[port].valid;
 
     logic   tx_valid;

@@ -33,6 +33,10 @@ module cm_mem_if_read
     output logic     [EP_PORTS-1:0]            line_valid_o,
     output cm_flit_t [EP_PORTS-1:0][BEATS-1:0] line_flit_o,
 
+    // a line that left the tracker for its output port
+    output logic         [EP_PORTS-1:0] sent_valid_o,
+    output cm_mem_read_t [EP_PORTS-1:0] sent_read_o,
+
     // read error event
     output logic      read_error_o,
     output cm_laddr_t read_error_addr_o,
@@ -319,6 +323,15 @@ module cm_mem_if_read
     end
   end
 
+  // The tracker entry is free once its line is in the output register, so FillSent need not
+  // wait for the mesh to take the two flits.
+  always_comb begin
+    for (int unsigned port = 0; port < EP_PORTS; port++) begin
+      sent_valid_o[port] = fast[port] || reserve_o[port];
+      sent_read_o[port]  = fast[port] ? r_entry : entry_q[launch_id];
+    end
+  end
+
   // tracker update
   always_comb begin
     entry_d = entry_q;
@@ -407,6 +420,7 @@ module cm_mem_if_read
   `CM_ASSERT(read_last_beat, r_fire |-> (m_axi_rlast_i == r_second))
   `CM_ASSERT(read_id_unique, ar_load_queued |-> !outstanding_q[ar_grant_id])
   `CM_ASSERT(read_fast_single, $onehot0(fast))
+  `CM_ASSERT(read_sent_starts_line, (sent_valid_o & ~start_ok_i) == '0)
   `CM_ASSERT(read_ready_idle, (ready_q & (need_ar_q | outstanding_q)) == '0)
   `CM_ASSERT(read_tracker_consistent,
              ((need_ar_q | outstanding_q | ready_q | forward_q) & ~valid_q) == '0)

@@ -16,11 +16,9 @@ module cm_mem_if_tx
     input  cm_flit_t ack_flit_i,
     output logic     ack_taken_o,
 
-    // fill start and completion
-    input  logic    sent_free_i,
-    output logic    start_ok_o,
-    output logic    fill_done_o,
-    output cm_hdr_t done_hdr_o,
+    // fill start
+    input  logic sent_free_i,
+    output logic start_ok_o,
 
     // fabric
     output logic     tx_valid_o,
@@ -37,10 +35,8 @@ module cm_mem_if_tx
   cm_flit_t second_flit_q;
   cm_flit_t second_flit_d;
   logic     reserved_q;
-  logic     accept;
   logic     free;
 
-  assign accept = tx_valid_q && tx_ready_i;
   assign free = !second_valid_q && (!tx_valid_q || tx_ready_i);
 
   // acknowledgments go ahead of fills, and a launched line keeps the next cycle for itself
@@ -83,10 +79,8 @@ module cm_mem_if_tx
     end
   end
 
-  assign tx_valid_o  = tx_valid_q;
-  assign tx_flit_o   = tx_flit_q;
-  assign fill_done_o = accept && tx_flit_q.hdr.op == OP_FILL && tx_flit_q.hdr.last;
-  assign done_hdr_o  = tx_flit_q.hdr;
+  assign tx_valid_o = tx_valid_q;
+  assign tx_flit_o  = tx_flit_q;
 
   `CM_ASSERT(tx_line_slot, line_valid_i |-> (reserved_q || start_ok_o))
   `CM_ASSERT(tx_reserved_line, reserved_q |-> line_valid_i)

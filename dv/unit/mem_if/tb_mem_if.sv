@@ -33,6 +33,7 @@ module tb_mem_if
     logic [31:0] ar_before;
     logic        write_open;
     logic [63:0] rx_cycle;
+    logic [63:0] sent_cycle;
   } read_record_t;
 
   typedef struct packed {
@@ -134,6 +135,8 @@ module tb_mem_if
 
   // miss registers, write-back credits and write-backs awaiting their acknowledgment
   read_record_t    reads              [int unsigned];
+  // reads whose FillSent came before their last fill flit, while the register is reused
+  read_record_t    flying             [int unsigned];
   longint unsigned mshr_free_cycle    [MAX_BANKSETS]                      [MAX_MSHRS];
   bit              mshr_busy          [MAX_BANKSETS]                      [MAX_MSHRS];
   int unsigned     wb_taken           [MAX_BANKSETS];
@@ -335,12 +338,14 @@ module tb_mem_if
     read_record_t record;
     tb_line_t     expected;
     bit           error;
-    key = read_key(addr_bankset(header.addr, NUM_BANKSETS), header.mshr);
-    if (!reads.exists(key)) begin
+    bit           sent;
+    key  = read_key(addr_bankset(header.addr, NUM_BANKSETS), header.mshr);
+    sent = flying.exists(key);
+    if (!sent && !reads.exists(key)) begin
       $fatal(1, "fill for bankset %0d mshr %0d with no read", addr_bankset(
              header.addr, NUM_BANKSETS), header.mshr);
     end
-    record = reads[key];
+    record = sent ? flying[key] : reads[key];
     if (header.addr != record.addr || header.fill != record.fill || header.dst != record.dst) begin
       $fatal(1, "fill header addr %h fill %0d dst %0d, expected %h %0d %0d", header.addr,
              header.fill, header.dst, record.addr, record.fill, record.dst);
@@ -372,10 +377,29 @@ module tb_mem_if
       if (error) begin
         memory.read_error_line.delete(header.addr);
       end
-      line_state[header.addr] = LINE_CACHED;
+      line_state[header.addr] = (sent && drop_after_fill) ? LINE_MEMORY : LINE_CACHED;
       fills_checked++;
     end
-    reads[key] = record;
+    if (sent && header.beat) begin
+      flying.delete(key);
+    end else if (sent) begin
+      flying[key] = record;
+    end else begin
+      reads[key] = record;
+    end
+  endfunction
+
+  // the first fill flit of a line, presented on its port now
+  function automatic bit first_flit_presented(input read_record_t record, input cm_mshr_t mshr);
+    for (int port = 0; port < EP_PORTS; port++) begin
+      if (ep_tx_valid[port][CLASS_RSP] && ep_tx_flit[port][CLASS_RSP].hdr.op == OP_FILL &&
+          !ep_tx_flit[port][CLASS_RSP].hdr.beat &&
+          ep_tx_flit[port][CLASS_RSP].hdr.addr == record.addr &&
+          ep_tx_flit[port][CLASS_RSP].hdr.mshr == mshr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic void check_ack(input cm_hdr_t header);
@@ -445,12 +469,19 @@ module tb_mem_if
       int unsigned  key;
       read_record_t record;
       key = read_key(fill_sent.bankset, fill_sent.mshr);
-      if (!reads.exists(key) || reads[key].beats != 2'd2) begin
+      // FillSent follows the line out of the read tracker, so its first flit is on the port in
+      // this cycle or the next one, or already taken
+      if (!reads.exists(key)) begin
         $fatal(1, "fill sent for bankset %0d mshr %0d before its fill", fill_sent.bankset,
                fill_sent.mshr);
       end
+      if (flying.exists(key)) begin
+        $fatal(1, "fill sent for bankset %0d mshr %0d while its last fill is still unsent",
+               fill_sent.bankset, fill_sent.mshr);
+      end
       record = reads[key];
-      if (cycle - record.done_cycle < 1 || cycle - record.done_cycle > 3) begin
+      record.sent_cycle = cycle;
+      if (record.beats == 2'd2 && cycle - record.done_cycle > 1) begin
         $fatal(1, "fill sent %0d cycles after the last fill flit", cycle - record.done_cycle);
       end
       if (memory.ar_count.exists(
@@ -465,10 +496,26 @@ module tb_mem_if
         sent_max = (sent > sent_max) ? sent : sent_max;
       end
       reads.delete(key);
+      if (record.beats != 2'd2) begin
+        flying[key] = record;
+      end
       mshr_busy[fill_sent.bankset][fill_sent.mshr] = 1'b0;
       mshr_free_cycle[fill_sent.bankset][fill_sent.mshr] = cycle + 64'(LOCATOR_TRIP);
       if (drop_after_fill && line_state[record.addr] == LINE_CACHED) begin
         line_state[record.addr] = LINE_MEMORY;
+      end
+    end
+    foreach (reads[key]) begin
+      if (reads[key].beats == 2'd2 && cycle - reads[key].done_cycle > 1) begin
+        $fatal(1, "no fill sent for line %h one cycle after its last fill flit", reads[key].addr);
+      end
+    end
+    foreach (flying[key]) begin
+      if (flying[key].beats == 2'd0 && cycle - flying[key].sent_cycle >= 1 && !first_flit_presented(
+              flying[key], cm_mshr_t'(key % MAX_MSHRS)
+          )) begin
+        $fatal(1, "fill sent for line %h before its first fill flit was presented",
+               flying[key].addr);
       end
     end
     for (int bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
@@ -552,7 +599,7 @@ module tb_mem_if
 
   function automatic bit quiet();
     bit empty;
-    empty = reads.size() == 0 && wb_waiting.size() == 0 && memory.idle() &&
+    empty = reads.size() == 0 && flying.size() == 0 && wb_waiting.size() == 0 && memory.idle() &&
         memory.expected_errors.size() == 0;
     for (int port = 0; port < EP_PORTS; port++) begin
       empty &= rx_queue[port].size() == 0;
@@ -571,7 +618,7 @@ module tb_mem_if
       waited++;
       if (waited > DRAIN_CYCLES) begin
         $fatal(1, "%s: not drained after %0d cycles (reads %0d, write-backs %0d)", phase,
-               DRAIN_CYCLES, reads.size(), wb_waiting.size());
+               DRAIN_CYCLES, reads.size() + flying.size(), wb_waiting.size());
       end
     end
     wait_cycles(4);
@@ -1000,6 +1047,7 @@ module tb_mem_if
     init_done = 1'b0;
     memory.reset();
     reads.delete();
+    flying.delete();
     wb_waiting.delete();
     wb_delivered.delete();
     for (int port = 0; port < EP_PORTS; port++) begin
