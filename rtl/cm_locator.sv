@@ -116,6 +116,7 @@ module cm_locator
 
   logic mshr_free_any;
   cm_mshr_t mshr_free_index;
+  logic [$clog2(NUM_MSHRS+1)-1:0] mshr_free_count;
   logic mshr_alloc;
   cm_loc_op_t mshr_alloc_op;
   logic [NUM_MSHRS-1:0] mshr_valid;
@@ -520,6 +521,7 @@ module cm_locator
       .rst_ni             (rst_ni),
       .free_any_o         (mshr_free_any),
       .free_index_o       (mshr_free_index),
+      .free_count_o       (mshr_free_count),
       .alloc_i            (mshr_alloc),
       .alloc_op_i         (mshr_alloc_op),
       .valid_o            (mshr_valid),
@@ -561,7 +563,7 @@ module cm_locator
       .rst_ni               (rst_ni),
       .mshr_valid_i         (mshr_valid),
       .mshr_victim_active_i (mshr_victim_active),
-      .mshr_free_any_i      (mshr_free_any),
+      .mshr_free_count_i    (mshr_free_count),
       .parity_valid_i       (slot_valid),
       .mshr_free_event_i    (mshr_free_event),
       .victim_end_event_i   (victim_end_event),

@@ -5,7 +5,8 @@ module cm_locator_conflict
   import cm_locator_pkg::*;
   import cm_migration_pkg::*;
 #(
-    parameter int unsigned NUM_MSHRS = 16
+    parameter  int unsigned NUM_MSHRS    = 16,
+    localparam int unsigned MSHR_COUNT_W = $clog2(NUM_MSHRS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,7 +14,7 @@ module cm_locator_conflict
     // transient state and its ends
     input logic         [   NUM_MSHRS-1:0] mshr_valid_i,
     input logic         [   NUM_MSHRS-1:0] mshr_victim_active_i,
-    input logic                            mshr_free_any_i,
+    input logic         [MSHR_COUNT_W-1:0] mshr_free_count_i,
     input logic         [PARITY_SLOTS-1:0] parity_valid_i,
     input logic         [   NUM_MSHRS-1:0] mshr_free_event_i,
     input logic         [   NUM_MSHRS-1:0] victim_end_event_i,
@@ -56,6 +57,7 @@ module cm_locator_conflict
   typedef logic [DEPTH-1:0] mask_t;
   typedef logic [MSHR_INDEX_W-1:0] mshr_index_t;
   typedef logic [CONFLICT_W:0] count_t;
+  typedef logic [MSHR_COUNT_W-1:0] mshr_count_t;
 
   mask_t         valid_q;
   mask_t         valid_d;
@@ -67,11 +69,11 @@ module cm_locator_conflict
   mask_t         ready_d;
   mask_t         flight_q;
   mask_t         flight_d;
-  cm_loc_entry_t next_q     [DEPTH];
-  cm_loc_entry_t next_d     [DEPTH];
-  cm_loc_wait_t  wait_q     [DEPTH];
-  cm_loc_wait_t  wait_d     [DEPTH];
-  cm_loc_op_t    op_q       [DEPTH];
+  cm_loc_entry_t next_q      [DEPTH];
+  cm_loc_entry_t next_d      [DEPTH];
+  cm_loc_wait_t  wait_q      [DEPTH];
+  cm_loc_wait_t  wait_d      [DEPTH];
+  cm_loc_op_t    op_q        [DEPTH];
   count_t        used_q;
   count_t        used_d;
 
@@ -83,6 +85,11 @@ module cm_locator_conflict
   cm_loc_entry_t free_index;
   cm_loc_entry_t tail_index;
   cm_loc_entry_t successor;
+  mask_t         pool;
+  mask_t         pool_idle;
+  mask_t         pool_grant;
+  mshr_count_t   pool_active;
+  logic          pool_wake;
 
   // end of a wait
   function automatic logic wait_ended(input cm_loc_wait_t wait_tag);
@@ -106,8 +113,9 @@ module cm_locator_conflict
         result = !migration_active_i[cm_mig_slot_t'(wait_tag.index)] ||
                  migration_end_event_i[cm_mig_slot_t'(wait_tag.index)];
       end
+      // woken one at a time below
       WAIT_MSHR_FREE: begin
-        result = mshr_free_any_i || (mshr_free_event_i != '0);
+        result = 1'b0;
       end
       default: begin
         result = 1'b1;
@@ -143,14 +151,30 @@ module cm_locator_conflict
   assign free_count_o = count_t'(DEPTH) - used_q;
 
   always_comb begin
-    pool_waiting_o = 1'b0;
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
       wait_over[entry] = wait_ended(wait_q[entry]);
-      if (valid_q[entry] && head_q[entry] && wait_q[entry].kind == WAIT_MSHR_FREE) begin
-        pool_waiting_o = 1'b1;
-      end
+      pool[entry] = valid_q[entry] && head_q[entry] && wait_q[entry].kind == WAIT_MSHR_FREE;
     end
   end
+
+  assign pool_waiting_o = pool != '0;
+
+  // Misses that wait for a register are woken one per cycle, and only while more registers are
+  // free than woken misses are on their way to them. Waking them all at each release would fill
+  // the lookup with replays that find no register.
+  assign pool_idle = pool & ~ready_q & ~flight_q;
+  assign pool_active = mshr_count_t'($countones(pool & (ready_q | flight_q)));
+  assign pool_wake = (pool_idle != '0) && (mshr_free_count_i > pool_active);
+
+  cm_rr_arbiter #(
+      .N(DEPTH)
+  ) u_pool_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(pool_idle),
+      .grant_o  (pool_grant),
+      .advance_i(pool_wake)
+  );
 
   // replay selection
   assign eligible = valid_q & head_q & ready_q & ~flight_q;
@@ -183,7 +207,7 @@ module cm_locator_conflict
     valid_d  = valid_q;
     head_d   = head_q;
     tail_d   = tail_q;
-    ready_d  = ready_q | (valid_q & head_q & wait_over);
+    ready_d  = ready_q | (valid_q & head_q & wait_over) | (pool_wake ? pool_grant : '0);
     flight_d = flight_q;
     next_d   = next_q;
     wait_d   = wait_q;
@@ -270,6 +294,9 @@ module cm_locator_conflict
       conflict_replay_after_end,
       (stay_i && stay_wait_i.kind != WAIT_MSHR_FREE) |-> (stay_wait_i != wait_q[result_index_i]))
   `CM_ASSERT(conflict_count_matches, 32'(used_q) == $countones(valid_q))
+  `CM_ASSERT(conflict_pool_wake_one, $onehot0(pool_wake ? pool_grant : '0))
+  `CM_ASSERT(conflict_pool_wake_idle, pool_wake |-> ((pool_grant & pool_idle) != '0))
+  `CM_ASSERT(conflict_pool_woken_bound, 32'(pool_active) <= NUM_MSHRS)
 
   // one list per line
   function automatic logic two_ends(input mask_t ends);

@@ -8,16 +8,18 @@ module cm_locator_mshr
     parameter  int unsigned NUM_BANKSETS = 4,
     parameter  int unsigned BANK_KB      = 256,
     parameter  int unsigned NUM_MSHRS    = 16,
-    localparam int unsigned TARGETS      = loc_targets(NUM_CORES)
+    localparam int unsigned TARGETS      = loc_targets(NUM_CORES),
+    localparam int unsigned COUNT_W      = $clog2(NUM_MSHRS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // allocation from the lookup pipeline
-    output logic       free_any_o,
-    output cm_mshr_t   free_index_o,
-    input  logic       alloc_i,
-    input  cm_loc_op_t alloc_op_i,
+    output logic                     free_any_o,
+    output cm_mshr_t                 free_index_o,
+    output logic       [COUNT_W-1:0] free_count_o,
+    input  logic                     alloc_i,
+    input  cm_loc_op_t               alloc_op_i,
 
     // state seen by the lookup compare and the conflict queue
     output logic      [NUM_MSHRS-1:0] valid_o,
@@ -106,6 +108,8 @@ module cm_locator_mshr
       end
     end
   end
+
+  assign free_count_o = COUNT_W'($countones(~valid_q));
 
   assign alloc_onehot = alloc_i ? (mask_t'(1) << free_index_o) : '0;
   assign alloc_bank   = static_bank(alloc_op_i.addr, NUM_CORES, NUM_BANKSETS, BANK_KB);
