@@ -139,10 +139,12 @@ addresses that differ only in bits [7:6] (for example values 0 and 3) can have t
 set and upper tag, so the tag keeps bits [7:6] to keep such lines apart.
 
 A fill places its line in the line's static bank. The static bank is read from a constant table
-indexed by the six low tag bits XORed with the six low set-index bits (``static_bank``). The table
-entry for index i is i modulo (NUM_CORES + 1), where the value NUM_CORES names the hub bank. Mixing
-set bits into the index makes consecutive lines of one stream rotate over all banks of the
-bankset, and keeps aligned streams from several cores from landing on one edge router.
+indexed by the six low set-index bits XORed with every six-bit group of the tag, starting at the
+low end (``static_bank``). The table entry for index i is i modulo (NUM_CORES + 1), where the value
+NUM_CORES names the hub bank. Mixing set bits into the index makes consecutive lines of one stream
+rotate over all banks of the bankset. Folding in the whole tag keeps streams of several cores
+whose regions are aligned to any power of two from landing on one bank, where they would share
+its fill buffers and command queue and wait for each other's victim choice in the same set.
 
 Within a hub bank the sub-bank is given by the two low set-index bits (``addr_subbank``).
 

@@ -503,8 +503,15 @@ package cm_pkg;
   function automatic cm_bank_t static_bank(input cm_laddr_t laddr, input int unsigned num_cores,
                                            input int unsigned num_banksets,
                                            input int unsigned bank_kb);
+    logic [MAX_TAG_W-1:0] tag;
     logic [5:0] index;
-    index = 6'(addr_tag(laddr, num_banksets, bank_kb)) ^ 6'(addr_set(laddr, num_banksets, bank_kb));
+    // Every six-bit group of the tag is folded in, so that streams whose regions are aligned far
+    // apart still land on different banks.
+    tag   = addr_tag(laddr, num_banksets, bank_kb);
+    index = 6'(addr_set(laddr, num_banksets, bank_kb));
+    for (int unsigned group = 0; group < MAX_TAG_W; group += 6) begin
+      index = index ^ 6'(tag >> group);
+    end
     return (num_cores == 4) ? STATIC_BANK_FIVE[index] : STATIC_BANK_NINE[index];
   endfunction
 

@@ -160,8 +160,10 @@ class tb_geometry;
   // bank number num_cores is the hub bank
   function int unsigned static_bank(tb_addr_t addr);
     int unsigned index;
-    index = (int'(tag(addr)) ^ set_index(addr)) & 63;
-    return index % (num_cores + 1);
+    tb_addr_t high;
+    index = set_index(addr);
+    for (high = tag(addr); high != 0; high >>= 6) index ^= int'(high & 63);
+    return (index & 63) % (num_cores + 1);
   endfunction
 
   function int unsigned mem_port(tb_addr_t addr);
