@@ -4,6 +4,7 @@ class tb_lifetime;
   typedef enum int {
     STAMP_ALLOC,
     STAMP_ISSUE,
+    STAMP_READ_SENT,
     STAMP_INTAKE,
     STAMP_AR,
     STAMP_R_LAST,
@@ -25,6 +26,16 @@ class tb_lifetime;
   static tb_addr_t ar_line[MEM_PORTS][1 << AXI_ID_W];
   static stamps_t closed[$];
   static int unsigned victims;
+
+  // occupancy of the locators, sampled every cycle of the window
+  static longint unsigned sampled_cycles;
+  static longint unsigned registers_in_use;
+  static longint unsigned registers_unissued;
+  static longint unsigned misses_waiting;
+  static longint unsigned free_while_waiting;
+  static longint unsigned conflict_entries;
+  static longint unsigned input_entries;
+  static longint unsigned unissued_for[5];
 
   static function int unsigned key(int unsigned bankset, int unsigned mshr);
     return bankset * MAX_MSHRS + mshr;
@@ -60,6 +71,10 @@ class tb_lifetime;
 
   static function void issue(int unsigned bankset, int unsigned mshr);
     if (enabled) stamp(bankset, mshr, STAMP_ISSUE);
+  endfunction
+
+  static function void read_sent(int unsigned bankset, int unsigned mshr);
+    if (enabled) stamp(bankset, mshr, STAMP_READ_SENT);
   endfunction
 
   static function void intake(int unsigned bankset, int unsigned mshr);
@@ -98,6 +113,37 @@ class tb_lifetime;
     window_end = tb_cycle + cycles;
     closed.delete();
     victims = 0;
+    sampled_cycles = 0;
+    registers_in_use = 0;
+    registers_unissued = 0;
+    misses_waiting = 0;
+    free_while_waiting = 0;
+    conflict_entries = 0;
+    input_entries = 0;
+    unissued_for = '{default: 0};
+  endfunction
+
+  // first missing condition of an allocated register that has not issued: write-back credit,
+  // fill buffer, command credit, victim choice pending in its set, none (lost arbitration)
+  static function void unissued(int unsigned reason);
+    if (!enabled || tb_cycle < window_start || tb_cycle >= window_end) return;
+    unissued_for[reason]++;
+  endfunction
+
+  static function void sample (int unsigned in_use, int unsigned unissued, int unsigned waiting,
+                               int unsigned free, int unsigned conflict, int unsigned queued);
+    if (!enabled || tb_cycle < window_start || tb_cycle >= window_end) return;
+    sampled_cycles++;
+    registers_in_use += longint'(in_use);
+    registers_unissued += longint'(unissued);
+    misses_waiting += longint'(waiting);
+    if (free != 0 && waiting != 0) free_while_waiting++;
+    conflict_entries += longint'(conflict);
+    input_entries += longint'(queued);
+  endfunction
+
+  static function real per_locator(longint unsigned total);
+    return (sampled_cycles == 0) ? 0.0 : real'(total) / real'(sampled_cycles);
   endfunction
 
   static function real mean(stamp_e from, stamp_e to);
@@ -128,6 +174,8 @@ class tb_lifetime;
              closed.size(), victims);
     $display("  allocation to Allocate issue      %6.1f cycles", mean(STAMP_ALLOC, STAMP_ISSUE));
     $display("  locator to memory interface       %6.1f cycles", mean(STAMP_ISSUE, STAMP_INTAKE));
+    $display("    of which Read leaves the locator %5.1f cycles", mean(STAMP_ISSUE, STAMP_READ_SENT
+             ));
     $display("  AR issue                          %6.1f cycles", mean(STAMP_INTAKE, STAMP_AR));
     $display("  memory, AR to last R beat         %6.1f cycles", mean(STAMP_AR, STAMP_R_LAST));
     $display("  last R beat to FillSent           %6.1f cycles", mean(STAMP_R_LAST, STAMP_FILL_SENT
@@ -136,5 +184,18 @@ class tb_lifetime;
     $display("    of which VictimDone after it    %6.1f cycles", victim_wait());
     $display("  free to reuse by a waiting miss   %6.1f cycles", mean(STAMP_FREE, STAMP_REUSE));
     $display("  allocation to reuse               %6.1f cycles", mean(STAMP_ALLOC, STAMP_REUSE));
+    $display("locator occupancy, mean per locator and cycle of the window:");
+    $display("  miss registers in use             %6.2f", per_locator(registers_in_use));
+    $display("    of which not yet issued         %6.2f", per_locator(registers_unissued));
+    $display("      waiting for a write-back credit %4.2f", per_locator(unissued_for[0]));
+    $display("      waiting for a fill buffer     %6.2f", per_locator(unissued_for[1]));
+    $display("      waiting for a command credit  %6.2f", per_locator(unissued_for[2]));
+    $display("      behind a victim choice in set %6.2f", per_locator(unissued_for[3]));
+    $display("      ready, not yet sent           %6.2f", per_locator(unissued_for[4]));
+    $display("  misses waiting for a register     %6.2f", per_locator(misses_waiting));
+    $display("  cycles with a free register while a miss waits %0.1f%%", 100.0 * per_locator(
+             free_while_waiting));
+    $display("  conflict queue entries            %6.2f", per_locator(conflict_entries));
+    $display("  input queue entries               %6.2f", per_locator(input_entries));
   endfunction
 endclass

@@ -40,6 +40,54 @@ module tb_lifetime_probe
         end
       end
     end
+
+    always @(posedge clk_i) begin
+      if (tb_top.dut.locator_tx_valid[bankset][CLASS_REQ] &&
+          tb_top.dut.locator_tx_ready[bankset][CLASS_REQ] &&
+          tb_top.dut.locator_tx_flit[bankset][CLASS_REQ].hdr.op == OP_MEM_READ) begin
+        tb_lifetime::read_sent(bankset,
+                               int'(tb_top.dut.locator_tx_flit[bankset][CLASS_REQ].hdr.mshr));
+      end
+    end
+
+    // occupancy
+    always @(posedge clk_i) begin
+      int unsigned waiting;
+      for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.valid_q[entry] &&
+            !tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.issued_q[entry]) begin
+          if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.wb_available_i) begin
+            tb_lifetime::unissued(0);
+          end else if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.fill_available_i[
+              tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.target_q[entry]]) begin
+            tb_lifetime::unissued(1);
+          end else if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.cmd_available_i[
+              tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.target_q[entry]]) begin
+            tb_lifetime::unissued(2);
+          end else if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.set_pending[entry]) begin
+            tb_lifetime::unissued(3);
+          end else begin
+            tb_lifetime::unissued(4);
+          end
+        end
+      end
+      waiting = 0;
+      for (int unsigned entry = 0; entry < cm_locator_pkg::CONFLICT_DEPTH; entry++) begin
+        if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_conflict.valid_q[entry] &&
+            tb_top.dut.g_bankset[bankset].g_present.u_locator.u_conflict.head_q[entry] &&
+            tb_top.dut.g_bankset[bankset].g_present.u_locator.u_conflict.wait_q[entry].kind ==
+            cm_locator_pkg::WAIT_MSHR_FREE) begin
+          waiting++;
+        end
+      end
+      tb_lifetime::sample (
+          $countones(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.valid_q), $countones(
+          tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.valid_q &
+                     ~tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.issued_q
+          ), waiting, int'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.free_any_o),
+          int'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_conflict.used_q),
+          int'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_input_queue.count_q));
+    end
   end
 
   for (genvar port = 0; port < MEM_PORTS; port++) begin : g_port

@@ -62,14 +62,39 @@ class tb_test_bandwidth extends tb_test;
     cfg.max_outstanding = 64;
   endfunction
 
+  // where a load spends its time, over the loads accepted inside the window
+  function void report_loads(tb_op loads[$], longint unsigned window_start);
+    real waiting = 0.0;
+    real serving = 0.0;
+    int unsigned count = 0;
+    foreach (loads[index]) begin
+      tb_request request;
+      request = loads[index].last_request();
+      if (request == null || request.accept_cycle < window_start ||
+          request.accept_cycle >= window_start + window) begin
+        continue;
+      end
+      waiting += real'(request.accept_cycle - request.present_cycle);
+      serving += real'(request.done_cycle - request.accept_cycle);
+      count++;
+    end
+    if (count == 0) return;
+    $display(
+        "bandwidth: %0d loads accepted in the window, %0.1f cycles presented before accepted, %0.1f cycles accepted to done",
+        count, waiting / real'(count), serving / real'(count));
+  endfunction
+
   task body();
     bit missed;
+    tb_op loads[$];
+    longint unsigned window_start;
     for (int core = 0; core < cfg.num_cores; core++) begin
       for (int unsigned index = 0; index < lines_per_core; index++) begin
-        void'(agent(core).load((tb_addr_t'(core + 1) << 22) + tb_addr_t'(index)));
+        loads.push_back(agent(core).load((tb_addr_t'(core + 1) << 22) + tb_addr_t'(index)));
       end
     end
     env.wait_cycles(warmup);
+    window_start = tb_cycle;
     foreach (env.memories[port]) env.memories[port].start_window();
     tb_lifetime::start(window);
     env.wait_cycles(window);
@@ -89,6 +114,7 @@ class tb_test_bandwidth extends tb_test;
     end
     env.wait_idle(400000);
     tb_lifetime::report();
+    report_loads(loads, window_start);
     expect_true(!missed, "memory bandwidth target missed");
   endtask
 endclass
