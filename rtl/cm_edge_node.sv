@@ -32,12 +32,10 @@ module cm_edge_node
 
   localparam cm_router_table_t ROUTER_OF = router_table(NUM_CORES);
   localparam cm_endpoint_mask_t PRESENT = present_table(NUM_CORES, NUM_BANKSETS);
-  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
 
   // sources: the adapter, then the yard banks
   localparam int unsigned SOURCES = 1 + MAX_BANKSETS;
-  localparam int unsigned SOURCE_W = $clog2(SOURCES);
   localparam int unsigned CHANNELS = SOURCES * NUM_CLASSES;
   localparam int unsigned NEAR_CHANNEL = 32'(CLASS_REQ);
 
@@ -49,8 +47,6 @@ module cm_edge_node
   localparam int unsigned CORE_REQUESTERS = CORE_EJECT + NUM_CLASSES;
 
   typedef logic [BANKSET_W-1:0] yard_index_t;
-  typedef logic [CLASS_W-1:0] class_index_t;
-  typedef logic [SOURCE_W-1:0] source_index_t;
 
   cm_router_t own_router;
   cm_router_t own_center;
@@ -79,15 +75,15 @@ module cm_edge_node
 
   logic [CORE_REQUESTERS-1:0] core_request;
   logic [CORE_REQUESTERS-1:0] core_grant;
-  yard_index_t core_from_yard;
-  class_index_t core_from_class;
+  cm_flit_t core_local_flit[NUM_CLASSES];
+  cm_flit_t yard_local_flit[MAX_BANKSETS][NUM_CLASSES];
 
   logic [CHANNELS-1:0] router_request;
   logic [CHANNELS-1:0] router_grant;
   logic router_transfer;
-  source_index_t router_source;
-  class_index_t router_class;
+  cm_flit_t channel_flit[CHANNELS];
   cm_flit_t router_flit;
+  logic [NUM_CLASSES-1:0] router_class;
   logic [NUM_CLASSES-1:0] credit_available;
   logic [NUM_CLASSES-1:0] credit_take;
 
@@ -139,6 +135,18 @@ module cm_edge_node
   assign near_fork = channel_local[NEAR_CHANNEL] &&
       core_tx_flit_i[NEAR_CHANNEL].hdr.op == OP_REQ_NEAR;
 
+  // local deliveries carry the own router as their route
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      core_local_flit[vc] = core_tx_flit_i[vc];
+      core_local_flit[vc].hdr.route = own_router;
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        yard_local_flit[bankset][vc] = yard_tx_flit_i[bankset][vc];
+        yard_local_flit[bankset][vc].hdr.route = own_router;
+      end
+    end
+  end
+
   // ejection
   cm_mesh_vc_buffer #(
       .BYPASS(1'b1)
@@ -166,9 +174,6 @@ module cm_edge_node
   // yard bank intake
   for (genvar bankset = 0; bankset < MAX_BANKSETS; bankset++) begin : g_yard
     if (bankset < NUM_BANKSETS) begin : g_present
-      class_index_t grant_class;
-      logic grant_eject;
-
       always_comb begin
         for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
           yard_request[bankset][vc] = channel_valid[vc] && core_to_yard[vc][bankset] &&
@@ -195,23 +200,16 @@ module cm_edge_node
       assign yard_transfer[bankset] = yard_grant[bankset] != '0 &&
           !(yard_grant[bankset][NEAR_CHANNEL] && near_fork && !near_go);
 
+      // the one-hot grant selects the flit directly, without an encoder in the path
       always_comb begin
-        grant_class = '0;
+        yard_rx_flit_o[bankset] = '0;
         for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-          if (yard_grant[bankset][vc] || yard_grant[bankset][NUM_CLASSES+vc]) begin
-            grant_class = grant_class | class_index_t'(vc);
+          if (yard_grant[bankset][vc]) begin
+            yard_rx_flit_o[bankset] = yard_rx_flit_o[bankset] | core_local_flit[vc];
           end
-        end
-      end
-
-      assign grant_eject = yard_grant[bankset][YARD_REQUESTERS-1:NUM_CLASSES] != '0;
-
-      always_comb begin
-        if (grant_eject) begin
-          yard_rx_flit_o[bankset] = eject_flit[grant_class];
-        end else begin
-          yard_rx_flit_o[bankset] = core_tx_flit_i[grant_class];
-          yard_rx_flit_o[bankset].hdr.route = own_router;
+          if (yard_grant[bankset][NUM_CLASSES+vc]) begin
+            yard_rx_flit_o[bankset] = yard_rx_flit_o[bankset] | eject_flit[vc];
+          end
         end
       end
 
@@ -269,33 +267,41 @@ module cm_edge_node
   );
 
   always_comb begin
-    core_from_yard  = '0;
-    core_from_class = '0;
+    core_rx_flit_o = '0;
     for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
       for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
         if (core_grant[bankset*NUM_CLASSES+vc]) begin
-          core_from_yard  = core_from_yard | yard_index_t'(bankset);
-          core_from_class = core_from_class | class_index_t'(vc);
+          core_rx_flit_o = core_rx_flit_o | yard_local_flit[bankset][vc];
         end
       end
       if (core_grant[CORE_EJECT+vc]) begin
-        core_from_class = core_from_class | class_index_t'(vc);
+        core_rx_flit_o = core_rx_flit_o | eject_flit[vc];
       end
-    end
-  end
-
-  always_comb begin
-    if (core_grant[CORE_REQUESTERS-1:CORE_EJECT] != '0) begin
-      core_rx_flit_o = eject_flit[core_from_class];
-    end else begin
-      core_rx_flit_o = yard_tx_flit_i[core_from_yard][core_from_class];
-      core_rx_flit_o.hdr.route = own_router;
     end
   end
 
   assign core_rx_valid_o = core_grant != '0;
 
   // router injection
+  // Every channel is routed ahead of the arbiter, so that its grant only selects a flit. The
+  // near probe's copy is turned to the hub of its bankset here as well.
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      channel_flit[vc] = core_tx_flit_i[vc];
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        channel_flit[(1+bankset)*NUM_CLASSES+vc] = yard_tx_flit_i[bankset][vc];
+      end
+    end
+    for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+      channel_flit[channel].hdr.route = ep_in_hub(channel_flit[channel].hdr.dst) ? own_center :
+          ROUTER_OF[channel_flit[channel].hdr.dst];
+    end
+    if (near_fork) begin
+      channel_flit[NEAR_CHANNEL].hdr.dst   = ep_hub(cm_bankset_t'(near_yard));
+      channel_flit[NEAR_CHANNEL].hdr.route = own_center;
+    end
+  end
+
   always_comb begin
     for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
       router_request[channel] = channel_valid[channel] && !channel_local[channel] &&
@@ -322,29 +328,14 @@ module cm_edge_node
       !(router_grant[NEAR_CHANNEL] && near_fork && !near_go);
 
   always_comb begin
-    router_source = '0;
-    router_class  = '0;
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        if (router_grant[source*NUM_CLASSES+vc]) begin
-          router_source = router_source | source_index_t'(source);
-          router_class  = router_class | class_index_t'(vc);
-        end
+    router_flit  = '0;
+    router_class = '0;
+    for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+      if (router_grant[channel]) begin
+        router_flit = router_flit | channel_flit[channel];
+        router_class[channel%NUM_CLASSES] = 1'b1;
       end
     end
-  end
-
-  always_comb begin
-    if (router_source == '0) begin
-      router_flit = core_tx_flit_i[router_class];
-    end else begin
-      router_flit = yard_tx_flit_i[yard_index_t'(router_source-source_index_t'(1))][router_class];
-    end
-    if (router_grant[NEAR_CHANNEL] && near_fork) begin
-      router_flit.hdr.dst = ep_hub(cm_bankset_t'(near_yard));
-    end
-    router_flit.hdr.route = ep_in_hub(router_flit.hdr.dst) ? own_center :
-        ROUTER_OF[router_flit.hdr.dst];
   end
 
   assign router_valid_o = router_transfer;
@@ -353,7 +344,7 @@ module cm_edge_node
   for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
     logic [COUNT_W-1:0] credit_count;
 
-    assign credit_take[vc] = router_transfer && router_class == class_index_t'(vc);
+    assign credit_take[vc] = router_transfer && router_class[vc];
 
     cm_credit_counter #(
         .CREDITS(VC_DEPTH),
