@@ -50,6 +50,10 @@ abc {*}$liberty {*}$dont_use -constr $out.abc.constr -D 3000
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+
+# An output wired straight to an input, such as an identity strap copied into a header, gets a
+# buffer, so that the timer sees a path and can tell where the output comes from.
+insbuf -buf BUFx2_ASAP7_75t_R A Y
 check -assert -mapped
 
 set macro_liberty {}
