@@ -28,8 +28,10 @@ Architecture
        checked against the migration slots and miss-status registers and cancels a matching
        migration. A bank never chooses a locked way, and a Lock that does not find its line valid
        and unlocked is answered with Nack.
-     - bank side only: bank unit test (a locked way is never a victim, Nack for a locked or absent
-       line); the top-level case is not run yet
+     - bank unit test (a locked way is never a victim, Nack for a locked or absent line), and
+       top-level tests ``migration_cancel_cases`` and ``migration_writeback``, in which demand
+       requests, a clean and write-backs meet the Lock and the LockVictim of a swap. A fill and
+       two migrations choosing in one set at once are not run at the top level
    * - R2
      - A core's near probe to its yard waits in the yard's queue while the line, just served from
        the hub, moves from the hub into that yard. The delayed probe hits again and grants M a
@@ -37,8 +39,10 @@ Architecture
      - critical
      - The line is fenced before it leaves its bank, so the adapter flushes its near probes for
        the line first (extended to every departure by P3).
-     - bank side only: bank unit test (fence count of every Lock and LockVictim, probes to a
-       locked line), and top-level test ``model_migration_fence``
+     - bank unit test (fence count of every Lock and LockVictim, probes to a locked line), and
+       top-level tests ``model_migration_fence`` (hub to yard), ``migration_probe_race`` (yard to
+       yard) and ``migration_delayed_probe`` (yard to hub, with the hub probe held behind a full
+       transaction table)
    * - R3
      - A victim whose L2 dirty bit is clear, but whose L1 owner holds it in E and has written it,
        is reported clean. Its write-back credit is reused, and the back-invalidation then returns
@@ -59,8 +63,9 @@ Architecture
        and the next Allocate to it waits forever.
      - major
      - A move with no victim sends Release, which invalidates and unlocks the source slot.
-     - bank side only: bank unit test (move into an empty hub way, then Release); the top-level
-       case is not run yet, and top-level test ``model_release``
+     - bank unit test (move into an empty hub way, then Release), top-level test
+       ``model_release`` (out of a hub set), and top-level test ``migration_writeback`` (sixteen
+       moves out of one yard set, then sixteen fills to it)
    * - R6
      - With three banksets, bits [7:6] take four values, so two addresses share one bankset, set
        and tag.
@@ -165,8 +170,8 @@ Unit protocol
      - Every departure of a valid line fences the adapters that near-probe its bank (the yard
        bank's core, or every core for the hub), and the adapter retires a request only after both
        near answers.
-     - top-level tests ``probe_race`` and ``model_victim_fence`` (the second fails until
-       migration is built)
+     - top-level tests ``probe_race``, ``model_victim_fence`` (the second fails until
+       migration is built) and ``migration_delayed_probe``
    * - P4
      - The Invalidate of a parity eviction waits at the adapter behind the read that found the
        error, while that read waits at the locator behind the eviction.

@@ -63,6 +63,11 @@ The reference model and the scoreboard check the following on every run.
 * In every cycle a line is held in E or M by at most one agent, and then by no other agent in S.
 * Every touched line holds its current value at the end of the test, checked by reading it back or
   in memory after a full flush.
+* In every cycle the locator table of a bankset names at most one way for a line, and the tag
+  arrays of its banks hold a line valid in at most two ways, the second being the locked source of
+  a swap. Whenever no request, migration or install is in flight, the valid ways of the banks are
+  exactly those that the locator tables name, so every resident line has exactly one valid L2
+  copy, and every line held by an L1 has it. These checks run in the migration tests below.
 * No snoop, response or AXI transaction appears before ``init_done_o`` and no request is accepted
   before it.
 
@@ -85,6 +90,13 @@ and LockVictim carry the slot, line, bank and way, that nothing else is sent bef
 answers, that a commit sends the Installs with the buffered fields and data and a Release for a
 move, and that later requests are forwarded to the new ways. A request for a migrating line must
 cancel the migration, wait, and be forwarded to the line's own way after the Unlocks.
+
+The copy checks mirror every write into the RAM wrappers (``cm_ram_1p``) of the tag arrays of
+every bank and of the locator tables, through hierarchical references to the wrappers' write ports.
+An entry holds the tag in its low bits and a valid bit above it. The wrapper, its ports and this
+entry layout are the only facts of the design that the testbench uses besides the ports of
+``cm_l2_top``. The sharer bit of an L1 copy is checked at the ports only: a write after a migration
+must invalidate every sharer, and the single-writer check above fails when a sharer bit was lost.
 
 The top-level migration tests take their expected locations from the migration policy. After a
 private line has been served from another core's yard as often as the yard threshold, it must be
@@ -164,12 +176,13 @@ Directed tests
      - directory table, ``states``
    * - near-probe hit racing departure
      - A core probes a line while the line is chosen as a victim by a fill to its set. The
-       request is served once, by Retry and a refill if needed.
-     - requirement, ``probe_race``
+       request is served once, by Retry and a refill if needed. The same race with a migration is
+       ``migration_probe_race``.
+     - requirement, ``probe_race``, ``migration_probe_race``
    * - swap victim being written back
      - A migration chooses its victim in a set where an L1 is writing back that line. The
        WriteBack data reaches the line wherever it lives and nothing is lost.
-     - requirement, no test yet
+     - requirement, ``migration_writeback``
    * - two Upgrades in one cycle
      - Two sharers send an Upgrade to one line in the same cycle. One gets M without data, the
        other receives an Invalidate and then M with the winner's data.
@@ -177,11 +190,11 @@ Directed tests
    * - hub full of shared lines
      - Every way of one hub set holds a shared line, and further shared lines of that set become
        candidates. The least recently used hub line spills to a yard and no line is lost.
-     - requirement, no test yet
+     - requirement, ``migration_hub_full``
    * - correctable error on a migrating line
      - A single-bit data error is injected in a line that then migrates. The line arrives
        corrected and the error is logged once.
-     - requirement, ``ecc_correct`` without the migration
+     - requirement, ``migration_ecc``
    * - uncorrectable error never returned clean
      - An AXI read error and an injected double-bit error each poison a line. The poison is seen
        by a reader, survives an M grant, a Downgrade, a WriteBack, a write-back to memory with
@@ -380,6 +393,77 @@ when it never does.
      - Every core misses on one line, in the same cycle or one or two cycles apart. The line must be
        read from memory once.
 
+Migration tests
+~~~~~~~~~~~~~~~
+
+These tests set both migration thresholds to 1 and let the rate limiter refill every cycle, so
+that each access served away from where the line belongs starts one migration. Each runs in the
+default and the small build (suffix ``_small``). The expected victim of a full set comes from a
+tree pseudo-LRU model fed with the order of the test's own accesses and the ways of the lines,
+which the copy checks read. A race is steered by the delay after the port response of the access
+that raises the candidate, and the migration state at the acceptance of the racing request is
+taken from the start, commit and cancel events of the locators. Each race window is a cover point
+printed as ``cover migration.NAME``, and a test fails when one of its windows was never reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Windows
+   * - ``migration_steps``
+     - A line in the yard of core 0 is written by core 1, whose yard set is full, and swaps with
+       the pseudo-LRU line there while core 1 holds it in M. A read by core 2 then downgrades core
+       1. Core 3 reads the line alone and it moves into an empty way of core 3's yard. Cores 3 and
+       2 read it and it moves to the hub with both sharers, which a write by core 0 then
+       invalidates. Every step is checked at the ports, by the served location, and in the tag
+       arrays.
+     - none
+   * - ``migration_hub_full``
+     - Sixteen lines of one hub set are read by two cores each. A line of that set in the yard of
+       core 0 is then read by core 0 and core 1. It moves to the hub, and the pseudo-LRU hub line
+       spills to the way that it left, where core 0 finds it in its yard.
+     - none
+   * - ``migration_probe_race``
+     - Core 1 reads a line from the yard of core 0, and core 0 loads or writes it 0 to 62 cycles
+       after that response, in 32 rounds. The request is answered once with current data wherever
+       the line ends up.
+     - accepted before the start, while the migration is in flight and after its commit, and a
+       round with a cancellation
+   * - ``migration_writeback``
+     - Core 1 holds every line of its full yard set in M when a line of core 0's yard moves in. It
+       writes back the expected victim and then the other lines 0 to 66 cycles after the access
+       that raised the candidate, in 12 rounds. Then sixteen lines move out of one yard set into
+       empty ways, and sixteen fills to that set must take the released ways.
+     - victim written back before and after the commit, sixteen moves
+   * - ``migration_cancel_cases``
+     - While a line swaps from the yard of core 0 into the full yard of core 1, core 2 reads the
+       moving line and core 3 writes it, or core 2 reads the expected victim and core 3 writes
+       the moving line, or a clean of the moving line is started, 0 to 33 cycles after the access
+       that raised the candidate, in 36 rounds.
+     - cancellation by each of the three, requests accepted during a swap that still commits
+   * - ``migration_delayed_probe``
+     - Cores 4 to 7 hold lines of one hub sub-bank in M and their snoops for 400 cycles while
+       cores 1 to 5 ask for them, so that the sub-bank's transaction table is full and a request
+       waits at the head of its near-probe queue. Core 0 then reads a shared line of its own yard,
+       which starts the line's move into that sub-bank while core 0's hub probe waits in the
+       queue. The request is answered once and the line is placed in the hub. Six rounds, in the
+       default build and the build with three banksets (``_three``), because a four-core build
+       cannot fill the table with near probes.
+     - migration started while the probe waits, line placed after the answer
+   * - ``migration_ecc``
+     - A single-bit error is injected into a line of core 0's yard, which core 1 then pulls into
+       its yard. The access and the Lock each log one correctable error, and reads in the new
+       place log none. A double-bit error in beat 1 of another line moves with the line, which
+       every later reader and an M grant receive with beat 1 poisoned.
+     - none
+
+A Nack from the source or the destination bank and a cancellation by a victim report are not
+reached by these tests. A Lock finds its line valid unless the locator let another operation
+take it, and a destination set with no way to choose needs every one of its 16 ways locked or
+open at once.
+
 Random tests
 ------------
 
@@ -391,7 +475,12 @@ cycles, SLVERR and DECERR on reads and writes, correctable data errors and tag p
 in random banks, and resets at random cycles in mid-traffic. Uncorrectable data errors are left to
 the directed tests, because an L1 may keep a clean S copy of a line whose L2 copy a Downgrade's
 data has just poisoned, which the reference model cannot tell from a stale copy. Migration runs
-with its reset settings, and with migration disabled.
+with its reset settings, and with migration disabled. The test ``migration_random`` runs the
+same traffic with both thresholds at 1 and a token every eight cycles, in the default build, the
+small build, the build with three banksets and the build with four banksets and four miss
+registers (``migration_random_default``, ``_small``, ``_three`` and ``_quad``). It runs the copy
+checks in every cycle and once more after the read-back, and fails unless a migration committed
+and one was cancelled after the last reset.
 
 .. list-table::
    :header-rows: 1

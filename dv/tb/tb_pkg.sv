@@ -14,4 +14,5 @@ package tb_pkg;
   `include "tb_port_monitor.svh"
   `include "tb_env.svh"
   `include "tb_lifetime.svh"
+  `include "tb_copy.svh"
 endpackage

@@ -198,6 +198,13 @@ module tb_top;
       .clk_i(clk)
   );
 
+  tb_copy_probe #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS)
+  ) copy_probe (
+      .clk_i(clk)
+  );
+
   virtual tb_core_if core_vif[NUM_CORES];
   virtual tb_axi_if  axi_vif [MEM_PORTS];
 

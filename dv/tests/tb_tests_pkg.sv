@@ -18,6 +18,7 @@ package tb_tests_pkg;
   `include "tb_test_models.svh"
   `include "tb_test_hang.svh"
   `include "tb_test_migration.svh"
+  `include "tb_test_migration_top.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -224,6 +225,38 @@ package tb_tests_pkg;
       end
       "migration_cancel": begin
         tb_test_migration_cancel selected = new(env);
+        test = selected;
+      end
+      "migration_steps": begin
+        tb_test_migration_steps selected = new(env);
+        test = selected;
+      end
+      "migration_hub_full": begin
+        tb_test_migration_hub_full selected = new(env);
+        test = selected;
+      end
+      "migration_probe_race": begin
+        tb_test_migration_probe_race selected = new(env);
+        test = selected;
+      end
+      "migration_writeback": begin
+        tb_test_migration_writeback selected = new(env);
+        test = selected;
+      end
+      "migration_cancel_cases": begin
+        tb_test_migration_cancel_cases selected = new(env);
+        test = selected;
+      end
+      "migration_ecc": begin
+        tb_test_migration_ecc selected = new(env);
+        test = selected;
+      end
+      "migration_delayed_probe": begin
+        tb_test_migration_delayed_probe selected = new(env);
+        test = selected;
+      end
+      "migration_random": begin
+        tb_test_migration_random selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));

@@ -1,0 +1,852 @@
+// Migration at the top level. Expected locations come from the migration policy and a tree
+// pseudo-LRU model, data from the reference model, and copies from tb_copy. A race test counts
+// the window that each round reached and fails when a window is never reached.
+virtual class tb_test_migration_top_base extends tb_test;
+  localparam int unsigned COMMIT_LIMIT = 4000;
+  localparam int unsigned SETTLE_LIMIT = 20000;
+  localparam int unsigned SETTLE_CYCLES = 64;
+
+  string window_names[$];
+  int unsigned window_hits[string];
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.l1_lines = 64;
+    tb_copy::start(geometry);
+  endfunction
+
+  function void window(string name);
+    window_names.push_back(name);
+    window_hits[name] = 0;
+  endfunction
+
+  function void reach(string name);
+    if (!window_hits.exists(name)) tb_fail({"race window ", name, " is not declared"});
+    window_hits[name]++;
+  endfunction
+
+  function void report_windows();
+    foreach (window_names[index]) begin
+      tb_note($sformatf("cover migration.%s %0d", window_names[index],
+                        window_hits[window_names[index]]));
+    end
+    foreach (window_names[index]) begin
+      if (window_hits[window_names[index]] == 0) begin
+        tb_fail({"race window not reached: migration.", window_names[index]});
+      end
+    end
+  endfunction
+
+  // thresholds of one, and a bucket that refills every cycle, so each misplaced access starts one
+  task set_migration(bit enable);
+    bit [APB_DATA_W-1:0] value;
+    value = '0;
+    value[MIGRATION_ENABLE] = enable;
+    value[MIGRATION_YARD_LSB+:THRESHOLD_W] = THRESHOLD_W'(1);
+    value[MIGRATION_HUB_LSB+:THRESHOLD_W] = THRESHOLD_W'(1);
+    reg_write(REG_MIGRATION, value);
+    value = '0;
+    value[RATE_TOKENS_LSB+:RATE_TOKENS_W] = RATE_TOKENS_W'(15);
+    value[RATE_PERIOD_LSB+:RATE_PERIOD_W] = RATE_PERIOD_W'(1);
+    reg_write(REG_RATE, value);
+  endtask
+
+  function int unsigned in_flight();
+    return env.ctrl.migration_starts - env.ctrl.migration_commits - env.ctrl.migration_cancels;
+  endfunction
+
+  // no request, migration or install left, then the banks must match the locator tables and
+  // every L1 copy must have its L2 copy
+  task settle(string text);
+    int unsigned waited;
+    int unsigned lines;
+    env.wait_idle();
+    waited = 0;
+    while (in_flight() != 0) begin
+      env.wait_cycles(1);
+      waited++;
+      if (waited > SETTLE_LIMIT) begin
+        tb_fail($sformatf("%s: %0d migrations still in flight after %0d cycles", text,
+                          in_flight(), SETTLE_LIMIT));
+      end
+    end
+    env.wait_cycles(SETTLE_CYCLES);
+    env.wait_idle();
+    lines = tb_copy::check_quiet(text);
+    foreach (env.ref_model.holders_s[addr]) begin
+      if (env.ref_model.holders(addr) != 0 && tb_copy::copies_of(addr) != 1) begin
+        tb_fail($sformatf("%s: line %h is held by L1s %b and has %0d L2 copies", text, addr,
+                          env.ref_model.holders(addr), tb_copy::copies_of(addr)));
+      end
+    end
+    tb_note($sformatf("%s: %0d resident lines, one copy each", text, lines));
+  endtask
+
+  task touch(int unsigned core, tb_addr_t addr, output cm_served_e served);
+    tb_op op;
+    do_load(core, addr, op);
+    served = op.last_request().served;
+    do_evict(core, addr, op);
+  endtask
+
+  task expect_served(tb_op op, cm_served_e expected, string text);
+    cm_served_e served;
+    served = op.last_request().served;
+    expect_true(served == expected, $sformatf(
+                "%s: core %0d line %h served from %s, expected %s", text,
+                op.last_request().core, op.addr, tb_served_name(served),
+                tb_served_name(expected)));
+  endtask
+
+  task wait_commit(int unsigned commits_before, string text);
+    int unsigned waited = 0;
+    while (env.ctrl.migration_commits == commits_before) begin
+      env.wait_cycles(1);
+      waited++;
+      if (waited > COMMIT_LIMIT) begin
+        tb_fail($sformatf("%s: no migration committed within %0d cycles", text, COMMIT_LIMIT));
+      end
+    end
+  endtask
+
+  function int bank_of(tb_addr_t addr);
+    int bank;
+    int way;
+    tb_copy::locate(addr, bank, way);
+    return bank;
+  endfunction
+
+  function int way_of(tb_addr_t addr);
+    int bank;
+    int way;
+    tb_copy::locate(addr, bank, way);
+    return way;
+  endfunction
+
+  task expect_bank(tb_addr_t addr, int bank, string text);
+    expect_true(bank_of(addr) == bank, $sformatf(
+                "%s: line %h is in bank %0d, expected bank %0d", text, addr, bank_of(addr), bank));
+  endtask
+
+  // Tree pseudo-LRU over 16 ways: every node points away from the subtree of the latest access
+  // below it, so the victim follows the subtrees whose latest access is the oldest.
+  function int unsigned plru_victim(int unsigned ways[$]);
+    int last[WAYS];
+    int unsigned low;
+    int unsigned high;
+    foreach (last[way]) last[way] = -1;
+    foreach (ways[index]) last[ways[index]] = index;
+    low  = 0;
+    high = WAYS;
+    while (high - low > 1) begin
+      int unsigned middle;
+      int left;
+      int right;
+      middle = (low + high) / 2;
+      left = -1;
+      right = -1;
+      for (int unsigned way = low; way < middle; way++) if (last[way] > left) left = last[way];
+      for (int unsigned way = middle; way < high; way++) if (last[way] > right) right = last[way];
+      if (left <= right) high = middle;
+      else low = middle;
+    end
+    return low;
+  endfunction
+
+  // the line of a full set that the pseudo-LRU chooses, given the order of their last accesses
+  function tb_addr_t expected_victim(tb_addr_t lines[$]);
+    int unsigned ways[$];
+    foreach (lines[index]) ways.push_back(way_of(lines[index]));
+    foreach (lines[index]) if (way_of(lines[index]) == int'(plru_victim(ways))) return lines[index];
+    tb_fail("no line of the set sits in the pseudo-LRU way");
+    return '0;
+  endfunction
+
+  // loads and evictions by one core, migration disabled, so the lines stay in their static bank
+  task make_lines_resident(tb_addr_t lines[$], int unsigned core);
+    foreach (lines[index]) make_resident(lines[index], core);
+  endtask
+
+  // the request of an operation was accepted; the migration state at that moment is kept
+  task wait_accept(tb_op op, output int unsigned starts, output int unsigned commits,
+                   output int unsigned cancels);
+    int unsigned waited = 0;
+    while (op.requests.size() == 0 || !op.requests[0].accepted) begin
+      if (op.done) break;
+      env.wait_cycles(1);
+      waited++;
+      if (waited > SETTLE_LIMIT) tb_fail($sformatf("request for line %h not accepted", op.addr));
+    end
+    starts  = env.ctrl.migration_starts;
+    commits = env.ctrl.migration_commits;
+    cancels = env.ctrl.migration_cancels;
+  endtask
+endclass
+
+// a private line moves one swap at a time into the yard of the core that uses it, carrying its
+// directory, and a line that two cores read moves to the hub with both sharers
+class tb_test_migration_steps extends tb_test_migration_top_base;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    tb_addr_t line;
+    tb_addr_t yard_lines[$];
+    tb_addr_t victim;
+    tb_addr_t expected;
+    tb_op op;
+    int unsigned commits;
+    int unsigned moves;
+    int unsigned set_index;
+    int unsigned in_source;
+    int unsigned hub;
+    hub = cfg.num_cores;
+    set_index = 5;
+    set_migration(0);
+    line = geometry.find_line(0, set_index, 0, 5000);
+    set_lines(yard_lines, 0, set_index, 1, 6000, WAYS);
+    make_lines_resident(yard_lines, 1);
+    make_resident(line, 0);
+    if ($test$plusargs("copy_dump")) begin
+      tb_note($sformatf("line %h tag %h, yard line %h tag %h", line, geometry.tag(line),
+                        yard_lines[0], geometry.tag(yard_lines[0])));
+      tb_copy::dump_set(0, set_index);
+    end
+    settle("setup");
+    expect_bank(line, 0, "setup");
+    expected = expected_victim(yard_lines);
+
+    // step 1: core 1 writes the line in core 0's yard and the line swaps into core 1's full yard
+    // while core 1 holds it in M
+    set_migration(1);
+    commits = env.ctrl.migration_commits;
+    moves = env.ctrl.migration_moves;
+    do_store(1, line, op, TB_PREFER_READ_UNIQUE);
+    expect_served(op, SERVED_FAR, "step 1 access");
+    wait_commit(commits, "step 1");
+    set_migration(0);
+    settle("step 1");
+    expect_true(env.ctrl.migration_moves == moves, "step 1: the swap found an empty way");
+    expect_bank(line, 1, "step 1");
+    in_source = 0;
+    victim = '0;
+    foreach (yard_lines[index]) begin
+      if (bank_of(yard_lines[index]) == 0) begin
+        in_source++;
+        victim = yard_lines[index];
+      end else begin
+        expect_bank(yard_lines[index], 1, "step 1 yard line");
+      end
+    end
+    expect_true(in_source == 1, $sformatf("step 1: %0d lines moved into the source yard",
+                                          in_source));
+    expect_true(victim == expected, $sformatf(
+                "step 1: victim %h, the pseudo-LRU line is %h", victim, expected));
+    expect_true(agent(1).state(line) == MESI_M, "step 1: core 1 lost its M copy");
+    do_load(0, victim, op);
+    expect_served(op, SERVED_YARD, "step 1 victim");
+    do_evict(0, victim, op);
+
+    // the owner moved with the line, so its WriteBack is pulled in the new place
+    do_evict(1, line, op, TB_PREFER_WRITEBACK);
+    expect_served(op, SERVED_YARD, "step 1 write-back after the swap");
+
+    // step 2: core 3 writes the line alone and it moves into an empty way of core 3's yard
+    set_migration(1);
+    commits = env.ctrl.migration_commits;
+    moves = env.ctrl.migration_moves;
+    do_store(3, line, op, TB_PREFER_READ_UNIQUE);
+    expect_served(op, SERVED_FAR, "step 2 access");
+    wait_commit(commits, "step 2");
+    set_migration(0);
+    settle("step 2");
+    expect_true(env.ctrl.migration_moves == moves + 1, "step 2: the migration was not a move");
+    expect_bank(line, 3, "step 2");
+    expect_true(agent(3).state(line) == MESI_M, "step 2: core 3 lost its M copy");
+
+    // step 3: core 2 reads while core 3 holds the line in M, which downgrades core 3 and makes
+    // the line shared, and the line moves to the hub with both sharers
+    set_migration(1);
+    commits = env.ctrl.migration_commits;
+    do_load(2, line, op);
+    expect_served(op, SERVED_FAR, "step 3 shared access");
+    wait_commit(commits, "step 3");
+    set_migration(0);
+    settle("step 3");
+    expect_bank(line, int'(hub), "step 3");
+    expect_true(agent(2).state(line) == MESI_S && agent(3).state(line) == MESI_S,
+                "step 3: the sharers lost their S copies");
+
+    // both sharer bits moved with the line: a write by core 0 invalidates both
+    do_store(0, line, op, TB_PREFER_READ_UNIQUE);
+    expect_served(op, SERVED_HUB, "step 3 write after the move");
+    expect_true(agent(2).state(line) == MESI_I && agent(3).state(line) == MESI_I,
+                "step 3: a sharer kept its copy after the write");
+    env.drain();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
+// a hub set full of shared lines takes one more shared line, and its pseudo-LRU line spills to
+// the yard slot that the newcomer leaves
+class tb_test_migration_hub_full extends tb_test_migration_top_base;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    tb_addr_t hub_lines[$];
+    tb_addr_t newcomer;
+    tb_addr_t expected;
+    tb_addr_t spilled;
+    tb_op op;
+    int unsigned commits;
+    int unsigned moves;
+    int unsigned set_index;
+    int unsigned hub;
+    int newcomer_way;
+    int unsigned spills;
+    hub = cfg.num_cores;
+    set_index = 9;
+    set_migration(0);
+
+    // two cores read every hub line, so each is shared and stays in the hub
+    set_lines(hub_lines, 0, set_index, hub, 8000, WAYS);
+    foreach (hub_lines[index]) begin
+      do_load(1, hub_lines[index], op);
+      do_load(2, hub_lines[index], op);
+      expect_served(op, SERVED_HUB, "setup shared read");
+      do_evict(1, hub_lines[index], op);
+      do_evict(2, hub_lines[index], op);
+    end
+    newcomer = geometry.find_line(0, set_index, 0, 9000);
+    set_migration(1);
+    do_load(0, newcomer, op);
+    settle("setup");
+    foreach (hub_lines[index]) expect_bank(hub_lines[index], int'(hub), "setup");
+    expect_bank(newcomer, 0, "setup");
+    newcomer_way = way_of(newcomer);
+    expected = expected_victim(hub_lines);
+
+    // core 1 reads the newcomer while core 0 holds it
+    commits = env.ctrl.migration_commits;
+    moves = env.ctrl.migration_moves;
+    do_load(1, newcomer, op);
+    expect_served(op, SERVED_FAR, "shared access");
+    wait_commit(commits, "hub spill");
+    set_migration(0);
+    settle("hub spill");
+    expect_true(env.ctrl.migration_moves == moves, "hub spill: the full hub set took a move");
+    expect_bank(newcomer, int'(hub), "hub spill newcomer");
+    spills = 0;
+    spilled = '0;
+    foreach (hub_lines[index]) begin
+      if (bank_of(hub_lines[index]) != int'(hub)) begin
+        spills++;
+        spilled = hub_lines[index];
+        expect_bank(hub_lines[index], 0, "hub spill line");
+        expect_true(way_of(hub_lines[index]) == newcomer_way, $sformatf(
+                    "hub spill: line %h in way %0d, the newcomer left way %0d", spilled,
+                    way_of(hub_lines[index]), newcomer_way));
+      end
+    end
+    expect_true(spills == 1, $sformatf("hub spill: %0d hub lines left the hub", spills));
+    expect_true(spilled == expected, $sformatf(
+                "hub spill: line %h spilled, the pseudo-LRU line is %h", spilled, expected));
+    tb_note($sformatf("hub spill: line %h went to way %0d of the yard of core 0", spilled,
+                      newcomer_way));
+
+    // the port sees the same places
+    do_load(3 % cfg.num_cores, newcomer, op);
+    expect_served(op, SERVED_HUB, "newcomer after the spill");
+    expect_true(agent(0).state(newcomer) == MESI_S && agent(1).state(newcomer) == MESI_S,
+                "hub spill: a sharer of the newcomer lost its copy");
+    do_load(0, spilled, op);
+    expect_served(op, SERVED_YARD, "spilled line");
+    env.drain();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
+// A core's own yard probe races the departure of its line, which core 1 pulls into its yard.
+// The probe is sent at a swept delay after the response that raised the candidate.
+class tb_test_migration_probe_race extends tb_test_migration_top_base;
+  localparam int unsigned ROUNDS = 32;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    window("probe_race.before_start");
+    window("probe_race.in_flight");
+    window("probe_race.after_commit");
+    window("probe_race.cancelled");
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      tb_addr_t line;
+      tb_op op;
+      tb_op probe;
+      int unsigned starts;
+      int unsigned commits;
+      int unsigned cancels;
+      int unsigned accept_starts;
+      int unsigned accept_commits;
+      int unsigned accept_cancels;
+      set_migration(0);
+      line = geometry.find_line(round % cfg.num_banksets, 40 + round, 0, 20000 + round * 50);
+      make_resident(line, 0);
+      set_migration(1);
+      starts = env.ctrl.migration_starts;
+      commits = env.ctrl.migration_commits;
+      cancels = env.ctrl.migration_cancels;
+      do_load(1, line, op);
+      expect_served(op, SERVED_FAR, "probe race access");
+      env.wait_cycles(round * 2);
+      if (round % 2 == 0) probe = agent(0).load(line);
+      else probe = agent(0).store(line, TB_PREFER_READ_UNIQUE);
+      wait_accept(probe, accept_starts, accept_commits, accept_cancels);
+      env.wait_op(probe);
+      settle($sformatf("probe race round %0d", round));
+      if (accept_starts == starts) reach("probe_race.before_start");
+      else if (accept_commits == commits && accept_cancels == cancels) reach("probe_race.in_flight");
+      else if (accept_commits != commits) reach("probe_race.after_commit");
+      if (env.ctrl.migration_cancels != cancels) reach("probe_race.cancelled");
+      tb_note($sformatf(
+              "probe race round %0d: delay %0d, served %s, %0d started, %0d committed, %0d cancelled, line in bank %0d",
+              round, round * 2, tb_served_name(probe.last_request().served),
+              env.ctrl.migration_starts - starts, env.ctrl.migration_commits - commits,
+              env.ctrl.migration_cancels - cancels, bank_of(line)));
+      do_evict(0, line, op);
+      do_evict(1, line, op);
+    end
+    report_windows();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
+// The victim of a swap is held in M by core 1, which writes back every line of the full yard set
+// at a swept delay after the access that raises the candidate. Then sixteen moves empty one yard
+// set and sixteen fills must find its ways free.
+class tb_test_migration_writeback extends tb_test_migration_top_base;
+  localparam int unsigned ROUNDS = 12;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task swap_rounds();
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      tb_addr_t line;
+      tb_addr_t yard_lines[$];
+      tb_addr_t expected;
+      tb_op op;
+      tb_op writebacks[$];
+      int unsigned set_index;
+      int unsigned commits;
+      int unsigned accept_starts;
+      int unsigned accept_commits;
+      int unsigned accept_cancels;
+      int unsigned victim_index;
+      set_index = 60 + round;
+      set_migration(0);
+      line = geometry.find_line(round % cfg.num_banksets, set_index, 0, 30000 + round * 40);
+      set_lines(yard_lines, round % cfg.num_banksets, set_index, 1, 31000 + round * 40, WAYS);
+      foreach (yard_lines[index]) do_store(1, yard_lines[index], op, TB_PREFER_READ_UNIQUE);
+      make_resident(line, 0);
+      settle($sformatf("write-back round %0d setup", round));
+      expected = expected_victim(yard_lines);
+      victim_index = 0;
+      foreach (yard_lines[index]) if (yard_lines[index] == expected) victim_index = index;
+
+      set_migration(1);
+      commits = env.ctrl.migration_commits;
+      do_load(1, line, op);
+      env.wait_cycles(round * 6);
+      writebacks.push_back(agent(1).evict(expected, TB_PREFER_WRITEBACK));
+      foreach (yard_lines[index]) begin
+        if (index != victim_index) writebacks.push_back(agent(1).evict(yard_lines[index]));
+      end
+      wait_accept(writebacks[0], accept_starts, accept_commits, accept_cancels);
+      wait_ops(writebacks);
+      settle($sformatf("write-back round %0d", round));
+      if (accept_commits == commits && env.ctrl.migration_commits != commits) begin
+        reach("writeback.victim_written_before_commit");
+      end
+      if (accept_commits != commits) reach("writeback.victim_written_after_commit");
+      tb_note($sformatf(
+              "write-back round %0d: victim %h written back %s the commit, served %s, line in bank %0d",
+              round, expected, accept_commits == commits ? "before" : "after",
+              tb_served_name(writebacks[0].last_request().served), bank_of(expected)));
+      env.drain();
+    end
+  endtask
+
+  // every line of one yard set moves out into empty ways, and fills then take the freed ways
+  task release_round();
+    tb_addr_t movers[$];
+    tb_addr_t fills[$];
+    tb_op ops[$];
+    tb_op op;
+    int unsigned moves;
+    set_migration(0);
+    set_lines(movers, 1 % cfg.num_banksets, 90, 0, 40000, WAYS);
+    make_lines_resident(movers, 0);
+    settle("release setup");
+    set_migration(1);
+    moves = env.ctrl.migration_moves;
+    foreach (movers[index]) begin
+      int unsigned commits;
+      commits = env.ctrl.migration_commits;
+      do_load(1, movers[index], op);
+      wait_commit(commits, "release move");
+      do_evict(1, movers[index], op);
+    end
+    set_migration(0);
+    settle("release moves");
+    expect_true(env.ctrl.migration_moves == moves + WAYS, $sformatf(
+                "release: %0d of %0d migrations were moves", env.ctrl.migration_moves - moves,
+                WAYS));
+    foreach (movers[index]) expect_bank(movers[index], 1, "release mover");
+    reach("writeback.sixteen_moves");
+    set_lines(fills, 1 % cfg.num_banksets, 90, 0, 41000, WAYS);
+    foreach (fills[index]) ops.push_back(agent(2).load(fills[index]));
+    wait_ops(ops);
+    settle("release fills");
+    foreach (fills[index]) expect_bank(fills[index], 0, "release fill");
+    env.drain();
+  endtask
+
+  task body();
+    window("writeback.victim_written_before_commit");
+    window("writeback.victim_written_after_commit");
+    window("writeback.sixteen_moves");
+    swap_rounds();
+    release_round();
+    report_windows();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
+// A demand request for the moving line or for its victim, or a clean of the moving line, reaches
+// the locator at a swept delay after the access that raises the candidate. Requests to both lines
+// are queued during the swap, and every request completes with current data.
+class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
+  localparam int unsigned ROUNDS = 36;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task clean(tb_addr_t addr);
+    bit [APB_DATA_W-1:0] status;
+    int unsigned waited = 0;
+    reg_write(REG_MAINT_ADDR_LO, {addr[25:0], 6'b0});
+    reg_write(REG_MAINT_ADDR_HI, 32'(addr[33:26]));
+    reg_write(REG_MAINT_CMD, (32'h1 << MAINT_CMD_START) |
+              (32'(MAINT_TARGET_ADDRESS) << MAINT_CMD_TARGET_LSB));
+    do begin
+      reg_read(REG_MAINT_STATUS, status);
+      waited++;
+      if (waited > 5000) tb_fail($sformatf("clean of line %h not done", addr));
+    end while (!status[MAINT_STATUS_DONE]);
+    reg_write(REG_MAINT_STATUS, 32'h1 << MAINT_STATUS_DONE);
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_MAINT_DONE);
+  endtask
+
+  task body();
+    window("cancel.demand_moving_line");
+    window("cancel.demand_victim");
+    window("cancel.clean_moving_line");
+    window("cancel.requests_queued_across_commit");
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      tb_addr_t line;
+      tb_addr_t yard_lines[$];
+      tb_addr_t victim;
+      tb_op op;
+      tb_op demands[$];
+      int unsigned kind;
+      int unsigned set_index;
+      int unsigned bankset;
+      int unsigned starts;
+      int unsigned commits;
+      int unsigned cancels;
+      int unsigned delay;
+      int unsigned accept_starts;
+      int unsigned accept_commits;
+      int unsigned accept_cancels;
+      kind = round % 3;
+      delay = (round / 3) * 3;
+      bankset = round % cfg.num_banksets;
+      set_index = 100 + round;
+      set_migration(0);
+      line = geometry.find_line(bankset, set_index, 0, 50000 + round * 40);
+      set_lines(yard_lines, bankset, set_index, 1, 51000 + round * 40, WAYS);
+      make_lines_resident(yard_lines, 1);
+      make_resident(line, 0);
+      settle($sformatf("cancel round %0d setup", round));
+      victim = expected_victim(yard_lines);
+
+      set_migration(1);
+      starts = env.ctrl.migration_starts;
+      commits = env.ctrl.migration_commits;
+      cancels = env.ctrl.migration_cancels;
+      do_load(1, line, op);
+      env.wait_cycles(delay);
+      case (kind)
+        0: begin
+          demands.push_back(agent(2).load(line));
+          demands.push_back(agent(3).store(line, TB_PREFER_READ_UNIQUE));
+        end
+        1: begin
+          demands.push_back(agent(2).load(victim));
+          demands.push_back(agent(3).store(line, TB_PREFER_READ_UNIQUE));
+        end
+        default: clean(line);
+      endcase
+      if (demands.size() != 0) wait_accept(demands[0], accept_starts, accept_commits, accept_cancels);
+      wait_ops(demands);
+      settle($sformatf("cancel round %0d", round));
+      if (env.ctrl.migration_cancels != cancels) begin
+        case (kind)
+          0: reach("cancel.demand_moving_line");
+          1: reach("cancel.demand_victim");
+          default: reach("cancel.clean_moving_line");
+        endcase
+      end else if (demands.size() != 0 && env.ctrl.migration_commits != commits &&
+                   accept_starts != starts && accept_commits == commits) begin
+        reach("cancel.requests_queued_across_commit");
+      end
+      tb_note($sformatf(
+              "cancel round %0d: kind %0d delay %0d, %0d committed, %0d cancelled, line in bank %0d",
+              round, kind, delay, env.ctrl.migration_commits - commits,
+              env.ctrl.migration_cancels - cancels, bank_of(line)));
+      env.drain();
+    end
+    report_windows();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
+// A single-bit error and a double-bit error are injected in the data of a line in core 0's yard,
+// which then moves into the yard of core 1. The first is corrected and logged once for each read
+// out of the source bank, the second stays poisoned and is never delivered clean.
+class tb_test_migration_ecc extends tb_test_migration_top_base;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task migrate(tb_addr_t line, string text);
+    tb_op op;
+    int unsigned commits;
+    set_migration(1);
+    commits = env.ctrl.migration_commits;
+    do_load(1, line, op);
+    expect_served(op, SERVED_FAR, text);
+    wait_commit(commits, text);
+    set_migration(0);
+    settle(text);
+    expect_bank(line, 1, text);
+    do_evict(1, line, op);
+  endtask
+
+  task body();
+    tb_addr_t line;
+    tb_op op;
+    bit valid;
+    int unsigned logged_before;
+    int unsigned logged_after;
+    tb_addr_t logged;
+    set_migration(0);
+
+    // correctable: a read with migration disabled must log the error before anything moves,
+    // then the access that raises the candidate and the Lock each read it once more
+    line = geometry.find_line(1, 70, 0, 60000);
+    arm_injection(0, 77, 0, 1);
+    make_resident(line, 0);
+    do_load(1, line, op);
+    expect_true(op.value.poison == 0, "correctable: corrected line delivered poisoned");
+    do_evict(1, line, op);
+    env.wait_cycles(4);
+    expect_error(ERROR_CORRECTABLE, line, "correctable before the migration");
+    read_error(ERROR_CORRECTABLE, valid, logged_before, logged);
+    migrate(line, "correctable");
+    env.wait_cycles(4);
+    read_error(ERROR_CORRECTABLE, valid, logged_after, logged);
+    expect_true(valid && logged == line, $sformatf(
+                "correctable: error record valid %b line %h, expected line %h", valid, logged,
+                line));
+    expect_true(logged_after == logged_before + 2, $sformatf(
+                "correctable: %0d errors logged by the access and the move, expected 2",
+                logged_after - logged_before));
+    for (int unsigned read = 0; read < 3; read++) begin
+      do_load(1, line, op);
+      expect_true(op.value.poison == 0, "correctable: corrected line delivered poisoned");
+      expect_served(op, SERVED_YARD, "correctable after the move");
+      do_evict(1, line, op);
+    end
+    env.wait_cycles(4);
+    read_error(ERROR_CORRECTABLE, valid, logged_before, logged);
+    expect_true(logged_before == logged_after, $sformatf(
+                "correctable: %0d errors logged by reads of the moved line",
+                logged_before - logged_after));
+    expect_no_error(ERROR_UNCORRECTABLE, "correctable");
+
+    // uncorrectable: the poisoned beat moves with the line
+    line = geometry.find_line(1, 71, 0, 61000);
+    env.ref_model.allow_poison(line);
+    arm_injection(1, 300, 0, 1);
+    make_resident(line, 0);
+    migrate(line, "uncorrectable");
+    env.wait_cycles(4);
+    expect_error(ERROR_UNCORRECTABLE, line, "uncorrectable");
+    for (int unsigned core = 0; core < 3; core++) begin
+      do_load(core, line, op);
+      expect_true(op.value.poison == 2'b10, $sformatf(
+                  "uncorrectable: core %0d read the moved line with poison %b, expected 10", core,
+                  op.value.poison));
+    end
+    do_store(2, line, op, TB_PREFER_READ_UNIQUE);
+    expect_true(op.value.poison == 2'b10, "uncorrectable: M grant lost the poison");
+    env.drain();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
+// random traffic with migration at thresholds of one, checked by the reference model and by the
+// copy invariants, and required to commit and cancel migrations
+class tb_test_migration_random extends tb_test_random;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    tb_copy::start(geometry);
+  endfunction
+
+  task body();
+    bit [APB_DATA_W-1:0] value;
+    int unsigned lines;
+    value = '0;
+    value[MIGRATION_ENABLE] = 1'b1;
+    value[MIGRATION_YARD_LSB+:THRESHOLD_W] = THRESHOLD_W'(1);
+    value[MIGRATION_HUB_LSB+:THRESHOLD_W] = THRESHOLD_W'(1);
+    reg_write(REG_MIGRATION, value);
+    value = '0;
+    value[RATE_TOKENS_LSB+:RATE_TOKENS_W] = RATE_TOKENS_W'(8);
+    value[RATE_PERIOD_LSB+:RATE_PERIOD_W] = RATE_PERIOD_W'(8);
+    reg_write(REG_RATE, value);
+    super.body();
+    env.wait_idle();
+    env.wait_cycles(2000);
+    lines = tb_copy::check_quiet("end of random traffic");
+    tb_note($sformatf(
+            "migration random: since the last reset %0d committed, %0d moves, %0d cancelled; %0d locator writes, %0d resident lines, at most %0d bank copies of a line",
+            env.ctrl.migration_commits, env.ctrl.migration_moves, env.ctrl.migration_cancels,
+            tb_copy::locator_writes, lines, tb_copy::most_bank_copies));
+    expect_true(env.ctrl.migration_commits != 0, "migration random: no migration committed");
+    expect_true(env.ctrl.migration_cancels != 0, "migration random: no migration cancelled");
+  endtask
+endclass
+
+// Core 0 reads a shared line in its own yard while its hub probe is stuck in the near-probe queue
+// of a hub sub-bank whose transaction table is full. The read makes the line a candidate for the
+// hub, so the line must wait for the fence, which waits for the stuck probe, before it leaves the
+// yard and is placed in that sub-bank. Owners of the busy lines hold their snoops to keep the
+// table full.
+class tb_test_migration_delayed_probe extends tb_test_migration_top_base;
+  localparam int unsigned ROUNDS = 6;
+  localparam int unsigned OWNERS = 4;
+  localparam int unsigned HOLD_CYCLES = 400;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    window("delayed_probe.started_while_stuck");
+    window("delayed_probe.committed_after_answer");
+    expect_true(cfg.num_cores == 8, "the delayed probe needs eight cores to fill a table");
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      tb_addr_t line;
+      tb_addr_t busy[$];
+      tb_op op;
+      tb_op blockers[$];
+      tb_op probe;
+      int unsigned bankset;
+      int unsigned set_index;
+      int unsigned starts;
+      int unsigned commits;
+      int unsigned started_at_answer;
+      longint unsigned latency;
+      bankset = round % cfg.num_banksets;
+      set_index = 8 * round + 4 + round % 4;
+      set_migration(0);
+
+      // the line is shared by cores 0 and 1 in core 0's yard, then held by core 1 alone
+      line = geometry.find_line(bankset, set_index, 0, 70000 + round * 40);
+      do_load(0, line, op);
+      do_load(1, line, op);
+      do_evict(0, line, op);
+
+      // two busy hub lines of the line's sub-bank for each owner, held in M
+      for (int unsigned owner = 0; owner < OWNERS; owner++) begin
+        for (int unsigned index = 0; index < 2; index++) begin
+          tb_addr_t busy_line;
+          busy_line = geometry.find_line(bankset, set_index + 4 * (1 + 2 * owner + index) %
+                                         cfg.bank_kb, cfg.num_cores, 71000 + round * 40);
+          busy.push_back(busy_line);
+          do_store(4 + owner, busy_line, op, TB_PREFER_READ_UNIQUE);
+        end
+      end
+      settle($sformatf("delayed probe round %0d setup", round));
+
+      // cores 1 to 3 and the first owner ask for eight busy lines, a second owner for one more
+      foreach (busy[index]) agent(4 + index / 2).hold_snoops = 1'b1;
+      for (int unsigned index = 0; index < 8; index++) begin
+        int unsigned core;
+        core = index < 6 ? 1 + index / 2 : 4;
+        blockers.push_back(agent(core).load(busy[index < 6 ? index + 2 : index - 6 + 4]));
+      end
+      env.wait_cycles(30);
+      blockers.push_back(agent(5).load(busy[6]));
+      env.wait_cycles(10);
+
+      set_migration(1);
+      starts = env.ctrl.migration_starts;
+      commits = env.ctrl.migration_commits;
+      probe = agent(0).load(line);
+      env.wait_cycles(HOLD_CYCLES);
+      for (int unsigned owner = 0; owner < OWNERS; owner++) agent(4 + owner).hold_snoops = 1'b0;
+      env.wait_op(probe);
+      started_at_answer = env.ctrl.migration_starts;
+      wait_ops(blockers);
+      settle($sformatf("delayed probe round %0d", round));
+      latency = probe.last_request().done_cycle - probe.last_request().accept_cycle;
+      if (started_at_answer != starts && latency > HOLD_CYCLES / 2) begin
+        reach("delayed_probe.started_while_stuck");
+      end
+      if (env.ctrl.migration_commits != commits && bank_of(line) == int'(cfg.num_cores)) begin
+        reach("delayed_probe.committed_after_answer");
+      end
+      tb_note($sformatf(
+              "delayed probe round %0d: core 0 answered from %s after %0d cycles, %0d started before, line in bank %0d",
+              round, tb_served_name(probe.last_request().served), latency,
+              started_at_answer - starts, bank_of(line)));
+      env.drain();
+    end
+    report_windows();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
