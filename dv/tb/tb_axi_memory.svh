@@ -69,6 +69,7 @@ class tb_axi_memory;
   bit [1:0] force_write_resp[tb_addr_t];
   bit hold_writes;
   bit hold_responses;
+  bit hold_reads;
   bit aw_offered[tb_addr_t];
   longint unsigned read_count[tb_addr_t];
   longint unsigned write_count[tb_addr_t];
@@ -377,7 +378,7 @@ class tb_axi_memory;
     end
 
     // read data out of order across IDs, beats of different reads interleaved
-    if (read_current == null && (fixed || rng.chance(cfg.axi_valid_percent))) begin
+    if (read_current == null && !hold_reads && (fixed || rng.chance(cfg.axi_valid_percent))) begin
       int unsigned candidates[$];
       foreach (reads[index]) begin
         if (reads[index].due <= tb_cycle + 1) candidates.push_back(index);

@@ -371,26 +371,41 @@ class tb_test_maint_queued extends tb_test_maint_base;
     super.new(env);
   endfunction
 
+  function void hold_reads(bit hold);
+    foreach (env.memories[port]) env.memories[port].hold_reads = hold;
+  endfunction
+
+  // The memory holds its read data, so the miss stays in flight until the operation has had
+  // time to reach the locator and wait there.
   task behind_miss(int unsigned op, bit store, int unsigned bank, int unsigned lag);
     tb_addr_t addr;
     tb_op l1_op;
     string text;
     string kind;
+    int unsigned waited;
     if (store) kind = "store";
     else kind = "load";
     addr = fresh_line(bank);
     text = $sformatf("op %0d behind a miss of a %s to bank %0d, lag %0d", op, kind, bank, lag);
     set_address(addr);
-    l1_op = store ? agent(1).store(addr) : agent(1).load(addr);
-
-    // the request reaches the locator first, and the fill takes the memory latency
-    while (l1_op.requests.size() == 0 || l1_op.last_request().accept_cycle == 0) env.wait_cycles(1);
+    hold_reads(1'b1);
+    l1_op  = store ? agent(1).store(addr) : agent(1).load(addr);
+    waited = 0;
+    while (reads_of(
+        addr
+    ) == 0) begin
+      env.wait_cycles(1);
+      waited++;
+      if (waited > 2000) tb_fail($sformatf("%s: the miss never reads memory", text));
+    end
     env.wait_cycles(lag);
     start_operation(op, MAINT_TARGET_ADDRESS);
+    env.wait_cycles(60);
+    expect_true(!env.ctrl.irq && !l1_op.done, $sformatf(
+                "%s: done %b before the fill (request done %b)", text, env.ctrl.irq, l1_op.done));
+    hold_reads(1'b0);
     wait_operation();
-    expect_true(l1_op.done, $sformatf("%s: the operation ended before the fill it waited for", text
-                ));
-    env.wait_op(l1_op);
+    expect_true(l1_op.done, $sformatf("%s: the operation ended before the request", text));
     env.wait_idle();
     expect_memory_current(addr, text);
     if (op == MAINT_CLEAN) begin
@@ -409,7 +424,7 @@ class tb_test_maint_queued extends tb_test_maint_base;
     disable_migration();
     enable_done_interrupt();
     for (int op = 0; op < 3; op++) begin
-      for (int lag = 16; lag <= 40; lag += 12) begin
+      for (int lag = 0; lag <= 24; lag += 12) begin
         behind_miss(op, 1'b0, 0, lag);
         behind_miss(op, 1'b1, cfg.num_cores, lag);
       end
