@@ -285,10 +285,14 @@ flush completes.
 
 An operation by address or by way is sent to the locator of its bankset. A full flush is sent to
 every locator, and each locator walks its own copy of the tags, set by set, every way of every
-bank, one way per lookup slot. The walk takes turns with the requests of the cores, and up to
-eight commands per locator are in flight at once, so a flush takes a time in proportion to the
-number of ways of a bankset (NUM_CORES + 1 banks x 16 ways x sets per bank) rather than to the
-round trip of each command. The locators of the banksets walk in parallel.
+bank, one way per lookup slot. The locators of the banksets walk in parallel, and each walk takes
+turns with the requests of the cores. An empty way costs one lookup slot. A resident line holds
+one of the locator's eight maintenance slots and one of its write-back credits until its
+OP_CMD_DONE. The locator keeps one of its write-back credits for parity evictions, so at most
+seven resident lines per locator are in flight at once (with eight credits per locator in the
+default build). The flush time of the default build is given in the README. A full flush refuses
+migration starts while it runs and begins its walk once the migrations in flight have committed
+or been cancelled.
 
 Completion sets MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE in the same cycle and clears BUSY.
 A reset ends an operation in progress. The lines it has not reached keep their state, and BUSY
