@@ -312,7 +312,7 @@ Directed tests
        refilled from memory.
      - Protocol chapter, Maintenance operations, ``maint_queued``
    * - flush time
-     - An invalidating flush of the empty cache, then one after each core has read 512 lines of
+     - An invalidating flush of the empty cache, then one after each core has read 256 lines of
        its own and given them back, writing every fourth. Every line is current in memory and
        in no L1 afterwards, and a sample of the lines is refilled from memory. The test prints
        both flush times, cycles per way and cycles per resident line.

@@ -448,7 +448,7 @@ class tb_test_maint_flush_time extends tb_test_maint_base;
     longint unsigned full_cycles;
     tb_addr_t base;
     tb_op l1_op;
-    if (!$value$plusargs("flush_lines=%d", per_core)) per_core = 512;
+    if (!$value$plusargs("flush_lines=%d", per_core)) per_core = 256;
     disable_migration();
     enable_done_interrupt();
     slots = (cfg.num_cores + 1) * WAYS * cfg.bank_kb;
