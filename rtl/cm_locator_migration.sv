@@ -620,12 +620,14 @@ module cm_locator_migration
     end
   end
 
-  // newly cancelled slots that have not begun to end
+  // Newly cancelled slots that have not begun to end. A cancellation that meets the start of its
+  // slot's commit comes too late, so it is not reported.
   always_comb begin
     for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
       cancel_o[index] = cancelled_d[index] && !cancelled_q[index] &&
           (phase_q[index] == PHASE_TAKEN || phase_q[index] == PHASE_LOCKING) &&
-          !(decide_valid_i && decide_taken_i && decide_slot_i == cm_mig_slot_t'(index));
+          !(decide_valid_i && decide_taken_i && decide_slot_i == cm_mig_slot_t'(index)) &&
+          !(commit_o && pick_slot == cm_mig_slot_t'(index));
     end
   end
   assign done_valid_o = done_valid_q;
@@ -663,6 +665,7 @@ module cm_locator_migration
   `CM_COVER(migration_access_cancel, access_cancel_i)
   `CM_COVER(migration_quiet_end, quiet_end != '0)
   `CM_COVER(migration_done_waits, done_ready != done_event)
+  `CM_COVER(migration_cancel_meets_commit, commit_o && cancelled_d[pick_slot])
 
   for (genvar index = 0; index < MIGRATION_SLOTS; index++) begin : g_slot_checks
     `CM_ASSERT(
