@@ -387,6 +387,9 @@ Some signals travel on registered point-to-point wires instead of the mesh.
    * - Sideband
      - From and to
      - Content
+   * - miss read (``cm_miss_read_t``)
+     - each locator to the memory interface of its bankset
+     - line, MSHR number, fill id and static bank of a miss, in the cycle after the miss issues
    * - FillSent (``cm_fill_sent_t``)
      - memory interface to the locators of its banksets
      - bankset and MSHR number, in the cycle after the line leaves the read tracker for its
@@ -478,8 +481,11 @@ Otherwise the memory interface returns it on the sideband when the entry's data 
 after its last W beat. When a second write-back replaces data still held in the buffer, the memory
 interface returns one credit at once, because the replacement takes no new entry.
 
-Each memory interface can hold every read that its locators' miss-status registers can issue, so a
-Read message is always accepted.
+Each memory interface can hold every read that its locators' miss-status registers can issue, so
+the read of a miss is always accepted. The read travels on the miss read sideband, not in the
+mesh. A locator issues at most one miss every other cycle, and the memory interface takes one read
+per cycle from its two locators in turn, so the two-entry read queue it keeps for each locator
+never overflows.
 
 Any wait that remains after these rules is a wait on one line behind a transaction that needs only
 snoop answers, fence answers, fill data or write-back acknowledgments to finish, all of which
@@ -581,13 +587,15 @@ come to about 400 cycles of the 600 allowed.
 
 For memory bandwidth, 85% of two 256-bit ports is 0.85 lines per cycle. With 16 miss-status
 registers per locator, 64 in all, this needs a register lifetime of at most 75 cycles. A 50-cycle
-memory (AR handshake to first R beat) leaves 25 cycles for the locator pipeline (3), the trip to
-the memory interface (up to 7), AR issue (2), the second beat (1) and FillSent on the sideband (2).
-This is why a miss-status register is freed at FillSent and not at installation. A core that
-streams at 0.106 lines per cycle with a miss latency of about 110 cycles keeps 12 misses
-outstanding, which the 32-entry reorder buffer allows. Each memory corner sends 0.85 fill flits per
-cycle through its two local ports, and the hub region takes about 3.6 flits per cycle through its
-eight switch ports.
+memory (AR handshake to first R beat) leaves 25 cycles for the locator pipeline (3), the miss read
+sideband (1), the read queue and AR issue (2), the second beat (1), FillSent (1) and the wait of a
+freed register for the next miss. The read goes on its own wires because in the mesh it waited
+behind Allocates and forwards at the locator's command port and then crossed the busiest links of
+the hub region. The budget is also why a miss-status register is freed at FillSent and not at
+installation. A core that streams at 0.106 lines per cycle with a miss latency of about 110 cycles
+keeps 12 misses outstanding, which the 32-entry reorder buffer allows. Each memory corner sends 0.85
+fill flits per cycle through its two local ports. The miss reads leave the hub region on their own
+wires, which keeps 0.85 flits per cycle off its eight switch ports.
 
 Migration policy
 ----------------

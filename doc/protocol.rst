@@ -169,7 +169,7 @@ a line.
    * - OP_MEM_READ
      - 11
      - req
-     - locator to memory interface
+     - locator to memory interface, on the miss read sideband and never in the mesh
      - addr, mshr, fill, bank
      - 1
    * - OP_MEM_WRITE
@@ -495,8 +495,10 @@ set. Until all are free the miss waits, and later lookups go
 on. A fill then runs as follows.
 
 #. The locator takes the register and the credits and, in the same cycle, sends OP_ALLOCATE to the
-   static bank and OP_MEM_READ to the memory interface of the bankset. Both carry the register
-   number and the fill id, and the Read carries the static bank number.
+   static bank and OP_MEM_READ to the memory interface of the bankset on the miss read sideband.
+   Both carry the register number and the fill id, and the Read carries the static bank number.
+   The Read needs no mesh credit because the memory interface holds every read that the
+   registers can issue.
 #. The bank picks a victim way. It takes an invalid way first and otherwise the pseudo-LRU way,
    never a locked way, a way in parity error or one with an open transaction. It locks the way
    and reports it with OP_VICTIM. When no way can be chosen, the Allocate is set aside in the

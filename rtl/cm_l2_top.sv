@@ -218,6 +218,7 @@ module cm_l2_top
   logic                                  axi_error_write       [   MEM_PORTS];
   cm_laddr_t                             axi_error_addr        [   MEM_PORTS];
   cm_fill_sent_t                         fill_sent             [   MEM_PORTS];
+  cm_miss_read_t                         miss_read             [MAX_BANKSETS];
   logic          [MAX_BANKSETS-1:0][1:0] wb_credit             [   MEM_PORTS];
   cm_config_t                            config_out;
   logic          [MAX_BANKSETS-1:0]      migration_drop;
@@ -405,6 +406,7 @@ module cm_l2_top
           .mig_read_line_o     (read_line),
           .mig_read_beat_o     (read_beat),
           .mig_read_i          (read_beat_data),
+          .miss_read_o         (miss_read[bankset]),
           .fill_sent_i         (fill_sent[MEM_PORT]),
           .wb_credit_i         (wb_credit[MEM_PORT][bankset]),
           .init_done_o         (locator_init_done[bankset]),
@@ -459,6 +461,7 @@ module cm_l2_top
       assign migration_tx_valid[bankset] = '0;
       assign migration_rx_ready[bankset] = '0;
       assign migration_drop[bankset] = 1'b0;
+      assign miss_read[bankset] = '0;
       for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
         assign locator_tx_flit[bankset][class_index]   = '0;
         assign migration_tx_flit[bankset][class_index] = '0;
@@ -468,7 +471,13 @@ module cm_l2_top
 
   // memory interfaces
   for (genvar port = 0; port < MEM_PORTS; port++) begin : g_mem
-    cm_flit_t [NUM_CLASSES-1:0] tx_flit[MAX_LOCAL];
+    cm_flit_t      [NUM_CLASSES-1:0] tx_flit    [MAX_LOCAL];
+    cm_miss_read_t                   read_source[MAX_LOCAL];
+
+    // banksets port and port + 2
+    for (genvar source = 0; source < MAX_LOCAL; source++) begin : g_read_source
+      assign read_source[source] = miss_read[2*source+port];
+    end
 
     cm_mem_if #(
         .NUM_BANKSETS(NUM_BANKSETS),
@@ -517,6 +526,7 @@ module cm_l2_top
         .m_axi_rresp_i    (m_axi_rresp_i[port]),
         .m_axi_rlast_i    (m_axi_rlast_i[port]),
         .m_axi_ruser_i    (m_axi_ruser_i[port]),
+        .miss_read_i      (read_source),
         .fill_sent_o      (fill_sent[port]),
         .wb_credit_o      (wb_credit[port]),
         .axi_error_valid_o(axi_error_valid[port]),

@@ -17,7 +17,7 @@ module cm_locator_cmd
     input  cm_loc_target_t lookup_target_i,
     output logic           lookup_ready_o,
 
-    // migration commands, ahead of everything but the second half of a miss
+    // migration commands, ahead of misses and lookups
     input  logic           mig_valid_i,
     input  cm_flit_t       mig_flit_i,
     input  cm_loc_target_t mig_target_i,
@@ -35,6 +35,9 @@ module cm_locator_cmd
     input  cm_loc_target_t issue_target_i,
     input  cm_fill_t       issue_fill_i,
     output logic           issue_ready_o,
+
+    // memory read of an issued miss, on its own wires to the memory interface
+    output cm_miss_read_t read_o,
 
     // stale acknowledgments and returned request credits
     input  logic     ack_valid_i,
@@ -69,44 +72,31 @@ module cm_locator_cmd
 
   typedef logic [TARGET_INDEX_W-1:0] target_index_t;
 
-  logic     request_in_valid;
-  logic     request_in_ready;
-  cm_flit_t request_in_flit;
-  logic     request_out_valid;
-  cm_flit_t request_out_flit;
-  logic     response_in_valid;
-  logic     response_in_ready;
-  cm_hdr_t  response_in_hdr;
-  logic     response_out_valid;
-  cm_hdr_t  response_out_hdr;
+  logic      request_in_valid;
+  logic      request_in_ready;
+  cm_flit_t  request_in_flit;
+  logic      request_out_valid;
+  cm_flit_t  request_out_flit;
+  logic      response_in_valid;
+  logic      response_in_ready;
+  cm_hdr_t   response_in_hdr;
+  logic      response_out_valid;
+  cm_hdr_t   response_out_hdr;
 
-  logic     lookup_want;
+  logic      lookup_want;
 
-  logic     lookup_evict;
-  logic     lookup_maint;
-  logic     issue_win;
-  logic     pending_q;
-  logic     pending_d;
-  cm_hdr_t  pending_hdr_q;
-  logic     prefer_lookup_q;
-  logic     prefer_lookup_d;
-  cm_hdr_t  read_hdr;
-  cm_hdr_t  allocate_hdr;
-  cm_hdr_t  credit_hdr;
-
-  // MEM_READ goes out ahead of Allocate because the memory read is the longer path.
-  always_comb begin
-    read_hdr = '0;
-    read_hdr.cls = CLASS_REQ;
-    read_hdr.dst = ep_mem(bankset_mem_port(bankset_i));
-    read_hdr.src = ep_locator(bankset_i);
-    read_hdr.op = OP_MEM_READ;
-    read_hdr.addr = issue_addr_i;
-    read_hdr.mshr = issue_index_i;
-    read_hdr.fill = issue_fill_i;
-    read_hdr.bank = issue_bank_i;
-    read_hdr.last = 1'b1;
-  end
+  logic      lookup_evict;
+  logic      lookup_maint;
+  logic      issue_win;
+  logic      prefer_lookup_q;
+  logic      prefer_lookup_d;
+  cm_hdr_t   allocate_hdr;
+  cm_hdr_t   credit_hdr;
+  logic      read_valid_q;
+  cm_laddr_t read_addr_q;
+  cm_mshr_t  read_mshr_q;
+  cm_fill_t  read_fill_q;
+  cm_bank_t  read_bank_q;
 
   // An Upgrade that misses is allocated as a ReadUnique.
   always_comb begin
@@ -136,8 +126,9 @@ module cm_locator_cmd
     credit_hdr.last = 1'b1;
   end
 
-  // A miss takes two consecutive slots of the request queue, and the lookup then gets the next
-  // turn.
+  // A miss sends its Allocate and, on the read wires, its memory read in the same cycle. At most
+  // one miss issues every other cycle, which is the rate that the read intake of the memory
+  // interface takes from each of its two locators, and the lookup gets the next turn.
   // parity evictions and maintenance may write the line back, so they hold a write-back credit
   assign lookup_evict = lookup_hdr_i.op inside {OP_PARITY_EVICT, OP_MAINT_WAY};
   assign lookup_want = lookup_valid_i && cmd_available_i[target_index_t'(lookup_target_i)] &&
@@ -145,7 +136,8 @@ module cm_locator_cmd
   // No miss issues while a maintenance command waits, so that no new victim choice can be
   // pending in its bank and set when it goes.
   assign lookup_maint = lookup_valid_i && lookup_hdr_i.op == OP_MAINT_WAY;
-  assign issue_win = issue_valid_i && !lookup_maint && !(lookup_want && prefer_lookup_q);
+  assign issue_win = issue_valid_i && !read_valid_q && !lookup_maint &&
+      !(lookup_want && prefer_lookup_q);
 
   always_comb begin
     request_in_valid = 1'b0;
@@ -153,22 +145,16 @@ module cm_locator_cmd
     lookup_ready_o = 1'b0;
     issue_ready_o = 1'b0;
     mig_ready_o = 1'b0;
-    pending_d = pending_q;
     prefer_lookup_d = prefer_lookup_q;
 
-    if (pending_q) begin
-      request_in_valid = 1'b1;
-      request_in_flit.hdr = pending_hdr_q;
-      pending_d = !request_in_ready;
-    end else if (mig_valid_i) begin
+    if (mig_valid_i) begin
       request_in_valid = 1'b1;
       request_in_flit = mig_flit_i;
       mig_ready_o = request_in_ready;
     end else if (issue_win) begin
       request_in_valid = 1'b1;
-      request_in_flit.hdr = read_hdr;
+      request_in_flit.hdr = allocate_hdr;
       issue_ready_o = request_in_ready;
-      pending_d = request_in_ready;
       prefer_lookup_d = request_in_ready || prefer_lookup_q;
     end else if (lookup_want) begin
       request_in_valid = 1'b1;
@@ -179,17 +165,32 @@ module cm_locator_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= 1'b0;
       prefer_lookup_q <= 1'b0;
+      read_valid_q <= 1'b0;
     end else begin
-      pending_q <= pending_d;
       prefer_lookup_q <= prefer_lookup_d;
+      read_valid_q <= issue_ready_o;
     end
   end
 
+  // memory read, registered at the locator
   always_ff @(posedge clk_i) begin
     if (issue_ready_o) begin
-      pending_hdr_q <= allocate_hdr;
+      read_addr_q <= issue_addr_i;
+      read_mshr_q <= issue_index_i;
+      read_fill_q <= issue_fill_i;
+      read_bank_q <= issue_bank_i;
+    end
+  end
+
+  always_comb begin
+    read_o = '0;
+    read_o.valid = read_valid_q;
+    if (read_valid_q) begin
+      read_o.addr = read_addr_q;
+      read_o.mshr = read_mshr_q;
+      read_o.fill = read_fill_q;
+      read_o.bank = read_bank_q;
     end
   end
 
@@ -263,6 +264,8 @@ module cm_locator_cmd
                                        maint_valid_i})
   `CM_ASSERT_ONEHOT0(cmd_two_takes, {issue_ready_o, lookup_ready_o, mig_ready_o})
   `CM_ASSERT_NEVER(cmd_issue_past_maintenance, issue_ready_o && lookup_maint)
+  `CM_ASSERT_NEVER(cmd_issue_back_to_back, issue_ready_o && read_valid_q)
+  `CM_ASSERT(cmd_read_follows_issue, read_o.valid |-> $past(issue_ready_o))
   `CM_ASSERT(cmd_mig_has_credit,
              (mig_ready_o && mig_credit_i) |-> cmd_available_i[target_index_t'(mig_target_i)])
   `CM_ASSERT(cmd_lookup_has_credit,

@@ -21,6 +21,9 @@ module cm_mem_if
     input  cm_flit_t                   ep_rx_flit_i [EP_PORTS],
     output logic     [NUM_CLASSES-1:0] ep_rx_ready_o[EP_PORTS],
 
+    // memory reads from the locators of banksets PORT and PORT + 2
+    input cm_miss_read_t miss_read_i[EP_PORTS],
+
     // axi write address
     output logic                  m_axi_awvalid_o,
     input  logic                  m_axi_awready_i,
@@ -84,9 +87,9 @@ module cm_mem_if
   logic                                    active_q;
 
   // intake queues
-  logic          [EP_PORTS-1:0]            rx_read;
+  logic          [EP_PORTS-1:0]            read_push;
+  cm_mem_read_t  [EP_PORTS-1:0]            read_push_data;
   logic          [EP_PORTS-1:0]            rx_write;
-  cm_mem_read_t  [EP_PORTS-1:0]            rx_read_data;
   cm_mem_write_t [EP_PORTS-1:0]            rx_write_data;
   logic          [EP_PORTS-1:0]            read_queue_ready;
   logic          [EP_PORTS-1:0]            read_queue_valid;
@@ -156,30 +159,63 @@ module cm_mem_if
     end
   end
 
-  // receive side
+  // Each locator issues at most one read every other cycle and the tracker takes one read per
+  // cycle from the two queues in turn, so a queue of two never overflows.
+  for (genvar source = 0; source < EP_PORTS; source++) begin : g_read_source
+    localparam int unsigned BANKSET = 2 * source + PORT;
+
+    cm_miss_read_t       read;
+    logic          [1:0] read_queue_count;
+    logic                unused_read;
+
+    assign read = miss_read_i[source];
+    assign read_push[source] = read.valid;
+
+    always_comb begin
+      read_push_data[source] = '0;
+      read_push_data[source].addr = read.addr;
+      read_push_data[source].mshr = read.mshr;
+      read_push_data[source].fill = read.fill;
+      read_push_data[source].bank = read.bank;
+      read_push_data[source].dst = ep_bank(read.bank, cm_bankset_t'(BANKSET), NUM_CORES);
+    end
+
+    cm_fifo #(
+        .T    (cm_mem_read_t),
+        .DEPTH(2)
+    ) u_read_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (read_push[source]),
+        .in_ready_o (read_queue_ready[source]),
+        .in_data_i  (read_push_data[source]),
+        .out_valid_o(read_queue_valid[source]),
+        .out_ready_i(read_queue_pop[source]),
+        .out_data_o (read_queue_data[source]),
+        .count_o    (read_queue_count)
+    );
+
+    assign unused_read = ^read_queue_count;
+
+    `CM_ASSERT_NEVER(read_source_absent, read.valid && BANKSET >= NUM_BANKSETS)
+    `CM_ASSERT_NEVER(read_queue_overflow, read_push[source] && !read_queue_ready[source])
+    `CM_ASSERT(read_source_bankset,
+               read.valid |-> addr_bankset(read.addr, NUM_BANKSETS) == cm_bankset_t'(BANKSET))
+    `CM_ASSERT(read_source_bank, read.valid |-> read.bank <= cm_bank_t'(NUM_CORES))
+  end
+
+  // receive side, write-back data only
   for (genvar port = 0; port < EP_PORTS; port++) begin : g_rx
     cm_hdr_t       header;
-    cm_ep_t        destination;
-    logic    [1:0] read_queue_count;
     logic    [1:0] write_queue_count;
     logic          unused_rx;
 
     assign header = ep_rx_flit_i[port].hdr;
-    assign destination = ep_bank(header.bank, addr_bankset(header.addr, NUM_BANKSETS), NUM_CORES);
 
-    assign rx_read[port] = ep_rx_valid_i[port] && header.cls == CLASS_REQ &&
-        header.op == OP_MEM_READ;
     assign rx_write[port] = ep_rx_valid_i[port] && header.cls == CLASS_REQ &&
         header.op == OP_MEM_WRITE;
 
     always_comb begin
-      rx_read_data[port] = '0;
-      rx_read_data[port].addr = header.addr;
-      rx_read_data[port].mshr = header.mshr;
-      rx_read_data[port].fill = header.fill;
-      rx_read_data[port].bank = header.bank;
-      rx_read_data[port].dst = destination;
-
       rx_write_data[port] = '0;
       rx_write_data[port].addr = header.addr;
       rx_write_data[port].src = header.src;
@@ -189,25 +225,9 @@ module cm_mem_if
     end
 
     // the response and snoop classes carry nothing for this unit
-    assign ep_rx_ready_o[port][CLASS_REQ] = active_q && read_queue_ready[port] &&
-        write_queue_ready[port];
+    assign ep_rx_ready_o[port][CLASS_REQ] = active_q && write_queue_ready[port];
     assign ep_rx_ready_o[port][CLASS_SNP] = 1'b1;
     assign ep_rx_ready_o[port][CLASS_RSP] = 1'b1;
-
-    cm_fifo #(
-        .T    (cm_mem_read_t),
-        .DEPTH(2)
-    ) u_read_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (rx_read[port] && ep_rx_ready_o[port][CLASS_REQ]),
-        .in_ready_o (read_queue_ready[port]),
-        .in_data_i  (rx_read_data[port]),
-        .out_valid_o(read_queue_valid[port]),
-        .out_ready_i(read_queue_pop[port]),
-        .out_data_o (read_queue_data[port]),
-        .count_o    (read_queue_count)
-    );
 
     cm_fifo #(
         .T    (cm_mem_write_t),
@@ -224,19 +244,14 @@ module cm_mem_if
         .count_o    (write_queue_count)
     );
 
-    assign unused_rx = ^{header, read_queue_count, write_queue_count};
+    assign unused_rx = ^{header, write_queue_count};
 
     `CM_ASSERT_NEVER(rx_unexpected_class, ep_rx_valid_i[port] && header.cls != CLASS_REQ)
-    `CM_ASSERT_NEVER(
-        rx_unexpected_op,
-        ep_rx_valid_i[port] && header.cls == CLASS_REQ && !rx_read[port] && !rx_write[port])
+    `CM_ASSERT_NEVER(rx_unexpected_op,
+                     ep_rx_valid_i[port] && header.cls == CLASS_REQ && !rx_write[port])
     `CM_ASSERT_NEVER(
         rx_not_ready,
         ep_rx_valid_i[port] && header.cls == CLASS_REQ && !ep_rx_ready_o[port][CLASS_REQ])
-    `CM_ASSERT(
-        rx_read_bankset,
-        rx_read[port] |-> bankset_mem_port(addr_bankset(header.addr, NUM_BANKSETS)) == PORT[0])
-    `CM_ASSERT(rx_read_bank, rx_read[port] |-> header.bank <= cm_bank_t'(NUM_CORES))
   end
 
   // one read and one write-back flit per cycle

@@ -258,6 +258,14 @@ package cm_pkg;
 
   typedef struct packed {
     logic valid;
+    cm_laddr_t addr;
+    cm_mshr_t mshr;
+    cm_fill_t fill;
+    cm_bank_t bank;
+  } cm_miss_read_t;
+
+  typedef struct packed {
+    logic valid;
     cm_req_e op;
     cm_served_e served;
     logic [15:0] latency;

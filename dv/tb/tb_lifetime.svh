@@ -4,7 +4,6 @@ class tb_lifetime;
   typedef enum int {
     STAMP_ALLOC,
     STAMP_ISSUE,
-    STAMP_READ_SENT,
     STAMP_INTAKE,
     STAMP_AR,
     STAMP_R_LAST,
@@ -71,10 +70,6 @@ class tb_lifetime;
 
   static function void issue(int unsigned bankset, int unsigned mshr);
     if (enabled) stamp(bankset, mshr, STAMP_ISSUE);
-  endfunction
-
-  static function void read_sent(int unsigned bankset, int unsigned mshr);
-    if (enabled) stamp(bankset, mshr, STAMP_READ_SENT);
   endfunction
 
   static function void intake(int unsigned bankset, int unsigned mshr);
@@ -174,8 +169,6 @@ class tb_lifetime;
              closed.size(), victims);
     $display("  allocation to Allocate issue      %6.1f cycles", mean(STAMP_ALLOC, STAMP_ISSUE));
     $display("  locator to memory interface       %6.1f cycles", mean(STAMP_ISSUE, STAMP_INTAKE));
-    $display("    of which Read leaves the locator %5.1f cycles", mean(STAMP_ISSUE, STAMP_READ_SENT
-             ));
     $display("  AR issue                          %6.1f cycles", mean(STAMP_INTAKE, STAMP_AR));
     $display("  memory, AR to last R beat         %6.1f cycles", mean(STAMP_AR, STAMP_R_LAST));
     $display("  last R beat to FillSent           %6.1f cycles", mean(STAMP_R_LAST, STAMP_FILL_SENT

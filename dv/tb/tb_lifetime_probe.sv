@@ -41,15 +41,6 @@ module tb_lifetime_probe
       end
     end
 
-    always @(posedge clk_i) begin
-      if (tb_top.dut.locator_tx_valid[bankset][CLASS_REQ] &&
-          tb_top.dut.locator_tx_ready[bankset][CLASS_REQ] &&
-          tb_top.dut.locator_tx_flit[bankset][CLASS_REQ].hdr.op == OP_MEM_READ) begin
-        tb_lifetime::read_sent(bankset,
-                               int'(tb_top.dut.locator_tx_flit[bankset][CLASS_REQ].hdr.mshr));
-      end
-    end
-
     // occupancy
     always @(posedge clk_i) begin
       int unsigned waiting;
@@ -91,13 +82,12 @@ module tb_lifetime_probe
   end
 
   for (genvar port = 0; port < MEM_PORTS; port++) begin : g_port
-    for (genvar link = 0; link < 2; link++) begin : g_link
+    for (genvar source = 0; source < 2; source++) begin : g_source
       always @(posedge clk_i) begin
-        if (tb_top.dut.g_mem[port].u_mem_if.rx_read[link] &&
-            tb_top.dut.g_mem[port].u_mem_if.ep_rx_ready_o[link][CLASS_REQ]) begin
-          tb_lifetime::intake(addr_bankset(
-                              tb_top.dut.g_mem[port].u_mem_if.rx_read_data[link].addr, NUM_BANKSETS
-                              ), int'(tb_top.dut.g_mem[port].u_mem_if.rx_read_data[link].mshr));
+        if (tb_top.dut.g_mem[port].u_mem_if.read_push[source]) begin
+          tb_lifetime::intake(
+              addr_bankset(tb_top.dut.g_mem[port].u_mem_if.read_push_data[source].addr, NUM_BANKSETS
+              ), int'(tb_top.dut.g_mem[port].u_mem_if.read_push_data[source].mshr));
         end
       end
     end

@@ -64,6 +64,7 @@ module tb_locator_env
   int                               mig_dones       [$];
   cm_mig_mask_t                     mig_cancelled;
   cm_flit_t                         mig_installs    [$];
+  cm_miss_read_t                    miss_read;
   loc_config                        cfg;
   loc_env                           env;
   bit                               running;
@@ -84,6 +85,7 @@ module tb_locator_env
       .ep_rx_valid_i       (rx_valid),
       .ep_rx_flit_i        (rx_flit),
       .ep_rx_ready_o       (rx_ready),
+      .miss_read_o         (miss_read),
       .mig_start_valid_i   (mig_start_valid),
       .mig_start_i         (mig_start),
       .mig_start_ready_o   (mig_start_ready),
@@ -201,13 +203,30 @@ module tb_locator_env
     cycle++;
     if (cycle > longint'(WATCHDOG_CYCLES)) $fatal(1, "[%s] watchdog expired", NAME);
     if (!rst_n) begin
-      if (tx_valid != '0 || rx_ready != '0) $fatal(1, "[%s] port active in reset", NAME);
+      if (tx_valid != '0 || rx_ready != '0 || miss_read.valid) begin
+        $fatal(1, "[%s] port active in reset", NAME);
+      end
     end
     if (running && rst_n) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) hdr[cls] = tx_flit[cls].hdr;
       env.step(tx_valid, hdr, rx_ready, fatal_valid, fatal_addr, tx_ready, rx_valid, rx_hdr,
                fill_sent, wb_credit);
       rx_flit = '{hdr: rx_hdr, data: '0};
+      // the memory read travels on its own wires and is checked as the message it stands for
+      if (miss_read.valid) begin
+        cm_hdr_t read_hdr;
+        read_hdr = '0;
+        read_hdr.cls = CLASS_REQ;
+        read_hdr.dst = ep_mem(bankset_mem_port(cm_bankset_t'(BANKSET)));
+        read_hdr.src = ep_locator(cm_bankset_t'(BANKSET));
+        read_hdr.op = OP_MEM_READ;
+        read_hdr.addr = miss_read.addr;
+        read_hdr.mshr = miss_read.mshr;
+        read_hdr.fill = miss_read.fill;
+        read_hdr.bank = miss_read.bank;
+        read_hdr.last = 1'b1;
+        env.take_flit(read_hdr, CLASS_REQ);
+      end
     end else begin
       tx_ready  = '0;
       rx_valid  = 1'b0;

@@ -51,6 +51,7 @@ module tb_mem_if
   cm_flit_t      [ NUM_CLASSES-1:0]      ep_tx_flit      [EP_PORTS];
   logic          [ NUM_CLASSES-1:0]      ep_tx_ready     [EP_PORTS];
   logic                                  ep_rx_valid     [EP_PORTS];
+  cm_miss_read_t                         miss_read       [EP_PORTS];
   cm_flit_t                              ep_rx_flit      [EP_PORTS];
   logic          [ NUM_CLASSES-1:0]      ep_rx_ready     [EP_PORTS];
   cm_fill_sent_t                         fill_sent;
@@ -76,6 +77,7 @@ module tb_mem_if
       .ep_rx_valid_i    (ep_rx_valid),
       .ep_rx_flit_i     (ep_rx_flit),
       .ep_rx_ready_o    (ep_rx_ready),
+      .miss_read_i      (miss_read),
       .m_axi_awvalid_o  (bus.awvalid),
       .m_axi_awready_i  (bus.awready),
       .m_axi_awid_o     (bus.awid),
@@ -147,6 +149,9 @@ module tb_mem_if
 
   // fabric model
   message_t        rx_queue           [    EP_PORTS]                      [        $];
+  // reads waiting at each locator of the port, and whether it sent one in the last cycle
+  cm_hdr_t         read_queue         [    EP_PORTS]                      [        $];
+  bit              read_sent_last     [    EP_PORTS];
   cm_ep_t          rx_salt;
   int unsigned     dst_port           [     cm_ep_t];
   bit              expect_second      [    EP_PORTS];
@@ -203,7 +208,6 @@ module tb_mem_if
     cm_bankset_t  bankset;
     cm_flit_t     flit;
     read_record_t record;
-    message_t     message;
     int           mshr;
     bankset = addr_bankset(addr, NUM_BANKSETS);
     mshr = -1;
@@ -232,12 +236,7 @@ module tb_mem_if
     reads[read_key(bankset, cm_mshr_t'(mshr))] = record;
     mshr_busy[bankset][mshr] = 1'b1;
     line_state[addr] = LINE_READING;
-    message.src = flit.hdr.src;
-    message.count = 2'd1;
-    message.next = 1'b0;
-    message.flit[0] = flit;
-    message.flit[1] = '0;
-    rx_queue[rx_port_of(message.src)].push_back(message);
+    read_queue[int'(bankset)/2].push_back(flit.hdr);
     return 1'b1;
   endfunction
 
@@ -286,13 +285,36 @@ module tb_mem_if
     return 1'b1;
   endfunction
 
+  // each locator sends at most one read every other cycle
+  function automatic void read_step();
+    for (int source = 0; source < EP_PORTS; source++) begin
+      cm_hdr_t header;
+      miss_read[source] = '0;
+      miss_read[source].addr = cm_laddr_t'(rng_next());
+      if (read_queue[source].size() == 0 || read_sent_last[source] || !rng_chance(
+              rx_valid_percent
+          )) begin
+        read_sent_last[source] = 1'b0;
+        continue;
+      end
+      header = read_queue[source].pop_front();
+      miss_read[source].valid = 1'b1;
+      miss_read[source].addr = header.addr;
+      miss_read[source].mshr = header.mshr;
+      miss_read[source].fill = header.fill;
+      miss_read[source].bank = header.bank;
+      reads[read_key(addr_bankset(header.addr, NUM_BANKSETS), header.mshr)].rx_cycle = memory.cycle;
+      read_sent_last[source] = 1'b1;
+    end
+  endfunction
+
   // fabric into the unit, one flit where the request class is ready, sources interleaved
   function automatic void rx_step();
     for (int port = 0; port < EP_PORTS; port++) begin
       int choices[$];
       ep_rx_valid[port] = 1'b0;
       ep_rx_flit[port] = request_flit(cm_ep_t'(rng_below(64)), cm_laddr_t'(rng_next()));
-      ep_rx_flit[port].hdr.op = cm_op_e'(rng_below(2) == 0 ? OP_MEM_READ : OP_MEM_WRITE);
+      ep_rx_flit[port].hdr.op = OP_MEM_WRITE;
       if (rx_queue[port].size() == 0 || !ep_rx_ready[port][CLASS_REQ] || !rng_chance(
               rx_valid_percent
           )) begin
@@ -317,10 +339,6 @@ module tb_mem_if
         message = rx_queue[port][index];
         ep_rx_valid[port] = 1'b1;
         ep_rx_flit[port] = message.flit[message.next];
-        if (ep_rx_flit[port].hdr.op == OP_MEM_READ) begin
-          reads[read_key(addr_bankset(ep_rx_flit[port].hdr.addr, NUM_BANKSETS),
-                         ep_rx_flit[port].hdr.mshr)].rx_cycle = memory.cycle;
-        end
         if (2'(message.next) + 2'd1 == message.count) begin
           if (message.count == 2'd2) begin
             wb_delivered[wb_key(message.src, ep_rx_flit[port].hdr.addr)] = 1'b1;
@@ -590,6 +608,7 @@ module tb_mem_if
       tx_step();
       sideband_step();
       rx_step();
+      read_step();
     end
   end
 
@@ -602,7 +621,7 @@ module tb_mem_if
     empty = reads.size() == 0 && flying.size() == 0 && wb_waiting.size() == 0 && memory.idle() &&
         memory.expected_errors.size() == 0;
     for (int port = 0; port < EP_PORTS; port++) begin
-      empty &= rx_queue[port].size() == 0;
+      empty &= rx_queue[port].size() == 0 && read_queue[port].size() == 0;
     end
     foreach (banksets[index]) begin
       empty &= wb_taken[banksets[index]] == wb_returned[banksets[index]];
@@ -1052,6 +1071,9 @@ module tb_mem_if
     wb_delivered.delete();
     for (int port = 0; port < EP_PORTS; port++) begin
       rx_queue[port].delete();
+      read_queue[port].delete();
+      read_sent_last[port] = 1'b0;
+      miss_read[port] = '0;
       expect_second[port] = 1'b0;
     end
     for (int bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
@@ -1098,6 +1120,8 @@ module tb_mem_if
       ep_rx_flit[port] = '0;
       ep_tx_ready[port] = '0;
       expect_second[port] = 1'b0;
+      miss_read[port] = '0;
+      read_sent_last[port] = 1'b0;
     end
     for (int bankset = 0; bankset < NUM_BANKSETS; bankset++) begin
       if (bankset_mem_port(cm_bankset_t'(bankset)) == PORT[0]) begin
