@@ -449,8 +449,8 @@ Targets
    * - memory bandwidth
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
-     - ``make test``
-     - not yet measured
+     - ``make run.bandwidth.1``
+     - 49.9% and 49.7%, missed
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
@@ -462,6 +462,40 @@ Targets
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``
      - not yet measured
+
+The bandwidth test also prints where a miss register spends its life, from the locators, the
+memory interfaces and the AXI ports, and how full the locators are. The figures below are from
+``make run.bandwidth.1`` in the default build, over the misses allocated in its 6,000-cycle window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Part of the miss register lifetime
+     - Cycles
+   * - allocation to Allocate issue
+     - 4.9
+   * - issue to the memory interface (miss read sideband)
+     - 1.0
+   * - read queue and AR issue
+     - 2.1
+   * - memory, AR to last R beat
+     - 51.4
+   * - last R beat to FillSent
+     - 1.1
+   * - FillSent to free (victim report still on its way)
+     - 2.1
+   * - free to reuse by the next miss
+     - 55.1
+   * - allocation to reuse
+     - 117.7
+
+A locator holds 7.8 of its 16 registers on average, and no miss waits for a register. A load takes
+247.9 cycles from acceptance to completion, and the bandwidth test's L1s hold 16 lines, so each
+core keeps at most 16 misses in flight. The occupancy is therefore set by the part of the load
+latency spent outside the miss register, about 185 cycles, and not by the registers or the memory
+side, which alone reaches 95.8% (``make run.mem_if.1``). The test does not yet split that part
+into near probes, the far request, fill delivery, installation and the in-order response.
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from

@@ -97,9 +97,11 @@ Results are listed with the target that measured them.
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 296 cycles | at most 600 | `make test`, test `bounded_wait` |
-| AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory (default build) | 44.2% and 44.4% | at least 85% (missed) | `make test`, test `bandwidth` |
-| miss register lifetime from allocation to reuse in that run | 143 cycles | about 75 for 85% | `make test`, test `bandwidth` |
-| AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 49.9% and 49.7% | at least 85% (missed) | `make run.bandwidth.1` |
+| miss register lifetime from allocation to reuse in that run | 117.7 cycles, of which 62.6 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
+| miss registers in use per locator in that run, and misses waiting for one | 7.8 of 16, none | | `make run.bandwidth.1` |
+| load latency from request accepted to done in that run | 247.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
 | `.ci/run` on 8 cores, compiler cache warm from an earlier run | 14.2 minutes | under 30 | `.ci/run` |
