@@ -42,7 +42,6 @@ module cm_hub_switch
 
   localparam int unsigned HUB_W = $clog2(HUB_PORTS);
   localparam int unsigned CENTER_W = $clog2(CENTER_PORTS);
-  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
   localparam int unsigned SUBBANK_LSB = bankset_field_w(NUM_BANKSETS);
   localparam cm_router_table_t ROUTER_OF = router_table(NUM_CORES);
   localparam cm_router_table_t CENTER_OF = center_table(NUM_CORES);
@@ -51,17 +50,12 @@ module cm_hub_switch
 
   // hub intake: the center ports, then the endpoints of the own group
   localparam int unsigned INTAKE_REQUESTERS = CENTER_PORTS + GROUP_SIZE;
-  localparam int unsigned INTAKE_W = $clog2(INTAKE_REQUESTERS);
 
   // center injection: the endpoints on the same side, which alternates through every group
   localparam int unsigned SIDE_SOURCES = HUB_PORTS / MAX_LOCAL;
-  localparam int unsigned SIDE_W = $clog2(SIDE_SOURCES);
 
   typedef logic [HUB_W-1:0] hub_index_t;
   typedef logic [CENTER_W-1:0] center_port_t;
-  typedef logic [CLASS_W-1:0] class_index_t;
-  typedef logic [INTAKE_W-1:0] intake_index_t;
-  typedef logic [SIDE_W-1:0] side_index_t;
 
   // the sub-bank bits sit right above the bankset field, as addr_subbank gives them
   function automatic hub_index_t hub_index(input cm_ep_t dst, input cm_subbank_t subbank);
@@ -86,7 +80,6 @@ module cm_hub_switch
   hub_index_t center_head_target[CENTER_PORTS][NUM_CLASSES];
   logic [NUM_CLASSES-1:0] center_vc_request[CENTER_PORTS];
   logic [NUM_CLASSES-1:0] center_vc_grant[CENTER_PORTS];
-  class_index_t center_vc_index[CENTER_PORTS];
   hub_index_t center_target[CENTER_PORTS];
   cm_flit_t center_chosen_flit[CENTER_PORTS];
   logic [CENTER_PORTS-1:0] center_won;
@@ -95,10 +88,9 @@ module cm_hub_switch
   logic [NUM_CLASSES-1:0] source_direct[HUB_PORTS];
   hub_index_t source_hub_target[HUB_PORTS][NUM_CLASSES];
   center_port_t source_center_target[HUB_PORTS][NUM_CLASSES];
-  cm_router_t source_route[HUB_PORTS][NUM_CLASSES];
+  cm_flit_t source_routed_flit[HUB_PORTS][NUM_CLASSES];
   logic [NUM_CLASSES-1:0] source_request[HUB_PORTS];
   logic [NUM_CLASSES-1:0] source_grant[HUB_PORTS];
-  class_index_t source_class[HUB_PORTS];
   cm_flit_t source_chosen_flit[HUB_PORTS];
   logic chosen_direct[HUB_PORTS];
   hub_index_t chosen_hub_target[HUB_PORTS];
@@ -198,17 +190,17 @@ module cm_hub_switch
         .advance_i(center_won[port])
     );
 
+    // grants select by AND-OR, so that no encoder sits between an arbiter and its mux
     always_comb begin
-      center_vc_index[port] = '0;
+      center_target[port] = '0;
+      center_chosen_flit[port] = '0;
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         if (center_vc_grant[port][vc]) begin
-          center_vc_index[port] = center_vc_index[port] | class_index_t'(vc);
+          center_target[port] = center_target[port] | center_head_target[port][vc];
+          center_chosen_flit[port] = center_chosen_flit[port] | center_head_flit[port][vc];
         end
       end
     end
-
-    assign center_target[port] = center_head_target[port][center_vc_index[port]];
-    assign center_chosen_flit[port] = center_head_flit[port][center_vc_index[port]];
 
     always_comb begin
       center_won[port] = 1'b0;
@@ -247,12 +239,13 @@ module cm_hub_switch
         source_direct[source][vc] = ep_in_hub(dst) && hub_bankset(dst) == cm_bankset_t'(BANKSET);
         source_hub_target[source][vc] =
             hub_index(dst, source_flit[source][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]);
+        source_routed_flit[source][vc] = source_flit[source][vc];
         if (ep_in_hub(dst)) begin
           center = HUB_ROUTER[hub_bankset(dst)];
-          source_route[source][vc] = center;
+          source_routed_flit[source][vc].hdr.route = center;
         end else begin
           center = CENTER_OF[dst];
-          source_route[source][vc] = ROUTER_OF[dst];
+          source_routed_flit[source][vc].hdr.route = ROUTER_OF[dst];
         end
         source_center_target[source][vc] = {center_index(center), SIDE};
         source_request[source][vc] = source_valid[source][vc] && (source_direct[source][vc] ?
@@ -272,22 +265,20 @@ module cm_hub_switch
     );
 
     always_comb begin
-      source_class[source] = '0;
+      source_chosen_flit[source] = '0;
+      chosen_direct[source] = 1'b0;
+      chosen_hub_target[source] = '0;
+      chosen_center_target[source] = '0;
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         if (source_grant[source][vc]) begin
-          source_class[source] = source_class[source] | class_index_t'(vc);
+          source_chosen_flit[source] = source_chosen_flit[source] | source_routed_flit[source][vc];
+          chosen_direct[source] = chosen_direct[source] | source_direct[source][vc];
+          chosen_hub_target[source] = chosen_hub_target[source] | source_hub_target[source][vc];
+          chosen_center_target[source] =
+              chosen_center_target[source] | source_center_target[source][vc];
         end
       end
     end
-
-    always_comb begin
-      source_chosen_flit[source] = source_flit[source][source_class[source]];
-      source_chosen_flit[source].hdr.route = source_route[source][source_class[source]];
-    end
-
-    assign chosen_direct[source] = source_direct[source][source_class[source]];
-    assign chosen_hub_target[source] = source_hub_target[source][source_class[source]];
-    assign chosen_center_target[source] = source_center_target[source][source_class[source]];
 
     always_comb begin
       source_won[source] = chosen_direct[source] &&
@@ -327,9 +318,6 @@ module cm_hub_switch
         cm_bankset_t'(BANKSET)
     );
 
-    intake_index_t grant_index;
-    hub_index_t grant_source;
-
     always_comb begin
       for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
         intake_request[target][port] = center_vc_grant[port] != '0 &&
@@ -354,19 +342,18 @@ module cm_hub_switch
     );
 
     always_comb begin
-      grant_index = '0;
-      for (int unsigned requester = 0; requester < INTAKE_REQUESTERS; requester++) begin
-        if (intake_grant[target][requester]) begin
-          grant_index = grant_index | intake_index_t'(requester);
+      intake_flit[target] = '0;
+      for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
+        if (intake_grant[target][port]) begin
+          intake_flit[target] = intake_flit[target] | center_chosen_flit[port];
+        end
+      end
+      for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
+        if (intake_grant[target][CENTER_PORTS+slot]) begin
+          intake_flit[target] = intake_flit[target] | source_chosen_flit[BANKSET*GROUP_SIZE+slot];
         end
       end
     end
-
-    assign grant_source = hub_index_t'(BANKSET * GROUP_SIZE) +
-        hub_index_t'(grant_index - intake_index_t'(CENTER_PORTS));
-
-    assign intake_flit[target] = grant_index < intake_index_t'(CENTER_PORTS) ?
-        center_chosen_flit[center_port_t'(grant_index)] : source_chosen_flit[grant_source];
 
     assign intake_valid[target] = intake_grant[target] != '0;
 
@@ -387,8 +374,7 @@ module cm_hub_switch
   for (genvar port = 0; port < CENTER_PORTS; port++) begin : g_center_out
     localparam int unsigned SIDE = port % MAX_LOCAL;
 
-    side_index_t grant_index;
-    hub_index_t  grant_source;
+    logic [NUM_CLASSES-1:0] inject_class;
 
     for (genvar side_source = 0; side_source < SIDE_SOURCES; side_source++) begin : g_request
       localparam int unsigned SOURCE = side_source * MAX_LOCAL + SIDE;
@@ -408,17 +394,16 @@ module cm_hub_switch
     );
 
     always_comb begin
-      grant_index = '0;
+      center_flit_o[port] = '0;
+      inject_class = '0;
       for (int unsigned side_source = 0; side_source < SIDE_SOURCES; side_source++) begin
         if (inject_grant[port][side_source]) begin
-          grant_index = grant_index | side_index_t'(side_source);
+          center_flit_o[port] = center_flit_o[port] |
+              source_chosen_flit[side_source*MAX_LOCAL+SIDE];
+          inject_class = inject_class | source_grant[side_source*MAX_LOCAL+SIDE];
         end
       end
     end
-
-    assign grant_source = {grant_index, 1'(SIDE)};
-
-    assign center_flit_o[port] = source_chosen_flit[grant_source];
 
     assign center_valid_o[port] = inject_grant[port] != '0;
 
@@ -431,7 +416,7 @@ module cm_hub_switch
       ) u_credit (
           .clk_i(clk_i),
           .rst_ni(rst_ni),
-          .take_i(center_valid_o[port] && source_class[grant_source] == class_index_t'(vc)),
+          .take_i(center_valid_o[port] && inject_class[vc]),
           .return_i(center_credit_i[port][vc]),
           .available_o(credit_available[port][vc]),
           .count_o(credit_count)
