@@ -96,6 +96,9 @@ module cm_bank_issue
   logic                           near_ok;
   logic                           cmd_ok;
   logic                           table_ok;
+  logic                           pick_table;
+  logic                           pick_cmd;
+  logic                           pick_near;
 
   assign inflight = INFLIGHT_W'(pass_s2_q.valid) + INFLIGHT_W'(data_stage_valid_i) +
       INFLIGHT_W'(send_stage_valid_i);
@@ -113,24 +116,34 @@ module cm_bank_issue
   assign near_ok = near_valid && !near_blocked_q;
   assign cmd_ok = cmd_valid && !cmd_blocked_q;
 
-  assign take_table = can_issue && table_ok;
-  assign take_cmd = can_issue && !table_ok && cmd_ok && (prefer_cmd_q || !near_ok);
-  assign take_near = can_issue && !table_ok && near_ok && !take_cmd;
+  assign pick_table = table_ok;
+  assign pick_cmd = !table_ok && cmd_ok && (prefer_cmd_q || !near_ok);
+  assign pick_near = !table_ok && near_ok && !pick_cmd;
+
+  assign take_table = can_issue && pick_table;
+  assign take_cmd = can_issue && pick_cmd;
+  assign take_near = can_issue && pick_near;
   assign table_issue_o = take_table;
 
+  // The request is chosen without the room check, which depends on this cycle's output
+  // handshakes and so arrives late. The check then only gates the valid bit and the source.
   always_comb begin
     pass_s1 = '0;
     pass_s1.valid = take_table || take_near || take_cmd;
     if (take_table) begin
       pass_s1.source = SOURCE_TABLE;
-      pass_s1.step = table_ready_step_i;
-      pass_s1.entry = table_ready_index_i;
-      pass_s1.req = table_ready_req_i;
+      pass_s1.step   = table_ready_step_i;
+      pass_s1.entry  = table_ready_index_i;
     end else if (take_cmd) begin
       pass_s1.source = SOURCE_CMD;
-      pass_s1.req = cmd_head;
     end else begin
       pass_s1.source = SOURCE_NEAR;
+    end
+    if (pick_table) begin
+      pass_s1.req = table_ready_req_i;
+    end else if (pick_cmd) begin
+      pass_s1.req = cmd_head;
+    end else begin
       pass_s1.req = near_head;
     end
   end
