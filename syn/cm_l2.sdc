@@ -36,11 +36,11 @@ set sideband 0.5
 set_input_delay [expr {round($registered * $period)}] -clock clk [all_inputs -no_clocks]
 set_output_delay [expr {round($registered * $period)}] -clock clk [all_outputs]
 
-# Identity inputs are tied to constants at the top and never change after reset, so no path
-# starts at them.
+# Identity inputs are tied to constants at the top. They are timed as if launched by a register
+# at the clock edge, because some outputs only copy them and every output must be timed.
 set straps [get_ports -quiet {core_i* bankset_i* bank_i* subbank_i* router_id_i* endpoint_i* center_i*}]
 if {[llength $straps] > 0} {
-  set_false_path -from $straps
+  set_input_delay 0 -clock clk $straps
 }
 
 switch $unit {
@@ -53,8 +53,10 @@ switch $unit {
     budget $sideband {init_done_o ecc_* parity_* inject_i*}
   }
   hub_subbank {
+    # The other ports meet a few gates of the bank around the sub-banks: the event merger, the
+    # init-done register and the injection arbiter, which is fed by the armed injection register
+    # and the registered write strobes. They keep the registered budget.
     budget $client {tx_* rx_*}
-    budget $sideband {init_done_o ecc_* parity_* tag_write_o data_write_o *_flip_* flip_bit_i*}
   }
   locator {
     budget $client {ep_*}

@@ -6,20 +6,15 @@ dir=$1
 shift
 number='-?[0-9]+(\.[0-9]+)?'
 
-printf '%-14s %8s %7s %12s %10s %12s %7s\n' unit cells macros "area (um2)" "slack (ps)" "tns (ps)" \
-  static
+printf '%-14s %8s %7s %12s %10s %12s\n' unit cells macros "area (um2)" "slack (ps)" "tns (ps)"
 for unit in "$@"; do
   summary=$dir/$unit.summary
   [[ -s $summary ]] || { echo "error: no summary for $unit" >&2; exit 1; }
   paths=0
-  row=
   while read -r line; do
     if [[ $line =~ ^unit\ $unit\ cells\ ([0-9]+)\ macros\ ([0-9]+)\ area\ ($number)\ slack\ ($number)\ tns\ ($number)$ ]]; then
-      row=$(printf '%-14s %8s %7s %12s %10s %12s' "$unit" "${BASH_REMATCH[1]}" \
-        "${BASH_REMATCH[2]}" "${BASH_REMATCH[3]}" "${BASH_REMATCH[5]}" "${BASH_REMATCH[7]}")
-    elif [[ -n $row && $line =~ ^static\ $unit\ ([0-9]+)$ ]]; then
-      printf '%s %7s\n' "$row" "${BASH_REMATCH[1]}"
-      row=
+      printf '%-14s %8s %7s %12s %10s %12s\n' "$unit" "${BASH_REMATCH[1]}" "${BASH_REMATCH[2]}" \
+        "${BASH_REMATCH[3]}" "${BASH_REMATCH[5]}" "${BASH_REMATCH[7]}"
     elif [[ $line =~ ^path\ $unit\ $number\ [^\ ]+\ [^\ ]+$ ]]; then
       paths=$((paths + 1))
     else
@@ -27,8 +22,7 @@ for unit in "$@"; do
       exit 1
     fi
   done < "$summary"
-  [[ $(grep -c "^unit " "$summary") == 1 && $(grep -c "^static " "$summary") == 1 && -z $row &&
-    $paths -ge 1 ]] || {
+  [[ $(grep -c "^unit " "$summary") == 1 && $paths -ge 1 ]] || {
     echo "error: $summary lacks its unit line or paths" >&2
     exit 1
   }

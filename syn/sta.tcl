@@ -18,46 +18,11 @@ link_design $::env(SYN_TOP)
 set sta_recovery_removal_checks_enabled 0
 read_sdc $::env(SDC)
 
-# Every endpoint must be timed. The only exception is an output fed by nothing but identity
-# straps, which the constraints exclude because they never change after reset.
-sta::redirect_string_begin
-check_setup -verbose -no_clock -loops -generated_clocks
-set setup_problems [string trim [sta::redirect_string_end]]
-if {$setup_problems ne ""} {
-  puts $setup_problems
-  error "$unit has unclocked registers, generated clocks or loops"
-}
-sta::redirect_string_begin
-check_setup -verbose -unconstrained_endpoints
-set untimed [sta::redirect_string_end]
-set strap_names {}
-foreach strap $straps {
-  lappend strap_names [get_full_name $strap]
-}
-set static_outputs 0
-foreach line [split $untimed "\n"] {
-  set name [string trim $line]
-  if {$name eq "" || [string match "Warning: There are * unconstrained endpoints." $name]} {
-    continue
-  }
-  set port [get_ports -quiet $name]
-  if {[llength $port] == 0 || [get_property $port direction] ne "output"} {
-    error "$unit has an untimed endpoint $name"
-  }
-  set sources {}
-  foreach path [find_timing_paths -unconstrained -to $port -group_path_count 1000 \
-      -endpoint_path_count 1000] {
-    lappend sources [get_property $path startpoint]
-  }
-  if {[llength $sources] == 0} {
-    error "$unit has an untimed output $name with no path to it"
-  }
-  foreach source $sources {
-    if {[lsearch -exact $strap_names [get_full_name $source]] < 0} {
-      error "$unit has an untimed output $name fed by [get_full_name $source]"
-    }
-  }
-  incr static_outputs
+# every endpoint must be timed
+set timed [check_setup -no_clock -unconstrained_endpoints -loops -generated_clocks]
+if {!$timed} {
+  check_setup -verbose -no_clock -unconstrained_endpoints -loops -generated_clocks
+  error "$unit has untimed endpoints or loops"
 }
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
@@ -81,7 +46,6 @@ foreach instance [get_cells *] {
 set summary [open $out.summary w]
 puts $summary [format "unit %s cells %d macros %d area %.1f slack %.1f tns %.1f" $unit $cells \
   $macros $area [worst_slack -max] [total_negative_slack -max]]
-puts $summary [format "static %s %d" $unit $static_outputs]
 foreach path [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -sort_by_slack] {
   puts $summary [format "path %s %.1f %s %s" $unit [get_property $path slack] \
