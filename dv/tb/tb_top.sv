@@ -198,6 +198,13 @@ module tb_top;
       .clk_i(clk)
   );
 
+  tb_copy_probe #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS)
+  ) copy_probe (
+      .clk_i(clk)
+  );
+
   virtual tb_core_if core_vif[NUM_CORES];
   virtual tb_axi_if  axi_vif [MEM_PORTS];
 
@@ -234,9 +241,9 @@ module tb_top;
             moves_seen[bankset] <= moves_seen[bankset] + 1;
           end
         end
-        if (dut.g_bankset[bankset].g_present.u_locator.u_migration.cancel_o != '0) begin
-          cancels_seen[bankset] <= cancels_seen[bankset] + 1;
-        end
+        cancels_seen[bankset] <= cancels_seen[bankset] + $countones(
+            dut.g_bankset[bankset].g_present.u_locator.u_migration.cancel_o
+        );
       end
     end
   end

@@ -18,6 +18,7 @@ package tb_tests_pkg;
   `include "tb_test_models.svh"
   `include "tb_test_hang.svh"
   `include "tb_test_migration.svh"
+  `include "tb_test_migration_top.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -126,6 +127,18 @@ package tb_tests_pkg;
         tb_test_maint_reset selected = new(env);
         test = selected;
       end
+      "maint_queued": begin
+        tb_test_maint_queued selected = new(env);
+        test = selected;
+      end
+      "maint_flush_time": begin
+        tb_test_maint_flush_time selected = new(env);
+        test = selected;
+      end
+      "migration_config": begin
+        tb_test_migration_config selected = new(env);
+        test = selected;
+      end
       "set_conflict": begin
         tb_test_set_conflict selected = new(env);
         test = selected;
@@ -206,6 +219,10 @@ package tb_tests_pkg;
         tb_test_sharer_read_unique selected = new(env);
         test = selected;
       end
+      "snoop_wait": begin
+        tb_test_snoop_wait selected = new(env);
+        test = selected;
+      end
       "parity_fill": begin
         tb_test_parity_fill selected = new(env);
         test = selected;
@@ -224,6 +241,38 @@ package tb_tests_pkg;
       end
       "migration_cancel": begin
         tb_test_migration_cancel selected = new(env);
+        test = selected;
+      end
+      "migration_steps": begin
+        tb_test_migration_steps selected = new(env);
+        test = selected;
+      end
+      "migration_hub_full": begin
+        tb_test_migration_hub_full selected = new(env);
+        test = selected;
+      end
+      "migration_probe_race": begin
+        tb_test_migration_probe_race selected = new(env);
+        test = selected;
+      end
+      "migration_writeback": begin
+        tb_test_migration_writeback selected = new(env);
+        test = selected;
+      end
+      "migration_cancel_cases": begin
+        tb_test_migration_cancel_cases selected = new(env);
+        test = selected;
+      end
+      "migration_ecc": begin
+        tb_test_migration_ecc selected = new(env);
+        test = selected;
+      end
+      "migration_delayed_probe": begin
+        tb_test_migration_delayed_probe selected = new(env);
+        test = selected;
+      end
+      "migration_random": begin
+        tb_test_migration_random selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));
