@@ -96,14 +96,20 @@ endclass
 // all cores send ReadUnique to one line at once
 class tb_test_bounded_wait extends tb_test;
   localparam int unsigned BOUND = 600;
+  bit migration = 0;
 
   function new(tb_env env);
     super.new(env);
   endfunction
 
+  virtual function void configure();
+    int unsigned value;
+    if ($value$plusargs("migration=%d", value)) migration = value != 0;
+  endfunction
+
   task body();
     int unsigned worst;
-    disable_migration();
+    if (!migration) disable_migration();
     worst = 0;
     for (int round = 0; round < 3; round++) begin
       tb_addr_t addr;
@@ -130,6 +136,10 @@ class tb_test_bounded_wait extends tb_test;
         end
       end
       env.drain();
+    end
+    if (migration) begin
+      $display("bounded wait: migration enabled, %0d migrations committed",
+               env.ctrl.migration_commits);
     end
     $display("bounded wait: worst ReadUnique completion %0d cycles with %0d cores (bound %0d)",
              worst, cfg.num_cores, BOUND);

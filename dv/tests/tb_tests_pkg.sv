@@ -18,6 +18,7 @@ package tb_tests_pkg;
   `include "tb_test_models.svh"
   `include "tb_test_hang.svh"
   `include "tb_test_migration.svh"
+  `include "tb_test_payoff.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -224,6 +225,10 @@ package tb_tests_pkg;
       end
       "migration_cancel": begin
         tb_test_migration_cancel selected = new(env);
+        test = selected;
+      end
+      "payoff": begin
+        tb_test_payoff selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));
