@@ -444,8 +444,9 @@ Targets
      - not yet measured
    * - bounded wait
      - all eight cores send ReadUnique to one line, and every request completes within 600 cycles
-     - ``make test``
-     - not yet measured
+     - ``make test``, tests ``bounded_wait`` (migration disabled) and ``bounded_wait_migration``
+       (migration registers at their reset values)
+     - 296 cycles, and 289 with migration enabled (seed 1)
    * - memory bandwidth
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
@@ -456,17 +457,87 @@ Targets
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
-     - ``make test``
-     - not yet measured
+     - ``make test``, test ``payoff_apache``
+     - 54.2 cycles disabled and 24.9 enabled, 54.1% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
-     - ``make test``
-     - not yet measured
+     - ``make test``, test ``payoff_ocean``
+     - 57.2 cycles disabled and 16.6 enabled, 71.0% lower (seed 1)
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from
 the measured hop counts and access fractions, beside the measured average latency, for both
 workloads with migration enabled and disabled.
+
+Migration payoff workloads
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``payoff_apache`` and ``payoff_ocean`` (test ``payoff`` with ``+workload=apache`` or
+``+workload=ocean``) run one workload twice in one simulation of the default build. The first run
+clears MIGRATION.ENABLE and leaves every other migration field at its reset value. The block, the
+L1 agents and the memory model are then reset together, and the second run keeps MIGRATION at
+0x00000221 and RATE at 0x00800004, the reset values of the Registers chapter, which the test reads
+back before each run. No migration register is changed for the second run. Each run has a warm-up
+of 6,000 cycles, so that lines can reach their places under the default rate limiter, followed by
+a measurement window of 4,000 cycles.
+
+Every core has 16 private lines. The shared pool is sized so that shared lines are the row's
+fraction of all lines, and read-write shared lines likewise. Each shared line is used by the row's
+average number of sharers, rounded up or down at random, and every core then shares at least one
+read-write and one read-only line, which raises the mean number of sharers to 3.82 (apache) and
+6.67 (ocean) with seed 1. In every cycle a core with fewer than four requests in flight
+starts a load or a store with a probability of 20%. It picks a read-write shared line, a read-only
+shared line or a private line of its own with the row's access fractions, and stores to a private
+or read-write line with a probability of 30%, which the reference document leaves open. A store to
+a line held in S is sent as ReadUnique, so that every access that reaches the L2 returns data. The
+L1 agents keep their default size of 16 lines, which is well below the lines each core uses, so
+that most accesses reach the L2. The working set of under 200 lines never leaves the L2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Row
+     - Shared accesses
+     - Read-write shared accesses
+     - Shared lines
+     - Read-write shared lines
+     - Sharers per shared line
+     - Shared lines in the test
+   * - apache
+     - 58.25%
+     - 47.91%
+     - 34.33%
+     - 25.26%
+     - 3.69
+     - 67, of which 49 read-write
+   * - ocean
+     - 6.99%
+     - 3.01%
+     - 2.48%
+     - 2.30%
+     - 5.68
+     - 3, of which 2 read-write
+
+The measured latency is the mean, over every ReadShared and ReadUnique accepted in the window, of
+the cycles from acceptance to the first data beat, timed by the testbench at the core ports. The
+hop count of a read is taken from the ``served`` and ``node`` fields of its response: zero for the
+own yard, one for the hub, and the XY distance between the two edge routers of the mesh node map
+for another core's yard. A read served from memory has no hop count. Equation 1 is evaluated with
+T_b = 6 cycles and δ = 3.5 cycles, the uncontended yard hit and half the extra cycles of a hub hit
+one hop away in the latency budget of the Architecture chapter. P_p, P_s and P_ws are the fractions
+of the window's hits that read private lines, read shared lines and are ReadUniques to shared
+lines, and N_p and N_s their mean hop counts. Equation 1 counts neither queueing, nor the wait for
+earlier responses of the same core, which are returned in order, nor the trip to the locator that
+every far hit takes, so it lies below the measured mean. One simulation of either test runs about
+22,000 cycles.
+
+The test fails when the access fractions drawn in a run differ from the row by more than four
+standard deviations plus half a point, when MIGRATION or RATE does not read back its reset value
+before a run, when a window has no read, and, for the apache row only,
+when the mean latency with migration is not at least 20% below the mean without it. The ocean row
+is reported without a threshold. The migration commits and cancellations that the report prints
+are counted by the testbench from the migration engines' outputs and are not part of any check.
 
 Cover points
 ------------

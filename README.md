@@ -97,6 +97,11 @@ Results are listed with the target that measured them.
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 296 cycles | at most 600 | `make test`, test `bounded_wait` |
+| the same with the migration registers at their reset values (default build) | 289 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.2 and 24.9 cycles, 54.1% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 25.4 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 57.2 and 16.6 cycles, 71.0% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 24.2 and 8.1 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
 | AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory (default build) | 44.2% and 44.4% | at least 85% (missed) | `make test`, test `bandwidth` |
 | miss register lifetime from allocation to reuse in that run | 143 cycles | about 75 for 85% | `make test`, test `bandwidth` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
@@ -104,7 +109,10 @@ Results are listed with the target that measured them.
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
 | `.ci/run` on 8 cores, compiler cache warm from an earlier run | 14.2 minutes | under 30 | `.ci/run` |
 
-The workloads of the migration payoff target are not written yet, so that target is not measured.
+The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
+Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
+includes the wait for earlier responses of the same core, which are returned in order, so it lies
+well above Equation 1, which counts only bank access and hops.
 The time of `.ci/run` on two cores and with a cold compiler cache is not measured.
 
 ## Build and simulation speed
