@@ -427,7 +427,7 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
      - none
    * - ``migration_probe_race``
      - Core 1 reads a line from the yard of core 0, and core 0 loads or writes it 0 to 62 cycles
-       after that response, in 32 rounds. The request is answered once with current data wherever
+       after core 1's request is accepted, in 32 rounds. The request is answered once with current data wherever
        the line ends up.
      - accepted before the start, while the migration is in flight and after its commit, and a
        round with a cancellation
@@ -440,8 +440,8 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
    * - ``migration_cancel_cases``
      - While a line swaps from the yard of core 0 into the full yard of core 1, core 2 reads the
        moving line and core 3 writes it, or core 2 reads the expected victim and core 3 writes
-       the moving line, or a clean of the moving line is started, 0 to 33 cycles after the access
-       that raised the candidate, in 36 rounds.
+       the moving line, 0 to 33 cycles after the access that raised the candidate, in 24 rounds,
+       and then a clean of the moving line is started at the same delays in 12 rounds.
      - cancellation by each of the three, requests accepted during a swap that still commits
    * - ``migration_delayed_probe``
      - Cores 4 to 7 hold lines of one hub sub-bank in M and their snoops for 400 cycles while
@@ -453,10 +453,12 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        cannot fill the table with near probes.
      - migration started while the probe waits, line placed after the answer
    * - ``migration_ecc``
-     - A single-bit error is injected into a line of core 0's yard, which core 1 then pulls into
-       its yard. The access and the Lock each log one correctable error, and reads in the new
-       place log none. A double-bit error in beat 1 of another line moves with the line, which
-       every later reader and an M grant receive with beat 1 poisoned.
+     - A single-bit error is injected into a line of core 2's yard and logged by a read, and core
+       1 then pulls the line into its yard. The access and the Lock each log one more correctable
+       error, and reads in the new place log none. A double-bit error in beat 1 of another line
+       moves with the line, which every later reader and an M grant receive with beat 1
+       poisoned. Last, a single-bit error in a line that core 0 filled into its own yard must be
+       logged by a read.
      - none
 
 A Nack from the source or the destination bank and a cancellation by a victim report are not

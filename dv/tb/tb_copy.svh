@@ -12,6 +12,10 @@ class tb_copy;
   static int unsigned tag_bits = MAX_TAG_W;
   static bit enabled;
   static tb_geometry geometry;
+  static tb_ref_model ref_model;
+
+  // tag writes left, by bankset and bank, whose lines a parity fault may have hit
+  static int unsigned parity_watch[longint unsigned];
 
   // raw entries by place, and the places that hold each line valid
   static bit [63:0] bank_entry[longint unsigned];
@@ -26,8 +30,9 @@ class tb_copy;
   static bit touched_locator[longint unsigned];
   static bit touched_bank[longint unsigned];
 
-  static function void start(tb_geometry geometry_in);
+  static function void start(tb_geometry geometry_in, tb_ref_model ref_model_in = null);
     geometry = geometry_in;
+    ref_model = ref_model_in;
     tag_bits = 40 - LINE_OFFSET_W - geometry.set_bits - geometry.field_bits;
     if (geometry.num_banksets == 3) tag_bits += 2;
     enabled = 1;
@@ -78,10 +83,36 @@ class tb_copy;
     touched[line] = 1;
   endfunction
 
+  // An armed tag fault flips the next tag write of its bank, whichever line moved there, and the
+  // arm reaches the bank some cycles after the register write. The lines of the next few valid
+  // tag writes of that bank may therefore be evicted poisoned.
+  static function void watch_parity(int unsigned bankset, int unsigned bank, int unsigned writes);
+    parity_watch[place_key(bankset, bank, 0, 0)] = writes;
+  endfunction
+
+  static function tb_addr_t line_addr(int unsigned bankset, int unsigned set, bit [63:0] tag);
+    tb_addr_t high;
+    int unsigned shift;
+    shift = geometry.field_bits + geometry.set_bits;
+    if (geometry.num_banksets == 3) begin
+      high = tb_addr_t'(tag >> 2);
+      return (high << shift) | (tb_addr_t'(set) << geometry.field_bits) | tb_addr_t'(tag & 3);
+    end
+    return (tb_addr_t'(tag) << shift) | (tb_addr_t'(set) << geometry.field_bits) |
+        tb_addr_t'(bankset);
+  endfunction
+
   static function void bank_write(int unsigned bankset, int unsigned bank, int unsigned way,
                                   int unsigned set, bit [63:0] entry);
     longint unsigned key;
+    longint unsigned watch;
     if (!enabled) return;
+    watch = place_key(bankset, bank, 0, 0);
+    if (parity_watch.exists(watch) && entry_valid(entry) && ref_model != null) begin
+      ref_model.allow_poison(line_addr(bankset, set, entry_tag(entry)));
+      parity_watch[watch]--;
+      if (parity_watch[watch] == 0) parity_watch.delete(watch);
+    end
     key = place_key(bankset, bank, way, set);
     if (bank_entry.exists(key)) count(bank_copies, touched_bank, bankset, set, bank_entry[key], -1);
     bank_entry[key] = entry;

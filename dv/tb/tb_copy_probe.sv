@@ -1,6 +1,7 @@
 // mirrors every write into the tag RAM wrappers of the banks and the locator tables into tb_copy
 module tb_copy_probe
   import cm_pkg::*;
+  import cm_reg_pkg::*;
   import tb_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 8,
@@ -51,6 +52,20 @@ module tb_copy_probe
           end
         end
       end
+    end
+  end
+
+  // a tag fault armed through the register port
+  localparam int unsigned PARITY_WATCH_WRITES = 4;
+  localparam int unsigned KIND_TAG_PARITY = 2;
+
+  always @(posedge clk_i) begin
+    if (tb_copy::enabled && tb_top.apb_if.psel && tb_top.apb_if.penable && tb_top.apb_if.pwrite &&
+        tb_top.apb_if.pready && tb_top.apb_if.paddr == REG_INJECT &&
+        tb_top.apb_if.pwdata[INJECT_ARM] &&
+        int'(tb_top.apb_if.pwdata[INJECT_KIND_LSB+:2]) == KIND_TAG_PARITY) begin
+      tb_copy::watch_parity(int'(tb_top.apb_if.pwdata[INJECT_BANKSET_LSB+:2]),
+                            int'(tb_top.apb_if.pwdata[INJECT_BANK_LSB+:4]), PARITY_WATCH_WRITES);
     end
   end
 

@@ -15,7 +15,7 @@ virtual class tb_test_migration_top_base extends tb_test;
 
   virtual function void configure();
     cfg.l1_lines = 64;
-    tb_copy::start(geometry);
+    tb_copy::start(geometry, env.ref_model);
   endfunction
 
   function void window(string name);
@@ -375,7 +375,8 @@ class tb_test_migration_hub_full extends tb_test_migration_top_base;
 endclass
 
 // A core's own yard probe races the departure of its line, which core 1 pulls into its yard.
-// The probe is sent at a swept delay after the response that raised the candidate.
+// The probe is sent at a swept delay after the acceptance of the request that raises the
+// candidate.
 class tb_test_migration_probe_race extends tb_test_migration_top_base;
   localparam int unsigned ROUNDS = 32;
 
@@ -405,13 +406,15 @@ class tb_test_migration_probe_race extends tb_test_migration_top_base;
       starts = env.ctrl.migration_starts;
       commits = env.ctrl.migration_commits;
       cancels = env.ctrl.migration_cancels;
-      do_load(1, line, op);
-      expect_served(op, SERVED_FAR, "probe race access");
+      op = agent(1).load(line);
+      wait_accept(op, accept_starts, accept_commits, accept_cancels);
       env.wait_cycles(round * 2);
       if (round % 2 == 0) probe = agent(0).load(line);
       else probe = agent(0).store(line, TB_PREFER_READ_UNIQUE);
       wait_accept(probe, accept_starts, accept_commits, accept_cancels);
       env.wait_op(probe);
+      env.wait_op(op);
+      expect_served(op, SERVED_FAR, "probe race access");
       settle($sformatf("probe race round %0d", round));
       if (accept_starts == starts) reach("probe_race.before_start");
       else if (accept_commits == commits && accept_cancels == cancels) reach("probe_race.in_flight");
@@ -537,7 +540,8 @@ endclass
 
 // A demand request for the moving line or for its victim, or a clean of the moving line, reaches
 // the locator at a swept delay after the access that raises the candidate. Requests to both lines
-// are queued during the swap, and every request completes with current data.
+// are queued during the swap, and every request completes with current data. The rounds with a
+// clean come last.
 class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
   localparam int unsigned ROUNDS = 36;
 
@@ -582,8 +586,8 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
       int unsigned accept_starts;
       int unsigned accept_commits;
       int unsigned accept_cancels;
-      kind = round % 3;
-      delay = (round / 3) * 3;
+      kind = round < 24 ? round % 2 : 2;
+      delay = round < 24 ? (round / 2) * 3 : (round - 24) * 3;
       bankset = round % cfg.num_banksets;
       set_index = 100 + round;
       set_migration(0);
@@ -636,10 +640,13 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
   endtask
 endclass
 
-// A single-bit error and a double-bit error are injected in the data of a line in core 0's yard,
+// A single-bit error and a double-bit error are injected in the data of a line in core 2's yard,
 // which then moves into the yard of core 1. The first is corrected and logged once for each read
-// out of the source bank, the second stays poisoned and is never delivered clean.
+// out of the source bank, the second stays poisoned and is never delivered clean. Last, the same
+// single-bit error is injected in the yard of core 0 without a migration.
 class tb_test_migration_ecc extends tb_test_migration_top_base;
+  localparam int unsigned SOURCE = 2;
+
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -658,6 +665,16 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     do_evict(1, line, op);
   endtask
 
+  // a read with migration disabled logs the error before anything moves
+  task read_corrected(int unsigned core, tb_addr_t line, string text);
+    tb_op op;
+    do_load(core, line, op);
+    expect_true(op.value.poison == 0, {text, ": corrected line delivered poisoned"});
+    do_evict(core, line, op);
+    env.wait_cycles(4);
+    expect_error(ERROR_CORRECTABLE, line, text);
+  endtask
+
   task body();
     tb_addr_t line;
     tb_op op;
@@ -667,16 +684,11 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     tb_addr_t logged;
     set_migration(0);
 
-    // correctable: a read with migration disabled must log the error before anything moves,
-    // then the access that raises the candidate and the Lock each read it once more
-    line = geometry.find_line(1, 70, 0, 60000);
-    arm_injection(0, 77, 0, 1);
+    // correctable: then the access that raises the candidate and the Lock each read it once more
+    line = geometry.find_line(1, 70, SOURCE, 60000);
+    arm_injection(0, 77, SOURCE, 1);
     make_resident(line, 0);
-    do_load(1, line, op);
-    expect_true(op.value.poison == 0, "correctable: corrected line delivered poisoned");
-    do_evict(1, line, op);
-    env.wait_cycles(4);
-    expect_error(ERROR_CORRECTABLE, line, "correctable before the migration");
+    read_corrected(3, line, "correctable before the migration");
     read_error(ERROR_CORRECTABLE, valid, logged_before, logged);
     migrate(line, "correctable");
     env.wait_cycles(4);
@@ -701,9 +713,9 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     expect_no_error(ERROR_UNCORRECTABLE, "correctable");
 
     // uncorrectable: the poisoned beat moves with the line
-    line = geometry.find_line(1, 71, 0, 61000);
+    line = geometry.find_line(1, 71, SOURCE, 61000);
     env.ref_model.allow_poison(line);
-    arm_injection(1, 300, 0, 1);
+    arm_injection(1, 300, SOURCE, 1);
     make_resident(line, 0);
     migrate(line, "uncorrectable");
     env.wait_cycles(4);
@@ -717,6 +729,13 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     do_store(2, line, op, TB_PREFER_READ_UNIQUE);
     expect_true(op.value.poison == 2'b10, "uncorrectable: M grant lost the poison");
     env.drain();
+
+    // the yard of core 0, filled by core 0 itself
+    clear_error(ERROR_CORRECTABLE);
+    line = geometry.find_line(1, 72, 0, 62000);
+    arm_injection(0, 77, 0, 1);
+    make_resident(line, 0);
+    read_corrected(3, line, "correctable in the yard of core 0");
     env.read_back();
     settle("end");
   endtask
@@ -731,7 +750,7 @@ class tb_test_migration_random extends tb_test_random;
 
   virtual function void configure();
     super.configure();
-    tb_copy::start(geometry);
+    tb_copy::start(geometry, env.ref_model);
   endfunction
 
   task body();
