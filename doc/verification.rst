@@ -440,8 +440,9 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
    * - ``migration_cancel_cases``
      - While a line swaps from the yard of core 0 into the full yard of core 1, core 2 reads the
        moving line and core 3 writes it, or core 2 reads the expected victim and core 3 writes
-       the moving line, 0 to 33 cycles after the access that raised the candidate, in 24 rounds,
-       and then a clean of the moving line is started at the same delays in 12 rounds.
+       the moving line, 0 to 44 cycles after core 1's request that raises the candidate is
+       accepted, in 24 rounds, and then a clean of the moving line is started at the same delays
+       in 12 rounds.
      - cancellation by each of the three, requests accepted during a swap that still commits
    * - ``migration_delayed_probe``
      - Cores 4 to 7 hold lines of one hub sub-bank in M and their snoops for 400 cycles while
@@ -453,9 +454,9 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        cannot fill the table with near probes.
      - migration started while the probe waits, line placed after the answer
    * - ``migration_ecc``
-     - A single-bit error is injected into a line of core 2's yard and logged by a read, and core
-       1 then pulls the line into its yard. The access and the Lock each log one more correctable
-       error, and reads in the new place log none. A double-bit error in beat 1 of another line
+     - A single-bit error is injected into a line of core 2's yard, and core 1 then pulls the
+       line into its yard. The error is logged exactly once by the access and the move together,
+       and reads in the new place log none and return the corrected data. A double-bit error in beat 1 of another line
        moves with the line, which every later reader and an M grant receive with beat 1
        poisoned. Last, a single-bit error in a line that core 0 filled into its own yard must be
        logged by a read.
@@ -482,7 +483,9 @@ same traffic with both thresholds at 1 and a token every eight cycles, in the de
 small build, the build with three banksets and the build with four banksets and four miss
 registers (``migration_random_default``, ``_small``, ``_three`` and ``_quad``). It runs the copy
 checks in every cycle and once more after the read-back, and fails unless a migration committed
-and one was cancelled after the last reset.
+and one was cancelled after the last reset. A tag fault flips the next tag write of its bank,
+which may belong to a line that migration brought there, so the lines of the next four valid tag
+writes of an armed bank, seen by the copy checks, may also be evicted poisoned.
 
 .. list-table::
    :header-rows: 1

@@ -539,7 +539,7 @@ class tb_test_migration_writeback extends tb_test_migration_top_base;
 endclass
 
 // A demand request for the moving line or for its victim, or a clean of the moving line, reaches
-// the locator at a swept delay after the access that raises the candidate. Requests to both lines
+// the locator at a swept delay after the acceptance of the access that raises the candidate. Requests to both lines
 // are queued during the swap, and every request completes with current data. The rounds with a
 // clean come last.
 class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
@@ -587,7 +587,7 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
       int unsigned accept_commits;
       int unsigned accept_cancels;
       kind = round < 24 ? round % 2 : 2;
-      delay = round < 24 ? (round / 2) * 3 : (round - 24) * 3;
+      delay = round < 24 ? (round / 2) * 4 : (round - 24) * 4;
       bankset = round % cfg.num_banksets;
       set_index = 100 + round;
       set_migration(0);
@@ -602,7 +602,8 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
       starts = env.ctrl.migration_starts;
       commits = env.ctrl.migration_commits;
       cancels = env.ctrl.migration_cancels;
-      do_load(1, line, op);
+      op = agent(1).load(line);
+      wait_accept(op, accept_starts, accept_commits, accept_cancels);
       env.wait_cycles(delay);
       case (kind)
         0: begin
@@ -615,8 +616,11 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
         end
         default: clean(line);
       endcase
-      if (demands.size() != 0) wait_accept(demands[0], accept_starts, accept_commits, accept_cancels);
+      if (demands.size() != 0) begin
+        wait_accept(demands[0], accept_starts, accept_commits, accept_cancels);
+      end
       wait_ops(demands);
+      env.wait_op(op);
       settle($sformatf("cancel round %0d", round));
       if (env.ctrl.migration_cancels != cancels) begin
         case (kind)
@@ -641,9 +645,9 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
 endclass
 
 // A single-bit error and a double-bit error are injected in the data of a line in core 2's yard,
-// which then moves into the yard of core 1. The first is corrected and logged once for each read
-// out of the source bank, the second stays poisoned and is never delivered clean. Last, the same
-// single-bit error is injected in the yard of core 0 without a migration.
+// which then moves into the yard of core 1. The first is corrected and logged once, the second
+// stays poisoned and is never delivered clean. Last, the same single-bit error is injected in the
+// yard of core 0 without a migration.
 class tb_test_migration_ecc extends tb_test_migration_top_base;
   localparam int unsigned SOURCE = 2;
 
@@ -684,11 +688,10 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     tb_addr_t logged;
     set_migration(0);
 
-    // correctable: then the access that raises the candidate and the Lock each read it once more
+    // correctable: the access that raises the candidate is the first read of the line
     line = geometry.find_line(1, 70, SOURCE, 60000);
     arm_injection(0, 77, SOURCE, 1);
     make_resident(line, 0);
-    read_corrected(3, line, "correctable before the migration");
     read_error(ERROR_CORRECTABLE, valid, logged_before, logged);
     migrate(line, "correctable");
     env.wait_cycles(4);
@@ -696,8 +699,8 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     expect_true(valid && logged == line, $sformatf(
                 "correctable: error record valid %b line %h, expected line %h", valid, logged,
                 line));
-    expect_true(logged_after == logged_before + 2, $sformatf(
-                "correctable: %0d errors logged by the access and the move, expected 2",
+    expect_true(logged_after == logged_before + 1, $sformatf(
+                "correctable: %0d errors logged by the access and the move, expected 1",
                 logged_after - logged_before));
     for (int unsigned read = 0; read < 3; read++) begin
       do_load(1, line, op);
