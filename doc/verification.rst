@@ -89,7 +89,11 @@ checks that a start of an absent line or of a line named at the wrong way is ref
 and LockVictim carry the slot, line, bank and way, that nothing else is sent before both lock
 answers, that a commit sends the Installs with the buffered fields and data and a Release for a
 move, and that later requests are forwarded to the new ways. A request for a migrating line must
-cancel the migration, wait, and be forwarded to the line's own way after the Unlocks.
+cancel the migration, wait, and be forwarded to the line's own way after the Unlocks. A Nack from
+X must be followed by an Unlock of Z alone, and a Nack from Z by an Unlock of X alone. A tag parity
+report of the moving line must cancel the migration, and the line's parity eviction must follow the
+Unlocks. Two slots that end in the same cycle, one after its commit and one on two Nacks, must both
+be answered on the done port, at six offsets between the two ends.
 
 The copy checks mirror every write into the RAM wrappers (``cm_ram_1p``) of the tag arrays of
 every bank and of the locator tables, through hierarchical references to the wrappers' write ports.
@@ -104,7 +108,10 @@ served from its user's yard, and for a swap exactly one line of the user's full 
 found in the yard that the line left. A line read by two cores must be served from the hub. The
 cancellation test sends requests from two other cores at increasing delays after the access that
 raises the candidate and requires at least one cancelled migration, counted in the testbench from
-the locator's cancel output.
+the locator's cancel output. In the other migration tests, and in the protocol model tests that
+start from a line in its user's yard, the read that raises the candidate keeps the line in its L1
+until the migration has committed, because an Evict that reaches the locator before the commit
+cancels the migration.
 
 The bank controller's testbench plays the locator and the migration engine for the migration
 commands. Its directed cases move a line into an empty hub way, swap a line into a full hub set
@@ -238,6 +245,13 @@ Directed tests
        Downgrade rounds the other core's Upgrade and its Invalidate are timed from 16 cycles
        before to 12 cycles after that retry. The retry completes in M.
      - P1, ``keep_race``
+   * - snoop waiting at the core port
+     - As in the case above, core 0 has a 150-cycle miss outstanding when its ReadUnique or
+       ReadShared of a resident line is answered, and another core's read or store snoops the
+       line. Core 0 holds its snoop ready low until 30 cycles after the older miss has completed.
+       Core 0 must take the snoop before the response, whose grant arrives lowered to S or I, and
+       a lowered ReadUnique is sent again and completes in M.
+     - P7, ``snoop_wait``
    * - delayed fill data
      - Misses to lines of one bank with memory latency of at most two cycles, while every core
        holds its response ready low for 150 to 350 cycles, so that fill data waits in the mesh
@@ -290,6 +304,26 @@ Directed tests
        and after each quiet flush every touched line is current in memory (and in no L1 after an
        invalidating flush). The flush time is printed.
      - Registers chapter, MA4, MA5
+   * - maintenance behind a miss
+     - Clean, invalidate and clean and invalidate by address of a line whose ReadShared or
+       ReadUnique miss is in flight, started 16, 28 and 40 cycles after the request is accepted,
+       to a yard bank and to the hub. The operation must wait in the line's conflict queue, so it
+       completes only after the request, and then memory is current and an invalidated line is
+       refilled from memory.
+     - Protocol chapter, Maintenance operations, ``maint_queued``
+   * - flush time
+     - An invalidating flush of the empty cache, then one after each core has read 512 lines of
+       its own and given them back, writing every fourth. Every line is current in memory and
+       in no L1 afterwards, and a sample of the lines is refilled from memory. The test prints
+       both flush times, cycles per way and cycles per resident line.
+     - MA5, ``maint_flush_time``
+   * - migration settings under traffic
+     - With random traffic on shared and private lines, the thresholds and the rate limiter are
+       rewritten while migrations are in flight, then MIGRATION.ENABLE is cleared. No migration may
+       start later than two cycles after that write, and 3,000 to 5,000 cycles later every started
+       migration must have committed or been cancelled. Setting the enable again must start
+       migrations again. The reference model checks every read.
+     - Registers chapter, Migration control, MA8, ``migration_config``
    * - maintenance errors and interrupt
      - A start with a reserved OP or TARGET, a bank, bankset or set outside the build, and a start
        while a flush runs answer ``pslverr`` and change nothing. The done interrupt is seen with

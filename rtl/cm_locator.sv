@@ -23,6 +23,7 @@ module cm_locator
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          [NUM_CLASSES-1:0] ep_rx_ready_o,
     // migration engine of the bankset
+    input  logic                            migration_enable_i,
     input  logic                            mig_start_valid_i,
     input  cm_mig_start_t                   mig_start_i,
     output logic                            mig_start_ready_o,
@@ -116,6 +117,7 @@ module cm_locator
 
   logic mshr_free_any;
   cm_mshr_t mshr_free_index;
+  logic [$clog2(NUM_MSHRS+1)-1:0] mshr_free_count;
   logic mshr_alloc;
   cm_loc_op_t mshr_alloc_op;
   logic [NUM_MSHRS-1:0] mshr_valid;
@@ -202,6 +204,7 @@ module cm_locator
   cm_way_t decide_way;
   logic access_cancel;
   cm_mig_slot_t access_cancel_slot;
+  logic parity_busy;
   cm_mig_mask_t mig_migrating;
   cm_mig_mask_t mig_moving_active;
   cm_laddr_t mig_moving_line[MIGRATION_SLOTS];
@@ -256,6 +259,8 @@ module cm_locator
   logic maint_msg_valid;
   cm_hdr_t maint_msg_hdr;
   logic maint_msg_ready;
+  logic maint_walk_active;
+  logic migrate_busy;
 
   // Far requests are credited by the adapters, so the input queue always has room. Snoops are
   // never addressed to the locator and are taken only to be flagged.
@@ -436,6 +441,8 @@ module cm_locator
       .migrate_valid_i           (migrate_valid),
       .migrate_op_i              (migrate_op),
       .migrate_take_o            (migrate_take),
+      .migrate_refuse_i          (maint_walk_active || !migration_enable_i),
+      .migrate_busy_o            (migrate_busy),
       .request_valid_i           (request_valid),
       .request_op_i              (request_op),
       .request_take_o            (request_take),
@@ -473,6 +480,7 @@ module cm_locator
       .decide_way_o              (decide_way),
       .access_cancel_o           (access_cancel),
       .access_cancel_slot_o      (access_cancel_slot),
+      .parity_busy_o             (parity_busy),
       .mshr_free_any_i           (mshr_free_any),
       .mshr_free_index_i         (mshr_free_index),
       .mshr_alloc_o              (mshr_alloc),
@@ -520,6 +528,7 @@ module cm_locator
       .rst_ni             (rst_ni),
       .free_any_o         (mshr_free_any),
       .free_index_o       (mshr_free_index),
+      .free_count_o       (mshr_free_count),
       .alloc_i            (mshr_alloc),
       .alloc_op_i         (mshr_alloc_op),
       .valid_o            (mshr_valid),
@@ -561,7 +570,7 @@ module cm_locator
       .rst_ni               (rst_ni),
       .mshr_valid_i         (mshr_valid),
       .mshr_victim_active_i (mshr_victim_active),
-      .mshr_free_any_i      (mshr_free_any),
+      .mshr_free_count_i    (mshr_free_count),
       .parity_valid_i       (slot_valid),
       .mshr_free_event_i    (mshr_free_event),
       .victim_end_event_i   (victim_end_event),
@@ -595,39 +604,41 @@ module cm_locator
       .BANK_KB     (BANK_KB),
       .NUM_MSHRS   (NUM_MSHRS)
   ) u_parity (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .report_i            (parity_report),
-      .report_addr_i       (response_q.addr),
-      .report_bank_i       (response_q.bank),
-      .report_way_i        (response_q.way),
-      .op_valid_o          (parity_valid),
-      .op_o                (parity_op),
-      .op_take_i           (parity_take),
-      .hold_free_o         (parity_hold_free),
-      .hold_i              (parity_hold),
-      .hold_op_i           (conflict_op),
-      .hold_wait_i         (conflict_wait),
-      .mshr_valid_i        (mshr_valid),
-      .mshr_victim_active_i(mshr_victim_active),
-      .mshr_free_event_i   (mshr_free_event),
-      .victim_end_event_i  (victim_end_event),
-      .slot_free_o         (slot_free),
-      .slot_index_o        (slot_index),
-      .start_i             (slot_start),
-      .start_line_i        (slot_start_line),
-      .start_bank_i        (slot_start_bank),
-      .start_way_i         (slot_start_way),
-      .slot_valid_o        (slot_valid),
-      .slot_line_o         (slot_line),
-      .done_i              (cmd_done && !mig_cmd_done_own && !maint_done_match),
-      .done_addr_i         (response_q.addr),
-      .done_way_i          (response_q.way),
-      .end_event_o         (parity_end_event),
-      .clear_o             (parity_clear),
-      .clear_bank_o        (parity_clear_bank),
-      .clear_set_o         (parity_clear_set),
-      .clear_way_o         (parity_clear_way)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .report_i             (parity_report),
+      .report_addr_i        (response_q.addr),
+      .report_bank_i        (response_q.bank),
+      .report_way_i         (response_q.way),
+      .op_valid_o           (parity_valid),
+      .op_o                 (parity_op),
+      .op_take_i            (parity_take),
+      .hold_free_o          (parity_hold_free),
+      .hold_i               (parity_hold),
+      .hold_op_i            (conflict_op),
+      .hold_wait_i          (conflict_wait),
+      .mshr_valid_i         (mshr_valid),
+      .mshr_victim_active_i (mshr_victim_active),
+      .mshr_free_event_i    (mshr_free_event),
+      .victim_end_event_i   (victim_end_event),
+      .migration_active_i   (mig_migrating),
+      .migration_end_event_i(mig_end_event),
+      .slot_free_o          (slot_free),
+      .slot_index_o         (slot_index),
+      .start_i              (slot_start),
+      .start_line_i         (slot_start_line),
+      .start_bank_i         (slot_start_bank),
+      .start_way_i          (slot_start_way),
+      .slot_valid_o         (slot_valid),
+      .slot_line_o          (slot_line),
+      .done_i               (cmd_done && !mig_cmd_done_own && !maint_done_match),
+      .done_addr_i          (response_q.addr),
+      .done_way_i           (response_q.way),
+      .end_event_o          (parity_end_event),
+      .clear_o              (parity_clear),
+      .clear_bank_o         (parity_clear_bank),
+      .clear_set_o          (parity_clear_set),
+      .clear_way_o          (parity_clear_way)
   );
 
   cm_locator_credits #(
@@ -704,6 +715,7 @@ module cm_locator
       .end_event_o          (mig_end_event),
       .access_cancel_i      (access_cancel),
       .access_cancel_slot_i (access_cancel_slot),
+      .parity_busy_i        (parity_busy),
       .mshr_valid_i         (mshr_valid),
       .mshr_line_i          (mshr_line),
       .mshr_victim_active_i (mshr_victim_active),
@@ -800,6 +812,8 @@ module cm_locator
       .request_maint_i (rx_hdr.maint),
       .request_by_way_i(rx_hdr.valid_line),
       .request_walk_i  (rx_hdr.keep),
+      .walk_hold_i     (migrate_busy || mig_migrating != '0),
+      .walk_active_o   (maint_walk_active),
       .op_valid_o      (maint_op_valid),
       .op_o            (maint_op),
       .op_take_i       (maint_op_take),
