@@ -104,7 +104,7 @@ $(foreach entry,$(MUTANT_PLAN),$(eval $(call mutant_rule,$(call plan_name,$(entr
   mutant_test,$(entry)),$(call mutant_seed,$(entry)))))
 
 model:
-	$(MAKE) -C model
+	$(MAKE) -C model BUILD_DIR=$(BUILD)/model
 
 # synthesis and timing of every distinct unit of the default build, ASAP7 slow corner
 SYN_DIR := $(BUILD)/synth

@@ -227,13 +227,15 @@ part of the specification, and each counterexample is replayed by a top-level te
        yard, and answers a request a second time.
      - critical
      - A parity eviction fences the adapters like any departure.
-     - top-level test ``model_parity_fence``, which fails until migration is built
+     - top-level test ``model_parity_fence``, which fails because a private hub line does not
+       move to its user's yard (Known Issues chapter)
    * - M5
      - An Allocate waits at the head of the command queue for a way that the Release behind it
        would free.
      - critical
      - A victim choice that finds every way locked is set aside, and later commands go on.
-     - top-level test ``model_park``, which fails until migration is built
+     - top-level test ``model_park``, which fails because a private hub line does not move to its
+       user's yard (Known Issues chapter)
    * - M6
      - The bank's tag stage reads a stale directory state written by the request ahead of it.
      - critical
@@ -242,21 +244,39 @@ part of the specification, and each counterexample is replayed by a top-level te
    * - M7
      - A busy request reaches the tag stage with the transaction table full.
      - critical
-     - The arbiter's table-full check counts a transaction opening in the tag stage and a
-       waiter that will take the last entry.
-     - top-level test ``model_busy_ahead``
+     - Entries are counted, taken and released only in the decision stage. A request that finds
+       too few free entries is rejected, its queue rewinds to it and waits for a release, and the
+       request issued behind it from the same queue is dropped.
+     - pipeline model runs ``bank`` and ``drop_behind``, top-level tests ``model_busy_ahead`` and
+       ``model_drop_behind``
    * - M8
      - A locator lookup misses a table write and allocates a second miss-status register or
        forwards to a stale way.
      - critical
-     - Table writes of the read cycle and of the compare cycle are both bypassed.
-     - top-level test ``model_table_bypass``
+     - No lookup reads the table in a cycle with a table write, a write in the compare cycle is
+       bypassed into the compare, and a held compare stage reads its set again.
+     - pipeline model run ``locator``, top-level test ``model_table_bypass``
    * - M9
      - A lookup misses the miss decided one stage ahead of it and allocates a second miss-status
        register for the line.
      - critical
      - The compare stage checks the miss one stage ahead.
      - top-level test ``model_mshr_ahead``
+   * - M10
+     - A lookup of a line in the cycle in which the victim report naming it reaches the locator
+       forwards the request to the victim way while the eviction runs.
+     - critical
+     - The compare stage treats the victim of a victim report of the same cycle as transient.
+     - pipeline model runs ``locator`` and ``victim_event``, top-level test
+       ``model_victim_event``
+   * - M11
+     - Two migrations whose lines sit in each other's destination set lock both lines, and each
+       LockVictim waits for the way that the other migration holds.
+     - critical
+     - A LockVictim that finds no way it may choose is answered with OP_NACK, and the engine
+       cancels its migration. The RTL still sets the LockVictim aside (Known Issues chapter).
+     - protocol model runs ``slots`` and ``victim_nack``, top-level test ``model_victim_nack``,
+       which cannot lock every way of a set
 
 Maintenance operations
 ----------------------
@@ -276,7 +296,8 @@ Maintenance operations
      - critical
      - A clean of a line with an E or M owner sends it a Downgrade, merges the returned data into
        the L2 copy, writes it back and clears the dirty bit.
-     - protocol model run ``maint_owner``, top-level test ``maint_ops`` (clean of a line in M)
+     - protocol model run ``maint_owner``, top-level tests ``maint_ops`` (clean of a line in M)
+       and ``model_maint_race``
    * - MA2
      - An invalidation removes a line from a yard bank while the core's probe to the hub is still
        queued. The line is refilled into the hub and the late probe hits it, so an Evict is
@@ -285,8 +306,8 @@ Maintenance operations
      - critical
      - An invalidating OP_MAINT_WAY locks its way, then fences the adapters that near-probe the
        bank, then invalidates every L1 copy.
-     - protocol model runs ``maint_fence`` and ``maint_lock``, top-level test ``maint_flush``
-       (random traffic only)
+     - protocol model runs ``maint_fence`` and ``maint_lock``, top-level tests ``maint_flush``
+       (random traffic) and ``model_maint_race``
    * - MA3
      - An Allocate chooses the way of a line as victim, and a clean of that line reaches the bank
        before the victim report reaches the locator. The bank finds the way locked and the clean
@@ -294,7 +315,7 @@ Maintenance operations
      - major
      - The locator sends OP_MAINT_WAY only while no victim choice is pending in its bank and set,
        and no miss issues while a maintenance command waits at the command port.
-     - protocol model run ``maint_wait``, no directed top-level test yet
+     - protocol model run ``maint_wait``, top-level test ``model_maint_wait``
    * - MA4
      - Every OP_MAINT_WAY holds a write-back credit. A command that writes nothing back never
        returns it, so a flush of a clean cache stops after eight commands per bankset.

@@ -9,10 +9,12 @@ tag path and the locator lookup cycle by cycle, as the RTL builds them. Both run
 ``make -C model model``. Rumur generates a C verifier for each run, which is compiled with
 ``-O2 -mcx16`` in the folder given by ``BUILD_DIR``, outside the source tree.
 
-Every run is a make target of its own (generate, compile, check), so the runs are compiled and
-checked in parallel. The Makefile passes ``-j`` with ``JOBS`` jobs, the number of processors by
-default, unless ``-j`` is given on the command line. A check that runs past ``TIME_LIMIT`` (300 s)
-fails its run.
+Every run is a make target of its own, which generates, compiles and checks its verifier in one
+job. The Makefile runs two jobs unless ``-j`` is given, and two locks in ``BUILD_DIR`` let only one
+compilation and one check run at a time, so one run compiles while the one before it checks. A
+check that reaches ``TIME_LIMIT`` (300 s) or ``MEMORY_LIMIT_MB`` (4096 MB of address space) is
+undecided and fails its run, as does a cover that is never hit. Runs are not repeated while their
+generated source is unchanged.
 
 Message model
 -------------
@@ -168,13 +170,13 @@ operations, or restricts the last core, and each keeps the covers that it must r
    * - migration
      - one line
      - one migration, three requests, core 2 reads only
-     - miss, migration, nack, move
+     - miss, migration, nack, move, unlock
      - not run
      - not run
    * - swap
      - two lines resident at start, one in each bank
      - one migration, two requests, core 2 reads only
-     - migration, spill
+     - migration, spill, busy
      - not run
      - not run
    * - victim
@@ -222,6 +224,46 @@ cover hit), a superset of the one operation that the target allows. The migratio
 maint and cancel rows were not run with the present rules. The migration run was cut from four
 to three requests, because with four it had not finished its liveness check after 900 s at
 ``-O0``.
+
+Every migration step is reached at three cores and two banks (the yard of core 0 and the hub) in
+the run and by the cover listed below. A cover that a run keeps fails the run if it is never hit.
+
+.. list-table:: Migration steps in the message model runs
+   :header-rows: 1
+
+   * - step
+     - run
+     - cover
+   * - start refused by the locator
+     - migration
+     - ``migration: locator refuses a start``
+   * - Lock answered with Nack
+     - migration
+     - ``nack: Lock answers Nack``
+   * - probe fence after both locks
+     - migration
+     - ``migration: fence waits for a near probe``
+   * - commit with Install and Release (move into an empty way)
+     - migration
+     - ``move: move into an empty way``
+   * - commit with two Installs, the hub line spilling to the source way
+     - swap
+     - ``spill: a hub line spills to the yard slot``
+   * - LockVictim answered with Nack (FIX_VICTIM_NACK)
+     - swap (way busy), slots (way locked by the other slot)
+     - ``busy: LockVictim finds the only way busy``, ``slots: LockVictim answers Nack``
+   * - cancellation by a demand request
+     - migration
+     - ``migration: demand request cancels a migration``
+   * - Unlock of both lines after a cancellation
+     - migration
+     - ``unlock: a cancelled migration unlocks both lines``
+   * - cancellation by a fill victim report
+     - victim
+     - ``victim: fill victim cancels a migration``
+   * - cancellation by a maintenance operation
+     - cancel
+     - ``cancel: maintenance cancels a migration``
 
 Pipeline model
 --------------
@@ -325,8 +367,9 @@ where the RTL is right.
      - same effect as the directory bypass, not modeled separately
    * - an Allocate that finds no victim way
      - (message model) set aside in its fill buffer entry
-     - rejected, and the command queue is blocked until a release
-     - model is right; case pipeline-allocate-head
+     - set aside in the transaction table (ENTRY_PARK), chosen again when an entry is released or
+       a lock in the set ends
+     - model is right, and the RTL was changed to its rule
    * - locator table writes
      - VictimDone clears the victim, the MSHR release writes the new line
      - the victim report writes the new line behind its MSHR; the victim stays transient until
@@ -356,8 +399,12 @@ where the RTL is right.
      - both hold; the model keeps the wider check
    * - parity report of a transient line
      - (message model) held until no MSHR names the way
-     - dropped, and the bank never reports the way again
-     - model is right; case pipeline-parity-drop
+     - held in ``cm_locator_parity`` until no MSHR names the way
+     - model is right, and the RTL was changed to its rule
+   * - LockVictim that finds no way to choose
+     - (message model) answered with OP_NACK
+     - set aside in the transaction table like an Allocate
+     - model is right; the RTL is not changed yet (Known Issues chapter)
    * - conflict queue wake-up
      - level: the line's MSHR and victim state
      - end of the wait by level or by the event of this cycle
@@ -490,39 +537,42 @@ counterexamples and the unchecked run were not run again with the present rules.
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
 
-Each new rule should be reproduced by a directed top-level test. The verifier turns these into
-tests.
+Each rule is replayed by a directed top-level test of the small build, which drives the sequence
+of its counterexample as far as the ports allow and sweeps the timing of the racing step.
 
-.. list-table:: Directed tests for the new rules
+.. list-table:: Directed tests for the newer rules
    :header-rows: 1
 
    * - rule
      - directed test
      - sequence
    * - FIX_VICTIM_NACK
-     - migration_cross_lock
-     - two candidates in opposite directions at one set index, with the other ways of that set
-       locked or busy in both banks; both migrations must end and reads of both lines complete
-   * - FIX_MAINT_LOCK, FIX_MAINT_FENCE
-     - maint_invalidate_race
-     - a read of a line held in a yard bank with the hub probe delayed, then an invalidation of
-       the line and a miss on it from another core; every request is answered once
-   * - FIX_MAINT_OWNER
-     - maint_clean_owner
-     - a store (M) and then a clean of the line; memory holds the stored value at
-       MAINT_STATUS.DONE, and the core holds the line in S
+     - ``model_victim_nack``
+     - a line static in the yard of core 0 used by core 1 and a line static in the yard of core 1
+       used by core 0, at one set index, raise candidates in opposite directions while held
+       snoops keep four ways of each set busy. At least two migrations must start, and both
+       lines stay readable. A 16-way set cannot be locked whole without tag parity errors, so
+       the deadlock itself is out of reach.
+   * - FIX_MAINT_LOCK, FIX_MAINT_FENCE, FIX_MAINT_OWNER
+     - ``model_maint_race``
+     - a line held by core 0 in a yard or in the hub, with the hub sub-bank crowded by two other
+       cores, an Evict of core 0, an invalidation by address and a miss of core 1 in swept order,
+       and in every third round a clean of a line that core 0 holds in M, after which memory
+       must hold the stored value at the done interrupt
    * - FIX_MAINT_WAIT
-     - maint_victim_race
-     - a miss that evicts a dirty hub line and a clean of that line reaching the locator together;
-       memory holds the line's data at MAINT_STATUS.DONE
+     - ``model_maint_wait``
+     - a miss that evicts the pseudo-LRU line of a full hub set, which is dirty in the L2, and a
+       clean of that line started 0 to 11 cycles later; memory must hold the line's data at the
+       done interrupt
    * - FIX_DROP_BEHIND
-     - table_full_rewind
-     - a full transaction table, two near probes to one busy line back to back; both are served
-       once, in order
+     - ``model_drop_behind``
+     - stores of core 1 to lines that core 0 holds in M, with the snoops of core 0 held, fill the
+       transaction table of one hub sub-bank, and cores 2 and 3 read one of the busy lines in the
+       same cycle; every request must complete with the data that the reference model expects
    * - FIX_VICTIM_EVENT
-     - victim_report_lookup
-     - a far request for a line in the cycle its victim report reaches the locator; the request
-       waits and misses after VictimDone
+     - ``model_victim_event``
+     - a miss to a full set and reads and a store of its pseudo-LRU victim from other cores 0 to
+       8 cycles later; the new line must be read from memory once
 
 The keep flag in snoop answers has no counterexample run. Without it, a Downgrade on a buffered
 grant leaves a stale sharer bit, which hangs the line only when the same core asks again and a third

@@ -386,6 +386,30 @@ they reach its arbiter. A request to a line with an open transaction waits in th
 behind it, or at the head of its input queue while the table is full. The arbiter serves the other
 queues meanwhile.
 
+Bank transaction table
+~~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter of a bank, or of a hub sub-bank, issues one request per cycle into the tag path. A
+ready entry of the transaction table goes first. Otherwise the heads of the near-probe queue and
+the command queue take turns, and a request pushed in a cycle can issue in that cycle. A request
+stays in its queue until the decision stage, two cycles after issue, accepts it, and the request
+behind it in the same queue can issue in the next cycle.
+
+Table entries are taken and released only in the decision stage, so the table-full check is made
+there on the exact count. A request that opens a transaction, or that waits behind an open
+transaction of its line, needs a free entry. A near probe needs one free entry and a command needs
+two, so the last entry is kept for near probes. A request that finds too few free entries is
+rejected. Its queue rewinds to it and issues nothing until an entry is released. A request of the
+same queue that issued in the cycle after the rejected one is dropped in the tag stage and issues
+again after the rewind. The other queue and the ready table entries go on.
+
+A request to a line with open entries waits behind the youngest of them, so the requests to one
+line are served in the order in which the decision stage accepted them. The decision stage reads
+the directory two cycles before the writes of the two requests ahead of it reach the array. It
+takes the row of its set from the write of this cycle and from the write of the cycle before, the
+younger first. A tag write stops issue for one cycle, so tags need this bypass only from the data
+stage.
+
 Directory
 ---------
 
@@ -569,6 +593,26 @@ replays continue.
 At most one victim choice, an Allocate or a LockVictim, is pending per bank and set. A Lock and an
 OP_MAINT_WAY for a line wait at the locator while a victim choice is pending in the line's bank and
 set, because the victim choice may take the line's way.
+
+Lookup pipeline
+~~~~~~~~~~~~~~~
+
+The lookup reads the table RAM for the line's set in its first stage, compares in the second, and
+acts in the third, where it allocates a miss-status register, parks the request in the conflict
+queue or sends OP_REQ_FWD. A replay from a conflict queue takes the read stage ahead of a new
+request. The table is written by a victim report (the new line into the victim's way), by the end
+of a parity eviction or an invalidation and by a migration commit. The following rules make every
+decision equal to a lookup of the table as it stands after the writes of the compare cycle.
+
+* No lookup reads the table in a cycle with a table write.
+* A table write in the compare cycle is bypassed into the compared entries.
+* A compare stage held behind a busy command port reads its set again in every cycle without a
+  table write, because the RAM output lasts one cycle.
+* The compare stage treats a line as transient when a miss-status register names it or its victim,
+  when a victim report of the same cycle names it as the victim, and when the act stage is
+  allocating a register for it.
+* A miss in the act stage that finds no free register parks in the conflict queue, and a lookup of
+  the same line behind it joins that queue.
 
 Core port adapter
 -----------------

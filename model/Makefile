@@ -6,15 +6,19 @@ CC ?= gcc
 CFLAGS ?= -O2 -mcx16
 THREADS ?= 1
 TIME_LIMIT ?= 300
-RUMUR_FLAGS ?= --threads $(THREADS) --deadlock-detection stuck
+MEMORY_LIMIT_MB ?= 4096
+RUMUR_FLAGS ?= --threads $(THREADS) --deadlock-detection stuck --pack-state off
 
-# every run is compiled and checked on its own, so the runs go in parallel unless -j is given
-JOBS ?= $(shell nproc)
+# one verifier compiles while the previous one checks, and the locks keep it at that with any -j
+JOBS ?= 2
 ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
 endif
+COMPILE_LOCK = flock $(BUILD_DIR)/.compile.lock
+CHECK_LOCK = flock $(BUILD_DIR)/.check.lock
 
-COVER_TAGS := miss lines departure buffer parity migration nack move victim spill slots maint cancel
+COVER_TAGS := miss lines departure buffer parity migration nack move victim spill slots maint cancel \
+  unlock busy
 
 # message model runs: constant settings and the cover tags that the run must reach
 coherence_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=0
@@ -29,9 +33,9 @@ displaced_COVER := miss departure
 parity_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 REQUESTS=4 LAST_CORE_READS=true
 parity_COVER := miss departure parity
 migration_SET := LINES=1 LINE1_IN_YARD=false PARITY_ERRORS=0 REQUESTS=3 LAST_CORE_READS=true
-migration_COVER := miss migration nack move
+migration_COVER := miss migration nack move unlock
 swap_SET := PRELOAD=true PARITY_ERRORS=0 REQUESTS=2 LAST_CORE_READS=true
-swap_COVER := migration spill
+swap_COVER := migration spill busy
 victim_SET := PRELOAD=true LINE1_IN_YARD=false PARITY_ERRORS=0 REQUESTS=2 LAST_CORE_READS=true
 victim_COVER := miss victim
 slots_SET := PRELOAD=true SLOTS=2 MIGRATIONS=2 PARITY_ERRORS=0 REQUESTS=1 LAST_CORE_READS=true
@@ -96,6 +100,7 @@ drop_covers = $(foreach t,$(1),-e '/cover "$(t): /d')
 .SECONDARY:
 
 model: message pipeline
+	@echo "model: $(words $(MESSAGE_RUNS) $(PIPELINE_RUNS)) runs passed"
 
 message: $(addprefix $(BUILD_DIR)/message_,$(addsuffix .pass,$(MESSAGE_RUNS)))
 
@@ -108,49 +113,52 @@ pipeline: $(addprefix $(BUILD_DIR)/pipeline_,$(addsuffix .pass,$(PIPELINE_RUNS))
 $(BUILD_DIR):
 	mkdir -p $@
 
+# a run's source keeps its time stamp when an edit leaves it unchanged, so it is not compiled again
 $(BUILD_DIR)/message_%.m: $(MODEL_DIR)/cm_message.m $(MODEL_DIR)/Makefile | $(BUILD_DIR)
 	sed $(call set_constants,$($*_SET)) \
 	  $(call drop_covers,$(if $(filter $*,$(COUNTEREXAMPLES)),$(COVER_TAGS),$(filter-out $($*_COVER),$(COVER_TAGS)))) \
-	  $< > $@
-	@for p in $($*_SET); do grep -q "^  $${p%%=*} : $${p#*=};" $@ || { echo "$@: $$p not set"; exit 1; }; done
+	  $< > $@.new
+	@for p in $($*_SET); do grep -q "^  $${p%%=*} : $${p#*=};" $@.new || { echo "$@: $$p not set"; exit 1; }; done
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
 $(BUILD_DIR)/pipeline_%.m: $(MODEL_DIR)/cm_pipeline.m $(MODEL_DIR)/Makefile | $(BUILD_DIR)
 	sed $(call set_constants,$($*_SET)) \
 	  $(call drop_covers,$(if $(filter $*,$(PIPELINE_COUNTEREXAMPLES)),$(PIPELINE_COVER_TAGS),$(filter-out $($*_COVER),$(PIPELINE_COVER_TAGS)))) \
-	  $< > $@
-	@for p in $($*_SET); do grep -q "^  $${p%%=*} : $${p#*=};" $@ || { echo "$@: $$p not set"; exit 1; }; done
+	  $< > $@.new
+	@for p in $($*_SET); do grep -q "^  $${p%%=*} : $${p#*=};" $@.new || { echo "$@: $$p not set"; exit 1; }; done
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-$(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
-	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
-
-$(BUILD_DIR)/%.bin: $(BUILD_DIR)/%.c
-	$(CC) $(CFLAGS) -o $@ $< -lpthread
+# A run generates, compiles and checks its verifier in one job, so that with two jobs one run
+# compiles while the other checks. A step is skipped when its output is newer than its input. The
+# time limit is on processor time, so that a loaded machine does not fail a run, and the wall
+# clock limit only stops a hung check.
+verify = \
+  { [ $*.c -nt $< ] || { $(COMPILE_LOCK) $(RUMUR) $(RUMUR_FLAGS) --output $*.c.new $< > /dev/null && \
+    mv $*.c.new $*.c; }; } && \
+  { [ $*.bin -nt $*.c ] || { $(COMPILE_LOCK) $(CC) $(CFLAGS) -o $*.bin.new $*.c -lpthread && \
+    mv $*.bin.new $*.bin; }; } && \
+  { ulimit -v $$(($(MEMORY_LIMIT_MB) * 1024)) -t $(TIME_LIMIT); \
+    $(CHECK_LOCK) timeout $$((3 * $(TIME_LIMIT))) ./$*.bin; }
 
 # a passing run explores every state, breaks no property and reaches every cover it keeps
-$(BUILD_DIR)/%.pass: $(BUILD_DIR)/%.bin
-	@echo "== $*"
-	@start=$$(date +%s); status=0; \
-	timeout $(TIME_LIMIT) $< > $(BUILD_DIR)/$*.log 2>&1 || status=$$?; \
-	end=$$(date +%s); \
-	grep -E "states, .* rules fired" $(BUILD_DIR)/$*.log | tail -1; \
-	echo "   $$((end - start)) s wall"; \
+$(BUILD_DIR)/%.pass: $(BUILD_DIR)/%.m
+	@cd $(BUILD_DIR) && status=0; ($(verify)) > $*.log 2>&1 || status=$$?; \
+	result=$$(grep -E "states, .* rules fired" $(BUILD_DIR)/$*.log | tail -1 | sed 's/^[[:space:]]*//'); \
 	if [ $$status -ne 0 ] || ! grep -q "No error found" $(BUILD_DIR)/$*.log; then \
 	  grep -A3 -E "error trace for|not hit" $(BUILD_DIR)/$*.log | head -20; \
-	  echo "FAIL $* (exit $$status, log $(BUILD_DIR)/$*.log)"; exit 1; fi
-	@touch $@
+	  echo "FAIL $* (exit $$status, $${result:-no state count}, log $(BUILD_DIR)/$*.log)"; exit 1; fi; \
+	echo "pass $*: $$result" | tee $@
 
 # an unfixed rule passes only if the checker reports a broken property
-$(BUILD_DIR)/%.fail: $(BUILD_DIR)/%.bin
-	@echo "== $* (expected to fail)"
-	@status=0; timeout $(TIME_LIMIT) $< > $(BUILD_DIR)/$*.log 2>&1 || status=$$?; \
-	if [ $$status -eq 124 ]; then echo "FAIL $*: time limit reached"; exit 1; fi; \
+$(BUILD_DIR)/%.fail: $(BUILD_DIR)/%.m
+	@cd $(BUILD_DIR) && status=0; ($(verify)) > $*.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ] || [ $$status -eq 152 ]; then echo "FAIL $*: time limit reached"; exit 1; fi; \
 	if [ $$status -eq 0 ] || grep -q "No error found" $(BUILD_DIR)/$*.log; then \
 	  echo "FAIL $*: the unfixed rule passed"; exit 1; fi; \
 	if ! grep -q -E "error trace for|liveness" $(BUILD_DIR)/$*.log; then \
 	  echo "FAIL $*: no counterexample in $(BUILD_DIR)/$*.log"; exit 1; fi; \
-	grep -A2 "error trace for" $(BUILD_DIR)/$*.log | sed -n 3p; \
-	grep -c "^Rule" $(BUILD_DIR)/$*.log | sed 's/^/   trace steps: /'
-	@touch $@
+	echo "counterexample $*: $$(grep -A2 "error trace for" $(BUILD_DIR)/$*.log | sed -n 3p | \
+	  sed 's/^[[:space:]]*//'), $$(grep -c "^Rule" $(BUILD_DIR)/$*.log) steps" | tee $@
 
 clean:
 	rm -rf $(BUILD_DIR)

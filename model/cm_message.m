@@ -1661,6 +1661,7 @@ ruleset b : Bank do
       elsif m.op = OP_LOCK_VICTIM then
         if FIX_VICTIM_NACK & !victim_possible(b) then
           cover "slots: LockVictim answers Nack" true;
+          cover "busy: LockVictim finds the only way busy" SLOTS = 1;
           victim_nack(b, m.slot);
         else
           bank[b].victim_slot[m.slot] := true;
@@ -2249,6 +2250,7 @@ ruleset s : SlotId do
       undefine m;
       m.op := OP_UNLOCK;
       m.slot := s;
+      cover "unlock: a cancelled migration unlocks both lines" slot.answer_a = ANSWER_DATA & z_answered(s);
       if slot.answer_a = ANSWER_DATA then
         m.way := slot.way_x;
         push_command(slot.bank_x, m);

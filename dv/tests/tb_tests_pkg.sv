@@ -18,6 +18,7 @@ package tb_tests_pkg;
   `include "tb_test_models.svh"
   `include "tb_test_hang.svh"
   `include "tb_test_migration.svh"
+  `include "tb_test_models2.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -224,6 +225,26 @@ package tb_tests_pkg;
       end
       "migration_cancel": begin
         tb_test_migration_cancel selected = new(env);
+        test = selected;
+      end
+      "model_victim_nack": begin
+        tb_test_model_victim_nack selected = new(env);
+        test = selected;
+      end
+      "model_maint_race": begin
+        tb_test_model_maint_race selected = new(env);
+        test = selected;
+      end
+      "model_maint_wait": begin
+        tb_test_model_maint_wait selected = new(env);
+        test = selected;
+      end
+      "model_drop_behind": begin
+        tb_test_model_drop_behind selected = new(env);
+        test = selected;
+      end
+      "model_victim_event": begin
+        tb_test_model_victim_event selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));

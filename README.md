@@ -52,7 +52,10 @@ verification plan, design review and known issues.
 ## Building and testing
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang` and Verible on the PATH, and GNU
-make. The protocol models need rumur (Debian package `rumur`).
+make. The protocol models need rumur (Debian package `rumur`) and `flock` (util-linux).
+`make model` is not part of CI. Each of its 14 runs compiles an 8 MB generated verifier, which
+takes 2.5 to 4.5 minutes of processor time at `-O2`, and the runs compile one at a time, so the
+target takes about an hour on two cores.
 
 ```
 make -j$(nproc) lint test elab
@@ -68,7 +71,7 @@ installed, so a mutant recompiles only its own module.
 | `make lint` | Verilator `-Wall` and slang on the default and the small build of `cm_l2_top` |
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
-| `make model` | the Murphi protocol models in `model/` |
+| `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
 | `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
 | `make regress` | the long random runs of `dv/regress.list`, outside CI |
 | `make format` | Verible formatting of `rtl/` and `dv/` |
