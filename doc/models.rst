@@ -141,89 +141,84 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - one line, static in the hub
      - no migration, no parity error, unbounded requests
      - miss
-     - 500,665
-     - 59 s
+     - 603,791
+     - 112 s
    * - lines
      - two lines, one static in each bank
      - three requests, cores 0 and 1 with two open requests
      - miss, lines
-     - 558,632 (previous)
-     - 64 s (previous)
+     - 559,752
+     - 100 s
    * - evictions
      - two lines, both static in the hub
      - three requests, cores 1 and 2 with one open request
      - miss, departure, buffer
-     - 576,949 (previous)
-     - 67 s (previous)
+     - 578,309
+     - 171 s
    * - displaced
      - two lines, line 0 starts in the yard outside its static bank, line 1 absent
      - one parity error, three requests, core 2 reads only
      - miss, departure
-     - 1,633,429 (previous)
-     - 194 s (previous)
+     - 1,635,925
+     - 721 s
    * - parity
      - one line
      - one parity error, four requests, core 2 reads only
      - miss, departure, parity
-     - 532,248 (previous)
-     - 45 s (previous)
+     - 578,161
+     - 200 s
    * - migration
      - one line
      - one migration, three requests, core 2 reads only
      - miss, migration, nack, move, unlock
-     - not run
-     - not run
+     - 245,168
+     - 72 s
    * - swap
      - two lines resident at start, one in each bank
      - one migration, two requests, core 2 reads only
      - migration, spill, busy
-     - not run
-     - not run
+     - 143,596
+     - 35 s
    * - victim
      - two lines static in the hub, line 0 resident at start
      - one migration, two requests, core 2 reads only
      - miss, victim
-     - not run
-     - not run
+     - 395,540
+     - 108 s
    * - slots
      - two lines resident at start, one in each bank
      - two migration slots, two migrations, one request, core 2 reads only
      - migration, slots
      - 138,273
-     - 86 s (-O0)
+     - 35 s
    * - maint
      - one line, starts in the yard outside its static bank
      - one maintenance operation, three requests, no migration
      - maint, departure
-     - not run
-     - not run
+     - 92,230
+     - 13 s
    * - cancel
      - one line
      - one migration, one maintenance operation, two requests, core 2 reads only
      - migration, cancel
-     - not run
-     - not run
+     - 229,350
+     - 55 s
    * - maint_victim
      - two lines static in the hub, line 0 resident at start
      - one maintenance operation, two requests, no migration
      - miss, maint
-     - 245,418
-     - 636 s (-O0)
+     - 245,470
+     - 40 s
 
-The states and times above were not all measured with the present model. The whole target was
-started as ``make -C model model JOBS=2`` and did not finish, because the machine was under
-memory pressure from other builds and the compilation of one verifier ran for more than 35 minutes (it needs about 4 minutes of processor time on an idle
-machine, measured with ``-ftime-report``). No time for the whole target is therefore given. Rows
-marked (previous) were measured with the previous version of the model, which differs from the
-present one only in migration and maintenance rules that these runs do not enable, and were not
-run again. The coherence row was checked with the present rules, from the verifier that the target
-compiled (500,665 states, as with the previous model). The slots and maint_victim rows come from single runs of the present rules, compiled
-with ``-O0`` to save compilation time, so their check times are not those of the target. The
-maint run was checked by hand with two maintenance operations (463,930 states, no error, every
-cover hit), a superset of the one operation that the target allows. The migration, swap, victim,
-maint and cancel rows were not run with the present rules. The migration run was cut from four
-to three requests, because with four it had not finished its liveness check after 900 s at
-``-O0``.
+Every row was measured with the present rules by ``make -C model model``, compiled with ``-O2
+-mcx16`` as the Makefile does. The machine was shared with other builds at a load average of 15 to
+27 on 8 processors, so the check times in the table are wall-clock times under that load, and each
+check stayed within the limit of 300 s of processor time. A verifier of the message model took 2.5
+to 4.5 minutes of processor time to compile and 4 to 13 minutes of wall time under that load. The
+target was started several times while its Makefile changed, and a run that had passed was not
+repeated, so no single time for the whole target was measured. Together the invocations took
+about 90 minutes. The maint run allows one maintenance operation. The migration run was cut from
+four to three requests, because with four it had not finished its liveness check after 900 s.
 
 Every migration step is reached at three cores and two banks (the yard of core 0 and the hub) in
 the run and by the cover listed below. A cover that a run keeps fails the run if it is never hit.
@@ -313,15 +308,15 @@ miss ahead, nor the line in the table, nor a victim eviction of the line.
      - two lines in one set, three request ids, two queues of two entries, table of two entries
      - directory read equals the reference, no request lost or duplicated, every request completes
      - 131,697
-     - 109 s
+     - 77 s
    * - locator
      - three lines, two banks, two MSHRs, at most three lookups in flight or queued
      - decision safe against the reference, at most one MSHR per line, every lookup completes
      - 26,312
-     - 21 s
+     - 8 s
 
-Both rows come from single runs of the present rules, compiled with ``-O2`` outside the make
-target, with every cover of the unit hit.
+Both rows come from ``make -C model model`` under the same load as the message model runs, with
+every cover of the unit hit.
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -510,8 +505,8 @@ replaced rule in the configuration named and fails unless the checker reports th
      - the clean ends while memory lacks the owner's store (assertion)
    * - OP_MAINT_WAY sent while a victim choice is pending (FIX_MAINT_WAIT)
      - maint_wait
-     - the Allocate takes the line's way, and the clean ends before the victim is written back
-       (assertion)
+     - the Allocate locks the line's way as its victim, and the OP_MAINT_WAY behind it finds the
+       line gone from the way and would end before the victim is written back (assertion)
    * - no same-set directory bypass
      - dir_bypass
      - the decision stage reads a stale directory state (assertion)
@@ -563,7 +558,8 @@ of its counterexample as far as the ports allow and sweeps the timing of the rac
      - ``model_maint_wait``
      - a miss that evicts the pseudo-LRU line of a full hub set, which is dirty in the L2, and a
        clean of that line started 0 to 11 cycles later; memory must hold the line's data at the
-       done interrupt
+       done interrupt. The test fails, because the locator assertion lookup_parity_not_queued
+       forbids a maintenance operation in the conflict queue (Known Issues chapter).
    * - FIX_DROP_BEHIND
      - ``model_drop_behind``
      - stores of core 1 to lines that core 0 holds in M, with the snoops of core 0 held, fill the

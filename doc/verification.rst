@@ -379,6 +379,31 @@ when it never does.
      - ``model_mshr_ahead``
      - Every core misses on one line, in the same cycle or one or two cycles apart. The line must be
        read from memory once.
+   * - victim_nack
+     - ``model_victim_nack``
+     - A line static in the yard of core 0 and used by core 1 and a line static in the yard of core
+       1 and used by core 0, at one set index, raise candidates 0 to 5 cycles apart while the snoops
+       of core 2 are held, so that four ways of each full set have open transactions. At least two
+       migrations must start, and every core reads both lines afterwards. Six rounds.
+   * - maint_lock, maint_fence, maint_owner
+     - ``model_maint_race``
+     - Core 0 holds a line of its yard or of the hub while two other cores crowd the line's hub
+       sub-bank. Core 0 evicts the line, an invalidation by address starts 0 to 3 cycles later, and
+       core 1 misses on the line. Every third round is a clean of a line that core 0 holds in M,
+       after which memory must hold the stored value at the done interrupt.
+   * - maint_wait
+     - ``model_maint_wait``
+     - A miss evicts the pseudo-LRU line of a full hub set, which is dirty in the L2, and a clean by
+       address of that line starts 0 to 11 cycles later. Memory must hold the line's value at the
+       done interrupt.
+   * - drop_behind
+     - ``model_drop_behind``
+     - Core 1 stores to six to nine lines of one hub sub-bank that core 0 holds in M, with the
+       snoops of core 0 held, and cores 2 and 3 then read one of those lines in the same cycle.
+   * - victim_event
+     - ``model_victim_event``
+     - A miss to a full set while two other cores read and store its pseudo-LRU victim 0 to 8
+       cycles later with zero memory latency. The new line must be read from memory once.
 
 Random tests
 ------------
