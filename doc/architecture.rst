@@ -139,10 +139,12 @@ addresses that differ only in bits [7:6] (for example values 0 and 3) can have t
 set and upper tag, so the tag keeps bits [7:6] to keep such lines apart.
 
 A fill places its line in the line's static bank. The static bank is read from a constant table
-indexed by the six low tag bits XORed with the six low set-index bits (``static_bank``). The table
-entry for index i is i modulo (NUM_CORES + 1), where the value NUM_CORES names the hub bank. Mixing
-set bits into the index makes consecutive lines of one stream rotate over all banks of the
-bankset, and keeps aligned streams from several cores from landing on one edge router.
+indexed by the six low set-index bits XORed with every six-bit group of the tag, starting at the
+low end (``static_bank``). The table entry for index i is i modulo (NUM_CORES + 1), where the value
+NUM_CORES names the hub bank. Mixing set bits into the index makes consecutive lines of one stream
+rotate over all banks of the bankset. Folding in the whole tag keeps streams of several cores
+whose regions are aligned to any power of two from landing on one bank, where they would share
+its fill buffers and command queue and wait for each other's victim choice in the same set.
 
 Within a hub bank the sub-bank is given by the two low set-index bits (``addr_subbank``).
 
@@ -387,7 +389,8 @@ Some signals travel on registered point-to-point wires instead of the mesh.
      - Content
    * - FillSent (``cm_fill_sent_t``)
      - memory interface to the locators of its banksets
-     - bankset and MSHR number, in the cycle after the last fill flit is accepted by the mesh
+     - bankset and MSHR number, in the cycle after the line leaves the read tracker for its
+       output register
    * - write-back credit return
      - memory interface to each locator
      - a 2-bit count of write-back credits returned per bankset and cycle
@@ -598,10 +601,13 @@ never leave their bankset, so both lines of a swap are locked by the same locato
 A line is classified shared when a core accesses it while the sharer bit of another core is set.
 The sticky shared bit records this and keeps the classification until the line leaves the hub. A
 shared line belongs in the hub, and a private line belongs in the yard of the core that accesses
-it. Every access that a bank serves, near or forwarded, increments the line's 2-bit migration
-counter when the line is not where it belongs and clears it when it is. When the counter reaches
-the configured threshold (one for the yard and one for the hub), the bank sends a candidate to its
-bankset's migration engine and clears the counter.
+it. An access is a ReadShared, ReadUnique or Upgrade. Every access that a bank serves, near or
+forwarded, increments the line's 2-bit migration counter when the line is not where it belongs and
+clears it when it is. When the counter reaches the configured threshold (one for the yard and one
+for the hub), the bank sends a candidate to its bankset's migration engine and clears the counter.
+An Evict or WriteBack gives the line up, so it changes neither the counter nor the sticky shared
+bit. Counting it would mark a line shared when one core drops it while another holds it, and would
+move a line toward a core that has just let it go.
 
 Candidates are hints. The engine drops a candidate when migration toward its destination is
 disabled, when its candidate queue is full, or when the rate limiter has no token. The rate

@@ -28,8 +28,10 @@ Architecture
        checked against the migration slots and miss-status registers and cancels a matching
        migration. A bank never chooses a locked way, and a Lock that does not find its line valid
        and unlocked is answered with Nack.
-     - bank side only: bank unit test (a locked way is never a victim, Nack for a locked or absent
-       line); the top-level case is not run yet
+     - bank unit test (a locked way is never a victim, Nack for a locked or absent line), and
+       top-level tests ``migration_cancel_cases`` and ``migration_writeback``, in which demand
+       requests, a clean and write-backs meet the Lock and the LockVictim of a swap. A fill and
+       two migrations choosing in one set at once are not run at the top level
    * - R2
      - A core's near probe to its yard waits in the yard's queue while the line, just served from
        the hub, moves from the hub into that yard. The delayed probe hits again and grants M a
@@ -37,8 +39,10 @@ Architecture
      - critical
      - The line is fenced before it leaves its bank, so the adapter flushes its near probes for
        the line first (extended to every departure by P3).
-     - bank side only: bank unit test (fence count of every Lock and LockVictim, probes to a
-       locked line), and top-level test ``model_migration_fence``
+     - bank unit test (fence count of every Lock and LockVictim, probes to a locked line), and
+       top-level tests ``model_migration_fence`` (hub to yard), ``migration_probe_race`` (yard to
+       yard) and ``migration_delayed_probe`` (yard to hub, with the hub probe held behind a full
+       transaction table)
    * - R3
      - A victim whose L2 dirty bit is clear, but whose L1 owner holds it in E and has written it,
        is reported clean. Its write-back credit is reused, and the back-invalidation then returns
@@ -59,8 +63,9 @@ Architecture
        and the next Allocate to it waits forever.
      - major
      - A move with no victim sends Release, which invalidates and unlocks the source slot.
-     - bank side only: bank unit test (move into an empty hub way, then Release); the top-level
-       case is not run yet, and top-level test ``model_release``
+     - bank unit test (move into an empty hub way, then Release), top-level tests
+       ``migration_move_small``, ``model_release`` (out of a hub set) and ``migration_writeback``
+       (sixteen moves out of one yard set, then sixteen fills to it)
    * - R6
      - With three banksets, bits [7:6] take four values, so two addresses share one bankset, set
        and tag.
@@ -165,8 +170,7 @@ Unit protocol
      - Every departure of a valid line fences the adapters that near-probe its bank (the yard
        bank's core, or every core for the hub), and the adapter retires a request only after both
        near answers.
-     - top-level tests ``probe_race`` and ``model_victim_fence`` (the second fails until
-       migration is built)
+     - top-level tests ``probe_race``, ``model_victim_fence`` and ``migration_delayed_probe``
    * - P4
      - The Invalidate of a parity eviction waits at the adapter behind the read that found the
        error, while that read waits at the locator behind the eviction.
@@ -188,6 +192,26 @@ Unit protocol
      - major
      - The reorder buffer has 32 entries with a 5-bit ``txn``.
      - top-level test ``bandwidth``
+   * - P7
+     - A snoop that the adapter delivers ahead of a response, for example with the buffered grant
+       lowered while an older response is missing, waits in the snoop output register while the
+       core holds its snoop ready low. The older response then arrives, and the core takes the
+       lowered response, or its first beat, before the snoop. The core then applies the snoop to
+       a grant that the snoop has already lowered, or takes it between the beats of a response.
+     - critical
+     - While a snoop waits for the core's ready, the reorder buffer holds back the first beat of a
+       response to the snoop's line. An assertion in the reorder buffer checks that no snoop is
+       taken between the beats of a response to its line.
+     - top-level test ``snoop_wait``, random runs
+   * - P8
+     - The first answer to a request reaches the adapter in the cycle in which a snoop to the
+       line is ordered. The snoop sees the request as unanswered and is delivered now, while the
+       answer passes straight into the response queue, so the snoop reaches the core in the same
+       cycle as the first beat.
+     - major
+     - An answer arriving in the ordering cycle counts as answered, so the snoop follows the rows
+       for answered requests.
+     - found by reading, no directed test. The assertion of P7 covers it in every run
 
 Protocol models
 ---------------
@@ -227,15 +251,13 @@ part of the specification, and each counterexample is replayed by a top-level te
        yard, and answers a request a second time.
      - critical
      - A parity eviction fences the adapters like any departure.
-     - top-level test ``model_parity_fence``, which fails because a private hub line does not
-       move to its user's yard (Known Issues chapter)
+     - top-level test ``model_parity_fence``
    * - M5
      - An Allocate waits at the head of the command queue for a way that the Release behind it
        would free.
      - critical
      - A victim choice that finds every way locked is set aside, and later commands go on.
-     - top-level test ``model_park``, which fails because a private hub line does not move to its
-       user's yard (Known Issues chapter)
+     - top-level test ``model_park``
    * - M6
      - The bank's tag stage reads a stale directory state written by the request ahead of it.
      - critical
@@ -269,14 +291,6 @@ part of the specification, and each counterexample is replayed by a top-level te
      - The compare stage treats the victim of a victim report of the same cycle as transient.
      - pipeline model runs ``locator`` and ``victim_event``, top-level test
        ``model_victim_event``
-   * - M11
-     - Two migrations whose lines sit in each other's destination set lock both lines, and each
-       LockVictim waits for the way that the other migration holds.
-     - critical
-     - A LockVictim that finds no way it may choose is answered with OP_NACK, and the engine
-       cancels its migration. The RTL still sets the LockVictim aside (Known Issues chapter).
-     - protocol model runs ``slots`` and ``victim_nack``, top-level test ``model_victim_nack``,
-       which cannot lock every way of a set
 
 Maintenance operations
 ----------------------
@@ -331,7 +345,74 @@ Maintenance operations
      - A flush is one request per locator. Each locator walks its own copy of the tags and keeps up
        to eight commands in flight.
      - top-level test ``maint_flush`` (flush time)
+   * - MA6
+     - A migration starts while a full flush walks the set of its line. It swaps the line from a
+       way that the walk has not reached into one that the walk has passed, and the line is
+       never flushed.
+     - major
+     - While the walk is in progress the locator refuses every migration start, and the walk
+       begins only once no migration is between its start and its commit or cancellation.
+     - assertion ``lookup_no_refused_start``, top-level tests ``maint_flush`` and ``maint_reset``
+       (random traffic with migration enabled)
+   * - MA7
+     - A migration's LockVictim is pending in a bank and set, and an OP_MAINT_WAY for a line of
+       that set is sent. The LockVictim chooses the line's way, and the maintenance command finds
+       the way locked by the migration.
+     - major
+     - The locator holds an OP_MAINT_WAY in the line's conflict queue while any migration whose
+       line has the same set index is between its start and its commit or cancellation.
+     - protocol model run ``maint_wait`` (victim choice of an Allocate), cover point
+       ``lookup_maint_behind_migration``, no directed top-level test
+   * - MA8
+     - MIGRATION.ENABLE is cleared while the engine still holds queued candidates. They are
+       started after the write, so migrations go on with the enable clear.
+     - minor
+     - The locators refuse every start while the enable is clear.
+     - top-level test ``migration_config``
 
-Two further suspects remain open. A migration can swap a line from a way that a flush has not yet
-reached into one it has passed in the same set, so that line is not flushed. Fill storage is
-stressed when many Allocates target one bank, which the fill-buffer credits now bound.
+Migration
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 37 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MG1
+     - A core reads a line that another core holds and then evicts it. The bank serves the Evict
+       as an access, so the line is marked shared and raises a candidate for the hub after one
+       read, and a private line can move toward a core that has just dropped it.
+     - major
+     - Only ReadShared, ReadUnique and Upgrade count for the migration counter and the sticky
+       shared bit.
+     - top-level tests ``migration_hub_small`` and ``migration_cancel_small``, bank unit test
+       (policy model)
+   * - MG2
+     - Two slots end in the same cycle, for example one on its last Install answer and one on two
+       Nacks. The done port names only one, so the engine never frees the other slot.
+     - major
+     - Slots that are ready together end one a cycle, lowest first, and stay migrating until then.
+     - locator unit test (two slots ending together at six offsets)
+   * - MG3
+     - Two migrations whose lines sit in each other's destination set each hold the way that the
+       other's LockVictim waits for.
+     - critical
+     - A LockVictim that finds no way it may choose is answered with OP_NACK, and the migration is
+       cancelled (model rule ``FIX_VICTIM_NACK``).
+     - locator and migration engine unit tests (Nack from Z), protocol model runs ``slots`` and
+       ``victim_nack``, top-level test ``model_victim_nack`` (crossing migrations with busy ways);
+       no test makes a bank run out of ways, which needs tag parity errors on at least four ways
+       of one set
+   * - MG4
+     - A tag parity report names a line that is migrating, and the locator drops it.
+     - minor
+     - The report cancels the migration and is held until the line has left the migrating state,
+       and no commit starts while a report is in the lookup.
+     - locator unit test (parity report during a migration)
+
+Fill storage is stressed when many Allocates target one bank, which the fill-buffer credits now
+bound. This suspect remains open.

@@ -398,8 +398,8 @@ where the RTL is right.
      - model is right, and the RTL was changed to its rule
    * - LockVictim that finds no way to choose
      - (message model) answered with OP_NACK
-     - set aside in the transaction table like an Allocate
-     - model is right; the RTL is not changed yet (Known Issues chapter)
+     - answered with OP_NACK in ``cm_bank_decide`` when no way is a candidate
+     - same rule
    * - conflict queue wake-up
      - level: the line's MSHR and victim state
      - end of the wait by level or by the event of this cycle

@@ -541,7 +541,8 @@ on. A fill then runs as follows.
    OP_MEM_WRITE and waits for OP_WB_ACK, which comes once the write-back buffer holds both beats.
    It then sends OP_VICTIM_DONE, with ``dirty`` = 1 when it sent a write-back.
 #. The memory interface reads the line and sends it to the bank as OP_FILL, two flits with the
-   fill id. In the cycle after the mesh accepts the last flit, it sends FillSent on the sideband.
+   fill id. In the cycle after the line leaves the read tracker for its output register, it sends
+   FillSent on the sideband. The two flits then wait only for the mesh, which always takes them.
 #. The fill data waits in the fill buffer named by its id, also when it arrives before the
    Allocate. Once the Allocate and both beats are present and the victim has left, the bank
    installs the line, grants E for a ReadShared and M for a ReadUnique or Upgrade, sends
@@ -666,6 +667,15 @@ L1 answers every snoop from the state it holds when the snoop is delivered.
      - deliver at once as an Invalidate, because no answer of this bank can be behind it
 
 An OP_INV_ORDERED that finds its request answered follows the two rows for answered requests.
+An answer that reaches the adapter in the cycle in which a snoop is ordered counts as answered,
+because it can pass straight into the response queue in that cycle.
+
+A snoop that is delivered now is placed in the snoop output register, where it can wait for the
+core's ready. While it waits, the first beat of any response to its line that has not yet started
+is held back, so the core always takes the snoop in an earlier cycle than that beat. A snoop
+delivered right after a response is ordered only once the response's last beat has been taken. A
+snoop therefore never reaches the core between the beats of a response to its line, or in the
+same cycle as the first beat.
 Snoop answers go to the snooping bank as OP_SNP_RSP, followed by two data flits when the L1
 returned dirty data.
 
@@ -703,8 +713,8 @@ start, commit and cancellation on direct ports.
    it when a slot is free (see the Architecture chapter, section Migration policy, for when it is
    dropped), takes the slot and two line buffers, and asks the locator to start.
 #. The locator looks A up in order with other requests. It refuses the start when A is not
-   resident in the named bank and way, is transient or has queued requests, and the engine then
-   frees the slot.
+   resident in the named bank and way, is transient or has queued requests, when MIGRATION.ENABLE
+   is 0 and while a full flush is in progress, and the engine then frees the slot.
    Otherwise it marks A migrating and sends OP_LOCK (A, way) to X and OP_LOCK_VICTIM to Z. A
    LockVictim is a victim choice in Z's set.
 #. X waits until A has no open transaction. If the named way holds A valid and unlocked, X locks
@@ -843,7 +853,9 @@ in the Install flits.
    * - done
      - locator to engine
      - one cycle when every Install, Release or Unlock of the slot is answered, with whether the
-       migration committed. The engine frees the slot and its line buffers.
+       migration committed. The engine frees the slot and its line buffers. The port names one
+       slot a cycle, so slots that end in the same cycle are answered one after the other, lowest
+       slot first, and each stays migrating until its own answer.
    * - buffer read
      - locator from engine
      - slot, line (moving line or victim) and beat in, lock data fields, beat data and poison out,
@@ -855,7 +867,7 @@ then sends neither and is done at once. The locator commits a slot when the engi
 victim report of its LockVictim has arrived, the slot is not cancelled, and command credits for X
 and Z are available. A slot whose victim report names a line that is transient or migrating in
 another slot is cancelled. A cancelled slot waits for its locked report, then sends OP_UNLOCK to Z
-and, when X answered OP_LOCK_DATA, to X.
+when Z answered OP_LOCK_DATA and to X when X answered OP_LOCK_DATA.
 
 Maintenance operations
 ----------------------
@@ -873,6 +885,8 @@ with every other access to the line.
    * - resident, not transient, no victim choice pending in its bank and set
      - OP_MAINT_WAY to the bank and way that hold the line, with a write-back credit. The line is
        transient (maintenance) until OP_CMD_DONE.
+   * - resident, not transient, a victim choice pending in its bank and set
+     - the operation joins the line's conflict queue until the choice has ended
    * - transient, or requests for the line already queued
      - the operation joins the line's conflict queue
    * - migrating
@@ -896,6 +910,19 @@ The bank then sends OP_CMD_DONE, with ``dirty`` = 1 when it wrote back. A way wh
 parity answers OP_CMD_DONE at once and is left to its parity eviction. At OP_CMD_DONE the locator
 ends the maintenance state, invalidates its entry after an invalidation, returns the write-back
 credit when ``dirty`` = 0, answers OP_MAINT_DONE and replays the line's queue.
+
+The locator knows the bank and set of an Allocate's victim choice, but not the bank in which a
+LockVictim is still choosing. An OP_MAINT_WAY therefore waits for every migration whose line A has
+the same set index, from its start until its commit or cancellation, which covers the LockVictim
+of that migration. A migration ends without any maintenance step, so the wait cannot deadlock.
+
+A full flush arrives at each locator as one OP_MAINT_REQ with ``keep`` = 1, and the locator walks
+its table set by set, every way of every bank. While the walk is in progress the locator refuses
+every migration start, and the walk begins only once no migration is between its start and its
+commit or cancellation. Without this rule a migration could swap a line from a way that the walk
+has not reached into one that it has passed in the same set, and the line would not be flushed.
+The ways of a set are read when the walk reaches them, so a line that a migration committed
+before the walk began is found in its new way.
 
 The lock is needed because a near probe would otherwise wait behind the invalidation while the
 fence waits for that probe. A maintenance operation on a line whose migration has committed
@@ -930,7 +957,10 @@ sends OP_PARITY_EVICT with the address and way. The eviction takes a write-back 
 credit of the locator's share is kept for parity evictions alone, so that misses holding every
 other credit can never stop one. A report whose line is transient (being filled into that way, or
 still a victim there) is held until that transient state ends, and is then looked up again. A
-report for a way that the table shows empty, or for a line whose parity eviction has already
+report whose line is migrating cancels the migration, as a demand request does, and is held and
+looked up again until the line has left the migrating state. No commit starts while a parity report
+is in the lookup, because the report must cancel the migration before the Install rewrites the
+way. A report for a way that the table shows empty, or for a line whose parity eviction has already
 started, is dropped. The bank fences the line as for a victim. It
 cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every
 answer. It then writes the line back
