@@ -520,14 +520,14 @@ replaced rule in the configuration named and fails unless the checker reports th
      - victim_event
      - a lookup of the victim line misses while its eviction is still running (assertion)
 
-The counterexamples target was not run as a whole after this change. The runs of the new message
-model rules were each made once by hand, compiled with ``-O0``, and failed as listed: victim_nack
-(deadlock after 15 steps), maint_lock (deadlock after 11 steps), maint_fence, maint_owner and
-maint_wait (assertions after 20, 8 and 8 steps). The three maint runs among them allowed two
-maintenance operations, and each trace uses one, which the target's setting of one operation also
-allows. The pipeline runs dir_bypass, drop_behind, mshr_ahead and victim_event were made by hand
-with ``-O2`` and failed as listed (drop_behind after 4 steps). The eleven older message model
-counterexamples and the unchecked run were not run again with the present rules.
+The counterexamples target was not run as a whole with the present rules. Six of its runs were
+made through the Makefile with the present rules, each failing as listed: victim_nack (deadlock
+after 15 steps), maint_wait (assertion "maintenance completes without reaching its line" after 8
+steps), and the pipeline runs drop_behind (4 steps), victim_event (6 steps), dir_bypass (3 steps)
+and mshr_ahead (3 steps). The runs maint_lock, maint_fence and maint_owner failed as listed in
+earlier runs by hand at ``-O0`` (deadlock after 11 steps, assertions after 20 and 8 steps) with
+two maintenance operations, of which each trace used one. The eleven older message model
+counterexamples, sharer_unique and the unchecked run were not run again with the present rules.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
