@@ -210,15 +210,16 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - 245,470
      - 40 s
 
-Every row was measured with the present rules by ``make -C model model``, compiled with ``-O2
--mcx16`` as the Makefile does. The machine was shared with other builds at a load average of 15 to
+Every row was measured with the present rules by ``make -C model model``, which compiles with
+``-O2 -mcx16``. The machine was shared with other builds at a load average of 15 to
 27 on 8 processors, so the check times in the table are wall-clock times under that load, and each
 check stayed within the limit of 300 s of processor time. A verifier of the message model took 2.5
 to 4.5 minutes of processor time to compile and 4 to 13 minutes of wall time under that load. The
 target was started several times while its Makefile changed, and a run that had passed was not
 repeated, so no single time for the whole target was measured. Together the invocations took
 about 90 minutes. The maint run allows one maintenance operation. The migration run was cut from
-four to three requests, because with four it had not finished its liveness check after 900 s.
+four to three requests, because with four it had not finished its liveness check after 900 s in
+an earlier run compiled with ``-O0``.
 
 Every migration step is reached at three cores and two banks (the yard of core 0 and the hub) in
 the run and by the cover listed below. A cover that a run keeps fails the run if it is never hit.
