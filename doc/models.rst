@@ -9,10 +9,12 @@ tag path and the locator lookup cycle by cycle, as the RTL builds them. Both run
 ``make -C model model``. Rumur generates a C verifier for each run, which is compiled with
 ``-O2 -mcx16`` in the folder given by ``BUILD_DIR``, outside the source tree.
 
-Every run is a make target of its own (generate, compile, check), so the runs are compiled and
-checked in parallel. The Makefile passes ``-j`` with ``JOBS`` jobs, the number of processors by
-default, unless ``-j`` is given on the command line. A check that runs past ``TIME_LIMIT`` (300 s)
-fails its run.
+Every run is a make target of its own, which generates, compiles and checks its verifier in one
+job. The Makefile runs two jobs unless ``-j`` is given, and two locks in ``BUILD_DIR`` let only one
+compilation and one check run at a time, so one run compiles while the one before it checks. A
+check that reaches ``TIME_LIMIT`` (300 s) or ``MEMORY_LIMIT_MB`` (4096 MB of address space) is
+undecided and fails its run, as does a cover that is never hit. Runs are not repeated while their
+generated source is unchanged.
 
 Message model
 -------------
@@ -139,89 +141,125 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - one line, static in the hub
      - no migration, no parity error, unbounded requests
      - miss
-     - 500,665
-     - 59 s
+     - 603,791
+     - 112 s
    * - lines
      - two lines, one static in each bank
      - three requests, cores 0 and 1 with two open requests
      - miss, lines
-     - 558,632 (previous)
-     - 64 s (previous)
+     - 559,752
+     - 100 s
    * - evictions
      - two lines, both static in the hub
      - three requests, cores 1 and 2 with one open request
      - miss, departure, buffer
-     - 576,949 (previous)
-     - 67 s (previous)
+     - 578,309
+     - 171 s
    * - displaced
      - two lines, line 0 starts in the yard outside its static bank, line 1 absent
      - one parity error, three requests, core 2 reads only
      - miss, departure
-     - 1,633,429 (previous)
-     - 194 s (previous)
+     - 1,635,925
+     - 721 s
    * - parity
      - one line
      - one parity error, four requests, core 2 reads only
      - miss, departure, parity
-     - 532,248 (previous)
-     - 45 s (previous)
+     - 578,161
+     - 200 s
    * - migration
      - one line
      - one migration, three requests, core 2 reads only
-     - miss, migration, nack, move
-     - not run
-     - not run
+     - miss, migration, nack, move, unlock
+     - 245,168
+     - 72 s
    * - swap
      - two lines resident at start, one in each bank
      - one migration, two requests, core 2 reads only
-     - migration, spill
-     - not run
-     - not run
+     - migration, spill, busy
+     - 143,596
+     - 35 s
    * - victim
      - two lines static in the hub, line 0 resident at start
      - one migration, two requests, core 2 reads only
      - miss, victim
-     - not run
-     - not run
+     - 395,540
+     - 108 s
    * - slots
      - two lines resident at start, one in each bank
      - two migration slots, two migrations, one request, core 2 reads only
      - migration, slots
      - 138,273
-     - 86 s (-O0)
+     - 35 s
    * - maint
      - one line, starts in the yard outside its static bank
      - one maintenance operation, three requests, no migration
      - maint, departure
-     - not run
-     - not run
+     - 92,230
+     - 13 s
    * - cancel
      - one line
      - one migration, one maintenance operation, two requests, core 2 reads only
      - migration, cancel
-     - not run
-     - not run
+     - 229,350
+     - 55 s
    * - maint_victim
      - two lines static in the hub, line 0 resident at start
      - one maintenance operation, two requests, no migration
      - miss, maint
-     - 245,418
-     - 636 s (-O0)
+     - 245,470
+     - 40 s
 
-The states and times above were not all measured with the present model. The whole target was
-started as ``make -C model model JOBS=2`` and did not finish, because the machine was under
-memory pressure from other builds and the compilation of one verifier ran for more than 35 minutes (it needs about 4 minutes of processor time on an idle
-machine, measured with ``-ftime-report``). No time for the whole target is therefore given. Rows
-marked (previous) were measured with the previous version of the model, which differs from the
-present one only in migration and maintenance rules that these runs do not enable, and were not
-run again. The coherence row was checked with the present rules, from the verifier that the target
-compiled (500,665 states, as with the previous model). The slots and maint_victim rows come from single runs of the present rules, compiled
-with ``-O0`` to save compilation time, so their check times are not those of the target. The
-maint run was checked by hand with two maintenance operations (463,930 states, no error, every
-cover hit), a superset of the one operation that the target allows. The migration, swap, victim,
-maint and cancel rows were not run with the present rules. The migration run was cut from four
-to three requests, because with four it had not finished its liveness check after 900 s at
-``-O0``.
+Every row was measured with the present rules by ``make -C model model``, which compiles with
+``-O2 -mcx16``. The machine was shared with other builds at a load average of 15 to
+27 on 8 processors, so the check times in the table are wall-clock times under that load, and each
+check stayed within the limit of 300 s of processor time. A verifier of the message model took 2.5
+to 4.5 minutes of processor time to compile and 4 to 13 minutes of wall time under that load. The
+target was started several times while its Makefile changed, and a run that had passed was not
+repeated, so no single time for the whole target was measured. Together the invocations took
+about 90 minutes. The maint run allows one maintenance operation. The migration run was cut from
+four to three requests, because with four it had not finished its liveness check after 900 s in
+an earlier run compiled with ``-O0``.
+
+Every migration step is reached at three cores and two banks (the yard of core 0 and the hub) in
+the run and by the cover listed below. A cover that a run keeps fails the run if it is never hit.
+
+.. list-table:: Migration steps in the message model runs
+   :header-rows: 1
+
+   * - step
+     - run
+     - cover
+   * - start refused by the locator
+     - migration
+     - ``migration: locator refuses a start``
+   * - Lock answered with Nack
+     - migration
+     - ``nack: Lock answers Nack``
+   * - probe fence after both locks
+     - migration
+     - ``migration: fence waits for a near probe``
+   * - commit with Install and Release (move into an empty way)
+     - migration
+     - ``move: move into an empty way``
+   * - commit with two Installs, the hub line spilling to the source way
+     - swap
+     - ``spill: a hub line spills to the yard slot``
+   * - LockVictim answered with Nack (FIX_VICTIM_NACK)
+     - swap (way busy), slots (way locked by the other slot)
+     - ``busy: LockVictim finds the only way busy``, ``slots: LockVictim answers Nack``
+   * - cancellation by a demand request
+     - migration
+     - ``migration: demand request cancels a migration``
+   * - Unlock of both lines after a cancellation
+     - migration
+     - ``unlock: a cancelled migration unlocks both lines``
+   * - cancellation by a fill victim report
+     - victim
+     - ``victim: fill victim cancels a migration``
+   * - cancellation by a maintenance operation
+     - cancel
+     - ``cancel: maintenance cancels a migration``
 
 Pipeline model
 --------------
@@ -271,15 +309,15 @@ miss ahead, nor the line in the table, nor a victim eviction of the line.
      - two lines in one set, three request ids, two queues of two entries, table of two entries
      - directory read equals the reference, no request lost or duplicated, every request completes
      - 131,697
-     - 109 s
+     - 77 s
    * - locator
      - three lines, two banks, two MSHRs, at most three lookups in flight or queued
      - decision safe against the reference, at most one MSHR per line, every lookup completes
      - 26,312
-     - 21 s
+     - 8 s
 
-Both rows come from single runs of the present rules, compiled with ``-O2`` outside the make
-target, with every cover of the unit hit.
+Both rows come from ``make -C model model`` under the same load as the message model runs, with
+every cover of the unit hit.
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -325,8 +363,9 @@ where the RTL is right.
      - same effect as the directory bypass, not modeled separately
    * - an Allocate that finds no victim way
      - (message model) set aside in its fill buffer entry
-     - rejected, and the command queue is blocked until a release
-     - model is right; case pipeline-allocate-head
+     - set aside in the transaction table (ENTRY_PARK), chosen again when an entry is released or
+       a lock in the set ends
+     - model is right, and the RTL was changed to its rule
    * - locator table writes
      - VictimDone clears the victim, the MSHR release writes the new line
      - the victim report writes the new line behind its MSHR; the victim stays transient until
@@ -356,8 +395,12 @@ where the RTL is right.
      - both hold; the model keeps the wider check
    * - parity report of a transient line
      - (message model) held until no MSHR names the way
-     - dropped, and the bank never reports the way again
-     - model is right; case pipeline-parity-drop
+     - held in ``cm_locator_parity`` until no MSHR names the way
+     - model is right, and the RTL was changed to its rule
+   * - LockVictim that finds no way to choose
+     - (message model) answered with OP_NACK
+     - answered with OP_NACK in ``cm_bank_decide`` when no way is a candidate
+     - same rule
    * - conflict queue wake-up
      - level: the line's MSHR and victim state
      - end of the wait by level or by the event of this cycle
@@ -463,8 +506,8 @@ replaced rule in the configuration named and fails unless the checker reports th
      - the clean ends while memory lacks the owner's store (assertion)
    * - OP_MAINT_WAY sent while a victim choice is pending (FIX_MAINT_WAIT)
      - maint_wait
-     - the Allocate takes the line's way, and the clean ends before the victim is written back
-       (assertion)
+     - the Allocate locks the line's way as its victim, and the OP_MAINT_WAY behind it finds the
+       line gone from the way and would end before the victim is written back (assertion)
    * - no same-set directory bypass
      - dir_bypass
      - the decision stage reads a stale directory state (assertion)
@@ -478,51 +521,55 @@ replaced rule in the configuration named and fails unless the checker reports th
      - victim_event
      - a lookup of the victim line misses while its eviction is still running (assertion)
 
-The counterexamples target was not run as a whole after this change. The runs of the new message
-model rules were each made once by hand, compiled with ``-O0``, and failed as listed: victim_nack
-(deadlock after 15 steps), maint_lock (deadlock after 11 steps), maint_fence, maint_owner and
-maint_wait (assertions after 20, 8 and 8 steps). The three maint runs among them allowed two
-maintenance operations, and each trace uses one, which the target's setting of one operation also
-allows. The pipeline runs dir_bypass, drop_behind, mshr_ahead and victim_event were made by hand
-with ``-O2`` and failed as listed (drop_behind after 4 steps). The eleven older message model
-counterexamples and the unchecked run were not run again with the present rules.
+The counterexamples target was not run as a whole with the present rules. Six of its runs were
+made through the Makefile with the present rules, each failing as listed: victim_nack (deadlock
+after 15 steps), maint_wait (assertion "maintenance completes without reaching its line" after 8
+steps), and the pipeline runs drop_behind (4 steps), victim_event (6 steps), dir_bypass (3 steps)
+and mshr_ahead (3 steps). The runs maint_lock, maint_fence and maint_owner failed as listed in
+earlier runs by hand at ``-O0`` (deadlock after 11 steps, assertions after 20 and 8 steps) with
+two maintenance operations, of which each trace used one. The eleven older message model
+counterexamples, sharer_unique and the unchecked run were not run again with the present rules.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
 
-Each new rule should be reproduced by a directed top-level test. The verifier turns these into
-tests.
+Each rule is replayed by a directed top-level test of the small build, which drives the sequence
+of its counterexample as far as the ports allow and sweeps the timing of the racing step.
 
-.. list-table:: Directed tests for the new rules
+.. list-table:: Directed tests for the newer rules
    :header-rows: 1
 
    * - rule
      - directed test
      - sequence
    * - FIX_VICTIM_NACK
-     - migration_cross_lock
-     - two candidates in opposite directions at one set index, with the other ways of that set
-       locked or busy in both banks; both migrations must end and reads of both lines complete
-   * - FIX_MAINT_LOCK, FIX_MAINT_FENCE
-     - maint_invalidate_race
-     - a read of a line held in a yard bank with the hub probe delayed, then an invalidation of
-       the line and a miss on it from another core; every request is answered once
-   * - FIX_MAINT_OWNER
-     - maint_clean_owner
-     - a store (M) and then a clean of the line; memory holds the stored value at
-       MAINT_STATUS.DONE, and the core holds the line in S
+     - ``model_victim_nack``
+     - a line static in the yard of core 0 used by core 1 and a line static in the yard of core 1
+       used by core 0, at one set index, raise candidates in opposite directions while held
+       snoops keep four ways of each set busy. At least two migrations must start, and both
+       lines stay readable. A 16-way set cannot be locked whole without tag parity errors, so
+       the deadlock itself is out of reach.
+   * - FIX_MAINT_LOCK, FIX_MAINT_FENCE, FIX_MAINT_OWNER
+     - ``model_maint_race``
+     - a line held by core 0 in a yard or in the hub, with the hub sub-bank crowded by two other
+       cores, an Evict of core 0, an invalidation by address and a miss of core 1 in swept order,
+       and in every third round a clean of a line that core 0 holds in M, after which memory
+       must hold the stored value at the done interrupt
    * - FIX_MAINT_WAIT
-     - maint_victim_race
-     - a miss that evicts a dirty hub line and a clean of that line reaching the locator together;
-       memory holds the line's data at MAINT_STATUS.DONE
+     - ``model_maint_wait``
+     - a miss that evicts the pseudo-LRU line of a full hub set, which is dirty in the L2, and a
+       clean of that line started 0 to 11 cycles later; memory must hold the line's data at the
+       done interrupt. The test fails, because the locator assertion lookup_parity_not_queued
+       forbids a maintenance operation in the conflict queue (Known Issues chapter).
    * - FIX_DROP_BEHIND
-     - table_full_rewind
-     - a full transaction table, two near probes to one busy line back to back; both are served
-       once, in order
+     - ``model_drop_behind``
+     - stores of core 1 to lines that core 0 holds in M, with the snoops of core 0 held, fill the
+       transaction table of one hub sub-bank, and cores 2 and 3 read one of the busy lines in the
+       same cycle; every request must complete with the data that the reference model expects
    * - FIX_VICTIM_EVENT
-     - victim_report_lookup
-     - a far request for a line in the cycle its victim report reaches the locator; the request
-       waits and misses after VictimDone
+     - ``model_victim_event``
+     - a miss to a full set and reads and a store of its pseudo-LRU victim from other cores 0 to
+       8 cycles later; the new line must be read from memory once
 
 The keep flag in snoop answers has no counterexample run. Without it, a Downgrade on a buffered
 grant leaves a stale sharer bit, which hangs the line only when the same core asks again and a third
