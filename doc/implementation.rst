@@ -48,9 +48,9 @@ interfaces have the same logic, so only port 0 is synthesized.
    * - ``bank_yard``
      - ``cm_bank``, HUB = 0
      - 32
-   * - ``bank_hub``
-     - ``cm_bank``, HUB = 1
-     - 4
+   * - ``hub_subbank``
+     - ``cm_bank_subbank``, HUB = 1
+     - 16 (four in each hub bank)
    * - ``locator``
      - ``cm_locator``
      - 4
@@ -65,8 +65,10 @@ Every unit is read with ``read_slang`` with ``SYNTHESIS`` and ``CM_MACRO_BLACKBO
 that the SRAM macros chosen by the RAM wrappers stay black boxes with the pins of their Liberty
 views. The standard cells are the RVT cells of the slow corner. Yosys flattens the unit, maps
 the flops and then maps the logic with ABC at a 3000 ps delay target, with the cells that the
-ASAP7 platform marks as not to be used excluded. OpenSTA links the netlist against the same
-cells and the macro Liberty files.
+ASAP7 platform marks as not to be used excluded. A buffer is placed on every wire that passes an
+input straight to an output, so that the timer sees a cell on it. OpenSTA links the netlist
+against the same cells and the macro Liberty files. Neither Yosys nor OpenSTA repairs fanout or
+slew after mapping, so a high-fanout net that ABC leaves on a small cell is timed as it stands.
 
 Timing constraints
 ------------------
@@ -74,8 +76,10 @@ Timing constraints
 The constraints are in ``syn/cm_l2.sdc``. The clock is ideal and there are no wire parasitics, so
 the results do not include clock skew or wire delay beyond the pin loads. Recovery and removal
 checks of the asynchronous reset are disabled because the reset tree is built at placement, so
-only data pins are timed. A unit's identity inputs are tied to constants at the top and no path
-starts at them.
+only data pins are timed. A unit's identity inputs (core, bankset, bank, sub-bank, router and
+endpoint numbers) are tied to constants at the top. They are timed as if a register launched them
+at the clock edge, because a few outputs only copy them into a header, and every endpoint must be
+timed.
 
 Each port gets an input or output delay, the share of the cycle that the top level spends outside
 the unit on that port. A port launched or captured by a register on the other side leaves a fifth
@@ -107,50 +111,150 @@ gets a third of it. A sideband between two units is split in half.
    * - sidebands (error reports, injection controls, event counts, fill and write-back credits)
      - 1500 ps
      - logic on both sides
+   * - ports of a hub sub-bank other than its endpoint channel
+     - 600 ps
+     - they meet only the event merger, the init-done register and the injection arbiter of
+       their own hub bank, which is fed by registers
+   * - identity inputs
+     - 0 ps
+     - tied to constants at the top
+
+Timing changes
+--------------
+
+The edge node passed a core flit's destination through the injection arbiter, an encoder, the flit
+multiplexer and then the route lookup, all within its third of the cycle. Every channel is now
+routed ahead of the arbiter, the hub copy of a near probe is turned to its hub bank there as well,
+and each grant selects its flit by AND-OR, so the path after the arbiter is a single multiplexer.
+The flits to the core and to the yard banks are selected the same way. The hub switch had the same
+structure and now uses the same selection. Neither change adds a cycle, so the hit latencies stay
+at 6 cycles in the yard and 13 in the hub (test ``latency``).
+
+A hub sub-bank counts a response that leaves its output queues in the same cycle as free room
+when it issues the next pass. That check depends on the endpoint's ready input, which arrives late.
+The pass is now chosen from the ready table entry and the queue heads alone, and the room check
+gates only its valid bit and source, so the ready input no longer reaches the tag address.
 
 Results
 -------
 
-The table lists the units measured so far with ``make synth``. Cells count standard cells, area
-includes the macros, and slack is the worst setup slack at the slow corner. ``core_port`` and
-``router_edge`` were measured with the ABC speed script of the OpenROAD flow, before the flow
-moved to the default ABC script of Yosys to shorten run time. The other units were not measured,
-because synthesis on the shared machine did not finish in time.
+The table lists the units that ``make synth`` took to the end, in one run per unit with one Yosys
+job at a time on the shared machine. Cells count standard cells, area includes the macros, and
+slack is the worst setup slack at the slow corner. The before column is the same unit before the
+timing changes above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 14 10 16 16 24
+   :widths: 16 11 8 12 13 13 27
 
    * - Unit
      - Cells
      - Macros
      - Area (um2)
-     - Worst slack (ps)
+     - Slack (ps)
+     - Before (ps)
      - Worst path
-   * - ``core_port``
-     - 55,164
-     - 5
-     - 8,602
-     - +114
-     - ``ep_rx_flit_i`` to a reorder buffer register
-   * - ``router_edge``
-     - 152,570
+   * - ``edge_node``
+     - 35,992
      - 0
-     - 20,404
-     - +608
-     - local ``in_valid_i`` to an input buffer register
+     - 4,916
+     - +35
+     - -202
+     - ``core_tx_flit_i`` to ``core_tx_ready_o``
    * - ``mesh_endpoint``
-     - 21,893
+     - 21,896
      - 0
      - 3,187
      - +438
+     - +438
      - ``tx_valid_i`` to ``router_flit_o``
-   * - ``edge_node``
-     - 51,124
-     - 0
-     - 5,972
-     - -202 (fails)
-     - ``core_tx_flit_i`` to ``router_flit_o``
+   * - ``hub_subbank``
+     - 232,707
+     - 28
+     - 69,062
+     - -320 (RTL before the room check change)
+     - -662 (earlier sideband budgets)
+     - ``tx_ready_i`` to the read data register of a flop tag array
 
-Not measured: ``hub_switch``, ``hub_subbank``, ``bank_yard``, ``locator``, ``migration``,
-``mem_if``, ``maint``, ``router_center`` and ``router_corner``.
+Units that did not finish are listed below with the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - State
+   * - ``hub_switch``
+     - Not finished. The flattened switch is about 496,000 gates before mapping, and ABC ran for
+       over 30 minutes on the loaded machine without finishing. It was stopped so that the other
+       units could run. The version before the timing changes was stopped the same way.
+   * - ``locator``, ``core_port``, ``mem_if``, ``migration``, ``maint``, ``router_edge``,
+       ``router_center``, ``router_corner``, ``bank_yard``
+     - Not run to the end in the time available. ``locator`` spent over 25 minutes in ABC. The
+       earlier measurements (``core_port`` +114 ps and ``router_edge`` +608 ps with the ABC speed
+       script) are older than the current RTL.
+
+The ``hub_subbank`` row is the netlist from before the change to the room check, timed with the
+current constraints. Its 232,707 cells include the flop tag arrays of the hub configuration. The
+change takes the ready input off the path to the tag address, but the unit was not synthesized
+again after it, so its effect is not measured. The next paths of that netlist start at the tag
+being written in the data stage (``action_s3_q``). It bypasses the tag array output and so feeds
+the tag compare and the whole decision of the tag stage, with -288 ps at the coherence engine and
+-266 ps at the transaction table. About 800 ps of that path is one inverter that drives 32 loads
+of the way compare, a net that ABC leaves unbuffered and placement would repair.
+
+Before the constraint change for the sidebands of a hub sub-bank, its worst path ran from
+``tx_ready_i`` to ``parity_valid_o`` (-662 ps), because both ports had a share of the cycle that
+assumed another unit on the far side. Inside a hub bank both ports meet only a few gates, so the
+path does not exist at the top.
+
+Every failing path of the measured units is in ``hub_subbank``. The table gives the worst path
+of each of its ten worst groups of endpoints, read with OpenSTA from the same netlist and
+constraints. Register names are those of the netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - Start
+     - End
+   * - -320
+     - ``tx_ready_i``
+     - ``u_tag_path.g_way[*].u_tag.g_flop.rdata_q`` (416 endpoints)
+   * - -308
+     - ``tx_ready_i``
+     - ``u_tag_path.g_way[*].u_tag.g_flop.memory_q`` (26,618)
+   * - -288
+     - ``action_s3_q``
+     - ``u_engine.remaining_q`` (40)
+   * - -266
+     - ``action_s3_q``
+     - ``u_txn_table.entry_q`` (944)
+   * - -249
+     - ``action_s3_q``
+     - ``u_plru.tree_q`` (960)
+   * - -186
+     - ``action_s3_q``
+     - ``action_s3_q`` (22)
+   * - -164
+     - ``action_s3_q``
+     - ``u_engine.addr_q`` (272)
+   * - -147
+     - ``action_s3_q``
+     - ``u_engine.keep_q`` (64)
+   * - -145
+     - ``action_s3_q``
+     - ``u_engine.fence_q`` (64)
+   * - -145
+     - ``action_s3_q``
+     - ``u_engine.snoop_q`` (64)
+
+Layout
+------
+
+``make pnr`` was run once for ``mesh_endpoint`` of the small build with two threads. The first
+run stopped in synthesis, because the flow refuses any inferred memory over 4,096 bits and the
+flit queues of the virtual-channel buffers are flops by design. ``syn/config.mk`` now raises that
+limit. The second run passed synthesis, floorplan and global placement and was still in
+placement repair when the work stopped, so no routed result, slack or DRC count exists.

@@ -15,6 +15,9 @@ export SDC_FILE = $(REPO_DIR)/syn/cm_l2.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 3000
 
 export SYNTH_HDL_FRONTEND = slang
+# The flit queues of the virtual-channel buffers are flops by design. Every RAM of the design
+# sits behind the RAM wrappers, which choose the macros.
+export SYNTH_MEMORY_MAX_BITS = 16384
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 

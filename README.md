@@ -85,9 +85,10 @@ installed, so a mutant recompiles only its own module.
 installation with the ASAP7 platform. The default build holds over two million cells in its
 routers alone, so `make synth` synthesizes each distinct unit once at its default parameters and
 times it alone, with input and output delays that stand for what drives and loads each port at
-the top (see the Implementation chapter). Use `make -j2 synth`; the report is
-`build/synth/report.txt`. `make pnr` takes one unit of the small build (4 cores, 2 banksets,
-32 KiB banks) through the stock flow from `syn/config.mk` and the same SDC, with two threads.
+the top (see the Implementation chapter). On a shared machine run `make synth` without `-j`, so
+that one Yosys job runs at a time. The report is `build/synth/report.txt`. `make pnr` takes one
+unit of the small build (4 cores, 2 banksets, 32 KiB banks) through the stock flow from
+`syn/config.mk` and the same SDC, with two threads.
 
 ## Measured results
 
