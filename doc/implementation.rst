@@ -256,5 +256,7 @@ Layout
 ``make pnr`` was run once for ``mesh_endpoint`` of the small build with two threads. The first
 run stopped in synthesis, because the flow refuses any inferred memory over 4,096 bits and the
 flit queues of the virtual-channel buffers are flops by design. ``syn/config.mk`` now raises that
-limit. The second run passed synthesis, floorplan and global placement and was still in
-placement repair when the work stopped, so no routed result, slack or DRC count exists.
+limit. The second run passed synthesis (24,406 cells, 3,332 um2), floorplan, global placement and
+the resizer, whose report gives a worst setup slack of +286 ps at the slow corner with parasitics
+estimated from placement. It was in detailed placement when the work stopped, so no clock tree,
+routed result, hold slack or DRC count exists.
