@@ -569,7 +569,7 @@ Targets
      - all eight cores send ReadUnique to one line, and every request completes within 600 cycles
      - ``make test``, tests ``bounded_wait`` (migration disabled) and ``bounded_wait_migration``
        (migration registers at their reset values)
-     - 296 cycles, and 289 with migration enabled (seed 1)
+     - 292 cycles, also with migration enabled (seed 1)
    * - memory bandwidth
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
@@ -581,11 +581,11 @@ Targets
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 54.2 cycles disabled and 24.9 enabled, 54.1% lower (seed 1)
+     - 54.7 cycles disabled and 24.9 enabled, 54.4% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
-     - 57.2 cycles disabled and 16.6 enabled, 71.0% lower (seed 1)
+     - 60.1 cycles disabled and 18.1 enabled, 69.8% lower (seed 1)
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from

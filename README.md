@@ -97,12 +97,12 @@ Results are listed with the target that measured them.
 |---|---|---|---|
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
-| eight cores sending ReadUnique to one line, worst completion (default build) | 296 cycles | at most 600 | `make test`, test `bounded_wait` |
-| the same with the migration registers at their reset values (default build) | 289 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
-| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.2 and 24.9 cycles, 54.1% lower | at least 20% lower | `make test`, test `payoff_apache` |
-| Equation 1 of the reference document for the same two runs | 25.4 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
-| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 57.2 and 16.6 cycles, 71.0% lower | reported without a threshold | `make test`, test `payoff_ocean` |
-| Equation 1 for the ocean-shaped runs | 24.2 and 8.1 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
+| eight cores sending ReadUnique to one line, worst completion (default build) | 292 cycles | at most 600 | `make test`, test `bounded_wait` |
+| the same with the migration registers at their reset values (default build) | 292 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.7 and 24.9 cycles, 54.4% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 25.8 and 12.2 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.1 and 18.1 cycles, 69.8% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 25.6 and 8.3 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
 | AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory (default build) | 44.2% and 44.4% | at least 85% (missed) | `make test`, test `bandwidth` |
 | miss register lifetime from allocation to reuse in that run | 143 cycles | about 75 for 85% | `make test`, test `bandwidth` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
