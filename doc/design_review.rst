@@ -329,8 +329,8 @@ Maintenance operations
      - major
      - The locator sends OP_MAINT_WAY only while no victim choice is pending in its bank and set,
        and no miss issues while a maintenance command waits at the command port.
-     - protocol model run ``maint_wait``, top-level test ``model_maint_wait``, which fails on a
-       locator assertion (Known Issues chapter)
+     - protocol model run ``maint_wait``, top-level test ``model_maint_wait``, which fails
+       (Known Issues chapter)
    * - MA4
      - Every OP_MAINT_WAY holds a write-back credit. A command that writes nothing back never
        returns it, so a flush of a clean cache stops after eight commands per bankset.

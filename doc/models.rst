@@ -559,8 +559,10 @@ of its counterexample as far as the ports allow and sweeps the timing of the rac
      - ``model_maint_wait``
      - a miss that evicts the pseudo-LRU line of a full hub set, which is dirty in the L2, and a
        clean of that line started 0 to 11 cycles later; memory must hold the line's data at the
-       done interrupt. The test fails, because the locator assertion lookup_parity_not_queued
-       forbids a maintenance operation in the conflict queue (Known Issues chapter).
+       done interrupt. The test fails, because the testbench memory does not hold the value at
+       the done interrupt. The Registers chapter does not say whether the done interrupt waits
+       for the AXI write or only for the write-back buffer, which the message model counts as
+       memory (Known Issues chapter).
    * - FIX_DROP_BEHIND
      - ``model_drop_behind``
      - stores of core 1 to lines that core 0 holds in M, with the snoops of core 0 held, fill the
