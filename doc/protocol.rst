@@ -613,7 +613,8 @@ decision equal to a lookup of the table as it stands after the writes of the com
   when a victim report of the same cycle names it as the victim, and when the act stage is
   allocating a register for it.
 * A miss in the act stage that finds no free register parks in the conflict queue, and a lookup of
-  the same line behind it joins that queue.
+  the same line behind it joins that queue. A freed register goes to a parked miss before a new
+  one.
 
 Core port adapter
 -----------------
