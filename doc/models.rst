@@ -521,14 +521,14 @@ replaced rule in the configuration named and fails unless the checker reports th
      - victim_event
      - a lookup of the victim line misses while its eviction is still running (assertion)
 
-The counterexamples target was not run as a whole with the present rules. Six of its runs were
+The counterexamples target was not run as a whole with the present rules. Nine of its runs were
 made through the Makefile with the present rules, each failing as listed: victim_nack (deadlock
-after 15 steps), maint_wait (assertion "maintenance completes without reaching its line" after 8
-steps), and the pipeline runs drop_behind (4 steps), victim_event (6 steps), dir_bypass (3 steps)
-and mshr_ahead (3 steps). The runs maint_lock, maint_fence and maint_owner failed as listed in
-earlier runs by hand at ``-O0`` (deadlock after 11 steps, assertions after 20 and 8 steps) with
-two maintenance operations, of which each trace used one. The eleven older message model
-counterexamples, sharer_unique and the unchecked run were not run again with the present rules.
+after 15 steps), maint_lock (deadlock after 11 steps), maint_fence (assertion "unexpected
+response" after 20 steps), maint_owner (assertion "maintenance leaves memory without the last
+write" after 8 steps), maint_wait (assertion "maintenance completes without reaching its line"
+after 8 steps), and the pipeline runs drop_behind (4 steps), victim_event (6 steps), dir_bypass
+(3 steps) and mshr_ahead (3 steps). The eleven older message model counterexamples, sharer_unique
+and the unchecked run were not run again with the present rules.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
