@@ -486,7 +486,7 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
      - none
    * - ``migration_probe_race``
      - Core 1 reads a line from the yard of core 0, and core 0 loads or writes it 0 to 62 cycles
-       after that response, in 32 rounds. The request is answered once with current data wherever
+       after core 1's request is accepted, in 32 rounds. The request is answered once with current data wherever
        the line ends up.
      - accepted before the start, while the migration is in flight and after its commit, and a
        round with a cancellation
@@ -499,8 +499,9 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
    * - ``migration_cancel_cases``
      - While a line swaps from the yard of core 0 into the full yard of core 1, core 2 reads the
        moving line and core 3 writes it, or core 2 reads the expected victim and core 3 writes
-       the moving line, or a clean of the moving line is started, 0 to 33 cycles after the access
-       that raised the candidate, in 36 rounds.
+       the moving line, 0 to 44 cycles after core 1's request that raises the candidate is
+       accepted, in 24 rounds, and then a clean of the moving line is started at the same delays
+       in 12 rounds.
      - cancellation by each of the three, requests accepted during a swap that still commits
    * - ``migration_delayed_probe``
      - Cores 4 to 7 hold lines of one hub sub-bank in M and their snoops for 400 cycles while
@@ -512,10 +513,12 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        cannot fill the table with near probes.
      - migration started while the probe waits, line placed after the answer
    * - ``migration_ecc``
-     - A single-bit error is injected into a line of core 0's yard, which core 1 then pulls into
-       its yard. The access and the Lock each log one correctable error, and reads in the new
-       place log none. A double-bit error in beat 1 of another line moves with the line, which
-       every later reader and an M grant receive with beat 1 poisoned.
+     - A single-bit error is injected into a line of core 2's yard, and core 1 then pulls the
+       line into its yard. The error is logged exactly once by the access and the move together,
+       and reads in the new place log none and return the corrected data. A double-bit error in beat 1 of another line
+       moves with the line, which every later reader and an M grant receive with beat 1
+       poisoned. Last, a single-bit error in a line that core 0 filled into its own yard must be
+       logged by a read.
      - none
 
 A Nack from the source or the destination bank and a cancellation by a victim report are not
@@ -539,7 +542,9 @@ same traffic with both thresholds at 1 and a token every eight cycles, in the de
 small build, the build with three banksets and the build with four banksets and four miss
 registers (``migration_random_default``, ``_small``, ``_three`` and ``_quad``). It runs the copy
 checks in every cycle and once more after the read-back, and fails unless a migration committed
-and one was cancelled after the last reset.
+and one was cancelled after the last reset. A tag fault flips the next tag write of its bank,
+which may belong to a line that migration brought there, so the lines of the next four valid tag
+writes of an armed bank, seen by the copy checks, may also be evicted poisoned.
 
 .. list-table::
    :header-rows: 1
@@ -592,29 +597,134 @@ Targets
      - not yet measured
    * - bounded wait
      - all eight cores send ReadUnique to one line, and every request completes within 600 cycles
-     - ``make test``
-     - not yet measured
+     - ``make test``, tests ``bounded_wait`` (migration disabled) and ``bounded_wait_migration``
+       (migration registers at their reset values)
+     - 296 cycles, and 289 with migration enabled (seed 1)
    * - memory bandwidth
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
-     - ``make test``
-     - not yet measured
+     - ``make run.bandwidth.1``
+     - 49.9% and 49.7%, missed
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
-     - ``make test``
-     - not yet measured
+     - ``make test``, test ``payoff_apache``
+     - 54.2 cycles disabled and 24.9 enabled, 54.1% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
-     - ``make test``
-     - not yet measured
+     - ``make test``, test ``payoff_ocean``
+     - 57.2 cycles disabled and 16.6 enabled, 71.0% lower (seed 1)
+
+The bandwidth test also prints where a miss register spends its life, from the locators, the
+memory interfaces and the AXI ports, and how full the locators are. The figures below are from
+``make run.bandwidth.1`` in the default build, over the misses allocated in its 6,000-cycle window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Part of the miss register lifetime
+     - Cycles
+   * - allocation to Allocate issue
+     - 4.9
+   * - issue to the memory interface (miss read sideband)
+     - 1.0
+   * - read queue and AR issue
+     - 2.1
+   * - memory, AR to last R beat
+     - 51.4
+   * - last R beat to FillSent
+     - 1.1
+   * - FillSent to free (victim report still on its way)
+     - 2.1
+   * - free to reuse by the next miss
+     - 55.1
+   * - allocation to reuse
+     - 117.7
+
+A locator holds 7.8 of its 16 registers on average, and no miss waits for a register. A load takes
+247.9 cycles from acceptance to completion, and the bandwidth test's L1s hold 16 lines, so each
+core keeps at most 16 misses in flight. The occupancy is therefore set by the part of the load
+latency spent outside the miss register, about 185 cycles, and not by the registers or the memory
+side, which alone reaches 95.8% (``make run.mem_if.1``). The test does not yet split that part
+into near probes, the far request, fill delivery, installation and the in-order response.
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from
 the measured hop counts and access fractions, beside the measured average latency, for both
 workloads with migration enabled and disabled.
+
+Migration payoff workloads
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``payoff_apache`` and ``payoff_ocean`` (test ``payoff`` with ``+workload=apache`` or
+``+workload=ocean``) run one workload twice in one simulation of the default build. The first run
+clears MIGRATION.ENABLE and leaves every other migration field at its reset value. The block, the
+L1 agents and the memory model are then reset together, and the second run keeps MIGRATION at
+0x00000221 and RATE at 0x00800004, the reset values of the Registers chapter, which the test reads
+back before each run. No migration register is changed for the second run. Each run has a warm-up
+of 6,000 cycles, so that lines can reach their places under the default rate limiter, followed by
+a measurement window of 4,000 cycles.
+
+Every core has 16 private lines. The shared pool is sized so that shared lines are the row's
+fraction of all lines, and read-write shared lines likewise. Each shared line is used by the row's
+average number of sharers, rounded up or down at random, and every core then shares at least one
+read-write and one read-only line, which raises the mean number of sharers to 3.82 (apache) and
+6.67 (ocean) with seed 1. In every cycle a core with fewer than four requests in flight
+starts a load or a store with a probability of 20%. It picks a read-write shared line, a read-only
+shared line or a private line of its own with the row's access fractions, and stores to a private
+or read-write line with a probability of 30%, which the reference document leaves open. A store to
+a line held in S is sent as ReadUnique, so that every access that reaches the L2 returns data. The
+L1 agents keep their default size of 16 lines, which is well below the lines each core uses, so
+that most accesses reach the L2. The working set of under 200 lines never leaves the L2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Row
+     - Shared accesses
+     - Read-write shared accesses
+     - Shared lines
+     - Read-write shared lines
+     - Sharers per shared line
+     - Shared lines in the test
+   * - apache
+     - 58.25%
+     - 47.91%
+     - 34.33%
+     - 25.26%
+     - 3.69
+     - 67, of which 49 read-write
+   * - ocean
+     - 6.99%
+     - 3.01%
+     - 2.48%
+     - 2.30%
+     - 5.68
+     - 3, of which 2 read-write
+
+The measured latency is the mean, over every ReadShared and ReadUnique accepted in the window, of
+the cycles from acceptance to the first data beat, timed by the testbench at the core ports. The
+hop count of a read is taken from the ``served`` and ``node`` fields of its response: zero for the
+own yard, one for the hub, and the XY distance between the two edge routers of the mesh node map
+for another core's yard. A read served from memory has no hop count. Equation 1 is evaluated with
+T_b = 6 cycles and δ = 3.5 cycles, the uncontended yard hit and half the extra cycles of a hub hit
+one hop away in the latency budget of the Architecture chapter. P_p, P_s and P_ws are the fractions
+of the window's hits that read private lines, read shared lines and are ReadUniques to shared
+lines, and N_p and N_s their mean hop counts. Equation 1 counts neither queueing, nor the wait for
+earlier responses of the same core, which are returned in order, nor the trip to the locator that
+every far hit takes, so it lies below the measured mean. One simulation of either test runs about
+22,000 cycles.
+
+The test fails when the access fractions drawn in a run differ from the row by more than four
+standard deviations plus half a point, when MIGRATION or RATE does not read back its reset value
+before a run, when a window has no read, and, for the apache row only,
+when the mean latency with migration is not at least 20% below the mean without it. The ocean row
+is reported without a threshold. The migration commits and cancellations that the report prints
+are counted by the testbench from the migration engines' outputs and are not part of any check.
 
 Cover points
 ------------

@@ -19,6 +19,7 @@ package tb_tests_pkg;
   `include "tb_test_hang.svh"
   `include "tb_test_migration.svh"
   `include "tb_test_migration_top.svh"
+  `include "tb_test_payoff.svh"
   `include "tb_test_models2.svh"
 
   task automatic run_test(string name, tb_env env);
@@ -274,6 +275,10 @@ package tb_tests_pkg;
       end
       "migration_random": begin
         tb_test_migration_random selected = new(env);
+        test = selected;
+      end
+      "payoff": begin
+        tb_test_payoff selected = new(env);
         test = selected;
       end
       "model_victim_nack": begin
