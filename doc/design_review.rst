@@ -399,6 +399,13 @@ Migration
      - The report cancels the migration and is held until the line has left the migrating state,
        and no commit starts while a report is in the lookup.
      - locator unit test (parity report during a migration)
+   * - MG5
+     - A request or maintenance operation for a migrating line cancels its slot in the cycle in
+       which the slot's commit starts. The commit goes ahead, but the engine and the counters are
+       told of a cancellation.
+     - minor
+     - A cancellation that meets the start of its slot's commit is not reported.
+     - top-level test ``migration_cancel_cases_small``
 
 Fill storage is stressed when many Allocates target one bank, which the fill-buffer credits now
 bound. This suspect remains open.
