@@ -52,7 +52,11 @@ verification plan, design review and known issues.
 ## Building and testing
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang` and Verible on the PATH, and GNU
-make. The protocol models need rumur (Debian package `rumur`).
+make. The protocol models need rumur (Debian package `rumur`) and `flock` (util-linux).
+`make model` is not part of CI. Each of its 12 message model runs compiles an 8 MB generated
+verifier, which takes 2.5 to 4.5 minutes of processor time at `-O2`, and the runs compile one at a
+time, so the compilations alone take at least half an hour. On a machine loaded by other builds the
+target took about 90 minutes.
 
 ```
 make -j$(nproc) lint test elab
@@ -69,7 +73,7 @@ installed, so a mutant recompiles only its own module.
 | `make regs` | prints the C register header `sw/include/cm_l2_regs.h` from `cm_reg_pkg` with `sw/cm_l2_regs_gen.sv` |
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
-| `make model` | the Murphi protocol models in `model/` |
+| `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
 | `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
 | `make regress` | the long random runs of `dv/regress.list`, outside CI |
 | `make format` | Verible formatting of `rtl/` and `dv/` |
@@ -98,14 +102,24 @@ Results are listed with the target that measured them.
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 296 cycles | at most 600 | `make test`, test `bounded_wait` |
-| AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory (default build) | 44.2% and 44.4% | at least 85% (missed) | `make test`, test `bandwidth` |
-| miss register lifetime from allocation to reuse in that run | 143 cycles | about 75 for 85% | `make test`, test `bandwidth` |
-| AXI read data occupancy of one memory interface alone, 50-cycle memory | 93% | at least 85% | `make test`, unit test `mem_if` |
+| the same with the migration registers at their reset values (default build) | 289 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.2 and 24.9 cycles, 54.1% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 25.4 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 57.2 and 16.6 cycles, 71.0% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 24.2 and 8.1 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 49.9% and 49.7% | at least 85% (missed) | `make run.bandwidth.1` |
+| miss register lifetime from allocation to reuse in that run | 117.7 cycles, of which 62.6 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
+| miss registers in use per locator in that run, and misses waiting for one | 7.8 of 16, none | | `make run.bandwidth.1` |
+| load latency from request accepted to done in that run | 247.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
 | `.ci/run` on 8 cores, compiler cache warm from an earlier run | 14.2 minutes | under 30 | `.ci/run` |
 
-The workloads of the migration payoff target are not written yet, so that target is not measured.
+The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
+Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
+includes the wait for earlier responses of the same core, which are returned in order, so it lies
+well above Equation 1, which counts only bank access and hops.
 The time of `.ci/run` on two cores and with a cold compiler cache is not measured.
 
 ## Build and simulation speed
