@@ -95,6 +95,13 @@ report of the moving line must cancel the migration, and the line's parity evict
 Unlocks. Two slots that end in the same cycle, one after its commit and one on two Nacks, must both
 be answered on the done port, at six offsets between the two ends.
 
+The locator's testbench also keeps its own copy of the locator table, updated from the table's
+write and pair ports and cleared when the tag sweep runs. In the cycle after every table read, the
+valid bit and tag of every bank and way must equal the copy of the set that was read, with a write
+or pair write of that cycle to the same set shown through. A read followed at once by a write to
+another set must show the old entry. The report counts the reads checked and those with a write
+to the same set in the compare cycle.
+
 The copy checks mirror every write into the RAM wrappers (``cm_ram_1p``) of the tag arrays of
 every bank and of the locator tables, through hierarchical references to the wrappers' write ports.
 An entry holds the tag in its low bits and a valid bit above it. The wrapper, its ports and this

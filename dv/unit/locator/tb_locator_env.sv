@@ -175,6 +175,7 @@ module tb_locator_env
   int unsigned flip_bank;
   int unsigned flip_way;
   int unsigned flip_set;
+  bit          table_flip;
   event        flip_now;
 
   for (genvar bank = 0; bank < NUM_CORES + 1; bank++) begin : g_flip_bank
@@ -194,9 +195,105 @@ module tb_locator_env
     flip_bank = bank;
     flip_way  = way;
     flip_set  = set;
+    table_flip = 1'b1;
     ->flip_now;
     #1;
   endtask
+
+  // Tag array copy, kept from the array's write ports and compared with its output in the cycle
+  // after every read. A write in that cycle to the set that was read must show through.
+  localparam int unsigned TABLE_BANKS = NUM_CORES + 1;
+  localparam int unsigned TABLE_TAG_W = tag_w(NUM_BANKSETS, BANK_KB);
+
+  typedef struct packed {
+    logic valid;
+    logic [TABLE_TAG_W-1:0] tag;
+  } table_entry_t;
+
+  table_entry_t table_copy      [BANK_KB][TABLE_BANKS][WAYS];
+  bit           table_copy_clear;
+  bit           table_read_q;
+  int unsigned  table_read_set_q;
+  int unsigned  table_checks;
+  int unsigned  table_write_checks;
+
+  function automatic void table_apply(inout table_entry_t entry, input bit write,
+                                      input int unsigned set, input int unsigned bank,
+                                      input int unsigned way, input int unsigned write_set,
+                                      input int unsigned write_bank, input int unsigned write_way,
+                                      input table_entry_t data);
+    if (write && write_set == set && write_bank == bank && write_way == way) entry = data;
+  endfunction
+
+  always @(posedge clk_i) begin
+    table_entry_t expected;
+    table_entry_t seen;
+    table_entry_t write_data;
+    table_entry_t pair_data;
+    int unsigned  write_set;
+    bit           write_in_set;
+    if (!rst_n || !init_done) begin
+      // the tag sweep leaves every entry invalid with a zero tag
+      if (!table_copy_clear) begin
+        foreach (table_copy[set, bank, way]) table_copy[set][bank][way] = '0;
+        table_copy_clear = 1'b1;
+      end
+      table_read_q = 1'b0;
+    end else begin
+      table_copy_clear = 1'b0;
+      write_set = 32'(dut.u_table.write_set_i);
+      write_data = '{valid: dut.u_table.write_valid_i, tag: dut.u_table.write_tag_i};
+      pair_data = '{valid: dut.u_table.pair_valid_i, tag: dut.u_table.pair_tag_i};
+
+      // compare stage view of the set read last cycle
+      if (table_read_q) begin
+        table_checks++;
+        write_in_set = dut.u_table.write_i && write_set == table_read_set_q;
+        if (write_in_set) table_write_checks++;
+        for (int unsigned bank = 0; bank < TABLE_BANKS; bank++) begin
+          for (int unsigned way = 0; way < WAYS; way++) begin
+            expected = table_copy[table_read_set_q][bank][way];
+            table_apply(expected, dut.u_table.write_i, table_read_set_q, bank, way, write_set,
+                        32'(dut.u_table.write_bank_i), 32'(dut.u_table.write_way_i), write_data);
+            table_apply(expected, dut.u_table.pair_i, table_read_set_q, bank, way, write_set,
+                        32'(dut.u_table.pair_bank_i), 32'(dut.u_table.pair_way_i), pair_data);
+            seen = '{valid: dut.u_table.valid_o[bank][way], tag: dut.u_table.tag_o[bank][way]};
+            if (seen != expected) begin
+              fail($sformatf(
+                   "tag array set %0d bank %0d way %0d reads valid %0b tag %h, expected valid %0b tag %h%s",
+                   table_read_set_q,
+                   bank,
+                   way,
+                   seen.valid,
+                   seen.tag,
+                   expected.valid,
+                   expected.tag,
+                   write_in_set ? " (written in the compare cycle)" : ""
+                   ));
+            end
+          end
+        end
+      end
+
+      // A flip lands just after a rising edge, so the array output of the cycle still shows the
+      // entry as it was read.
+      if (table_flip) begin
+        table_copy[flip_set][flip_bank][flip_way].tag[0] =
+            !table_copy[flip_set][flip_bank][flip_way].tag[0];
+        table_flip = 1'b0;
+      end
+
+      // writes
+      if (dut.u_table.write_i) begin
+        table_copy[write_set][dut.u_table.write_bank_i][dut.u_table.write_way_i] = write_data;
+      end
+      if (dut.u_table.pair_i) begin
+        table_copy[write_set][dut.u_table.pair_bank_i][dut.u_table.pair_way_i] = pair_data;
+      end
+      table_read_q = dut.u_table.read_i;
+      table_read_set_q = 32'(dut.u_table.read_set_i);
+    end
+  end
 
   // the models act at the falling edge, so every transfer happens at the next rising edge
   always @(negedge clk_i) begin
@@ -1083,6 +1180,8 @@ module tb_locator_env
         "[%s] pipeline: held %0d, read blocked by a write %0d, behind an allocation %0d, joined a queue %0d, replay waits again %0d, waits for a register %0d, victim report in the compare cycle %0d",
         NAME, cover_held, cover_write_block, cover_ahead_alloc, cover_join, cover_stay,
         cover_pool_wait, cover_victim_event);
+    $display("[%s] tag array reads checked %0d, with a write to the same set in the compare cycle %0d",
+             NAME, table_checks, table_write_checks);
   endtask
 
   initial begin
