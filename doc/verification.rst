@@ -508,9 +508,12 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        cores 1 to 5 ask for them, so that the sub-bank's transaction table is full and a request
        waits at the head of its near-probe queue. Core 0 then reads a shared line of its own yard,
        which starts the line's move into that sub-bank while core 0's hub probe waits in the
-       queue. The request is answered once and the line is placed in the hub. Six rounds, in the
-       default build and the build with three banksets (``_three``), because a four-core build
-       cannot fill the table with near probes.
+       queue. The request is answered once and the line is placed in the hub. The core receives
+       the yard answer at once, so the wait of the hub probe is taken from the first hub credit
+       return to core 0 after the request is accepted. The four-core build (``_small``) has only
+       eight credits for the sub-bank, so a clean of a busy line and two misses to the sub-bank,
+       whose memory reads are held for the same 400 cycles, go first and take entries as
+       commands. Six rounds, in the default, three-bankset (``_three``) and small builds.
      - migration started while the probe waits, line placed after the answer
    * - ``migration_ecc``
      - A single-bit error is injected into a line of core 2's yard, and core 1 then pulls the

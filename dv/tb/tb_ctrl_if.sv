@@ -12,4 +12,7 @@ interface tb_ctrl_if (
   int unsigned migration_moves;
   int unsigned migration_cancels;
 
+  // first answers to the hub near probes of each core, counted at its credit return
+  int unsigned hub_answers[cm_pkg::MAX_CORES];
+
 endinterface

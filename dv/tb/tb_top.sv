@@ -248,6 +248,20 @@ module tb_top;
     end
   end
 
+  for (genvar core = 0; core < MAX_CORES; core++) begin : g_hub_answer_probe
+    if (core < NUM_CORES) begin : g_present
+      always @(posedge clk) begin
+        if (!ctrl.rst_n) begin
+          ctrl.hub_answers[core] <= 0;
+        end else if (dut.g_core[core].g_present.u_core_port.u_rob.hub_return_o) begin
+          ctrl.hub_answers[core] <= ctrl.hub_answers[core] + 1;
+        end
+      end
+    end else begin : g_absent
+      initial ctrl.hub_answers[core] = 0;
+    end
+  end
+
   always_comb begin
     ctrl.migration_starts  = 0;
     ctrl.migration_commits = 0;

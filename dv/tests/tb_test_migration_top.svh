@@ -170,6 +170,30 @@ virtual class tb_test_migration_top_base extends tb_test;
     foreach (lines[index]) make_resident(lines[index], core);
   endtask
 
+  task start_clean(tb_addr_t addr);
+    reg_write(REG_MAINT_ADDR_LO, {addr[25:0], 6'b0});
+    reg_write(REG_MAINT_ADDR_HI, 32'(addr[33:26]));
+    reg_write(REG_MAINT_CMD, (32'h1 << MAINT_CMD_START) |
+              (32'(MAINT_TARGET_ADDRESS) << MAINT_CMD_TARGET_LSB));
+  endtask
+
+  task wait_clean(tb_addr_t addr);
+    bit [APB_DATA_W-1:0] status;
+    int unsigned waited = 0;
+    do begin
+      reg_read(REG_MAINT_STATUS, status);
+      waited++;
+      if (waited > 5000) tb_fail($sformatf("clean of line %h not done", addr));
+    end while (!status[MAINT_STATUS_DONE]);
+    reg_write(REG_MAINT_STATUS, 32'h1 << MAINT_STATUS_DONE);
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_MAINT_DONE);
+  endtask
+
+  task clean(tb_addr_t addr);
+    start_clean(addr);
+    wait_clean(addr);
+  endtask
+
   // the request of an operation was accepted; the migration state at that moment is kept
   task wait_accept(tb_op op, output int unsigned starts, output int unsigned commits,
                    output int unsigned cancels);
@@ -549,22 +573,6 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
     super.new(env);
   endfunction
 
-  task clean(tb_addr_t addr);
-    bit [APB_DATA_W-1:0] status;
-    int unsigned waited = 0;
-    reg_write(REG_MAINT_ADDR_LO, {addr[25:0], 6'b0});
-    reg_write(REG_MAINT_ADDR_HI, 32'(addr[33:26]));
-    reg_write(REG_MAINT_CMD, (32'h1 << MAINT_CMD_START) |
-              (32'(MAINT_TARGET_ADDRESS) << MAINT_CMD_TARGET_LSB));
-    do begin
-      reg_read(REG_MAINT_STATUS, status);
-      waited++;
-      if (waited > 5000) tb_fail($sformatf("clean of line %h not done", addr));
-    end while (!status[MAINT_STATUS_DONE]);
-    reg_write(REG_MAINT_STATUS, 32'h1 << MAINT_STATUS_DONE);
-    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_MAINT_DONE);
-  endtask
-
   task body();
     window("cancel.demand_moving_line");
     window("cancel.demand_victim");
@@ -788,29 +796,102 @@ endclass
 // table full.
 class tb_test_migration_delayed_probe extends tb_test_migration_top_base;
   localparam int unsigned ROUNDS = 6;
-  localparam int unsigned OWNERS = 4;
   localparam int unsigned HOLD_CYCLES = 400;
 
   function new(tb_env env);
     super.new(env);
   endfunction
 
+  // Eight cores: cores 4 to 7 own two busy lines each, cores 1 to 4 take the eight entries and
+  // core 5 waits at the head of the near-probe queue.
+  task fill_eight(int unsigned bankset, int unsigned set_index, int unsigned round,
+                  ref tb_op blockers[$], ref int unsigned owners[$]);
+    tb_addr_t busy[$];
+    tb_op op;
+    for (int unsigned owner = 0; owner < 4; owner++) begin
+      for (int unsigned index = 0; index < 2; index++) begin
+        busy.push_back(geometry.find_line(bankset, set_index + 4 * (1 + 2 * owner + index) %
+                                          cfg.bank_kb, cfg.num_cores, 71000 + round * 40));
+        do_store(4 + owner, busy[$], op, TB_PREFER_READ_UNIQUE);
+      end
+      owners.push_back(4 + owner);
+    end
+    settle($sformatf("delayed probe round %0d setup", round));
+    foreach (owners[index]) agent(owners[index]).hold_snoops = 1'b1;
+    for (int unsigned index = 0; index < 8; index++) begin
+      int unsigned core;
+      core = index < 6 ? 1 + index / 2 : 4;
+      blockers.push_back(agent(core).load(busy[index < 6 ? index + 2 : index - 6 + 4]));
+    end
+    env.wait_cycles(30);
+    blockers.push_back(agent(5).load(busy[6]));
+    env.wait_cycles(10);
+  endtask
+
+  // Four cores hold only eight hub credits per sub-bank, one of which core 0 keeps for the
+  // probe. Commands take the missing entries, so they go first while two entries are free: a
+  // clean of a busy line and the Allocates of two misses whose memory reads are held.
+  task fill_four(int unsigned bankset, int unsigned set_index, int unsigned round,
+                 ref tb_op blockers[$], ref int unsigned owners[$], output tb_addr_t cleaned);
+    tb_addr_t busy[$];
+    tb_op op;
+    int unsigned cores[$];
+    int unsigned lines[$];
+    for (int unsigned index = 0; index < 4; index++) begin
+      busy.push_back(geometry.find_line(bankset, set_index + 4 * (1 + index) % cfg.bank_kb,
+                                        cfg.num_cores, 71000 + round * 40));
+      do_store(2 + index / 2, busy[$], op, TB_PREFER_READ_UNIQUE);
+    end
+    owners = '{2, 3};
+    settle($sformatf("delayed probe round %0d setup", round));
+    foreach (owners[index]) agent(owners[index]).hold_snoops = 1'b1;
+    cleaned = busy[3];
+    start_clean(cleaned);
+    env.wait_cycles(40);
+    hold_reads(1'b1);
+    for (int unsigned index = 0; index < 2; index++) begin
+      blockers.push_back(agent(1 + index).load(geometry.find_line(
+          bankset, set_index + 4 * (5 + index) % cfg.bank_kb, cfg.num_cores,
+          72000 + round * 40)));
+    end
+    env.wait_cycles(60);
+    cores = '{1, 3, 2, 1, 3, 2, 0};
+    lines = '{0, 0, 2, 2, 1, 3, 1};
+    foreach (cores[index]) blockers.push_back(agent(cores[index]).load(busy[lines[index]]));
+    env.wait_cycles(40);
+  endtask
+
+  function void hold_reads(bit hold);
+    foreach (env.memories[port]) env.memories[port].hold_reads = hold;
+  endfunction
+
+  function void release_owners(int unsigned owners[$]);
+    foreach (owners[index]) agent(owners[index]).hold_snoops = 1'b0;
+    hold_reads(1'b0);
+  endfunction
+
   task body();
     window("delayed_probe.started_while_stuck");
     window("delayed_probe.committed_after_answer");
-    expect_true(cfg.num_cores == 8, "the delayed probe needs eight cores to fill a table");
+    expect_true(cfg.num_cores == 4 || cfg.num_cores == 8,
+                "the delayed probe fills a table with four or eight cores");
     for (int unsigned round = 0; round < ROUNDS; round++) begin
       tb_addr_t line;
-      tb_addr_t busy[$];
+      tb_addr_t cleaned;
       tb_op op;
       tb_op blockers[$];
       tb_op probe;
+      int unsigned owners[$];
       int unsigned bankset;
       int unsigned set_index;
       int unsigned starts;
       int unsigned commits;
-      int unsigned started_at_answer;
-      longint unsigned latency;
+      int unsigned accept_starts;
+      int unsigned accept_commits;
+      int unsigned accept_cancels;
+      int unsigned answers;
+      int start_wait;
+      int answer_wait;
       bankset = round % cfg.num_banksets;
       set_index = 8 * round + 4 + round % 4;
       set_migration(0);
@@ -821,50 +902,43 @@ class tb_test_migration_delayed_probe extends tb_test_migration_top_base;
       do_load(1, line, op);
       do_evict(0, line, op);
 
-      // two busy hub lines of the line's sub-bank for each owner, held in M
-      for (int unsigned owner = 0; owner < OWNERS; owner++) begin
-        for (int unsigned index = 0; index < 2; index++) begin
-          tb_addr_t busy_line;
-          busy_line = geometry.find_line(bankset, set_index + 4 * (1 + 2 * owner + index) %
-                                         cfg.bank_kb, cfg.num_cores, 71000 + round * 40);
-          busy.push_back(busy_line);
-          do_store(4 + owner, busy_line, op, TB_PREFER_READ_UNIQUE);
-        end
-      end
-      settle($sformatf("delayed probe round %0d setup", round));
+      cleaned = '0;
+      if (cfg.num_cores == 8) fill_eight(bankset, set_index, round, blockers, owners);
+      else fill_four(bankset, set_index, round, blockers, owners, cleaned);
 
-      // cores 1 to 3 and the first owner ask for eight busy lines, a second owner for one more
-      foreach (busy[index]) agent(4 + index / 2).hold_snoops = 1'b1;
-      for (int unsigned index = 0; index < 8; index++) begin
-        int unsigned core;
-        core = index < 6 ? 1 + index / 2 : 4;
-        blockers.push_back(agent(core).load(busy[index < 6 ? index + 2 : index - 6 + 4]));
-      end
-      env.wait_cycles(30);
-      blockers.push_back(agent(5).load(busy[6]));
-      env.wait_cycles(10);
-
+      // The core sees the yard answer at once, so the wait of the hub probe is taken from the
+      // first hub answer to core 0 after the probe is accepted. Any earlier hub probe of core 0
+      // is held by the same table, so that answer comes no later than the probe's own.
       set_migration(1);
       starts = env.ctrl.migration_starts;
       commits = env.ctrl.migration_commits;
       probe = agent(0).load(line);
-      env.wait_cycles(HOLD_CYCLES);
-      for (int unsigned owner = 0; owner < OWNERS; owner++) agent(4 + owner).hold_snoops = 1'b0;
+      wait_accept(probe, accept_starts, accept_commits, accept_cancels);
+      answers = env.ctrl.hub_answers[0];
+      start_wait = -1;
+      answer_wait = -1;
+      for (int cycle = 0; cycle < int'(HOLD_CYCLES) || answer_wait < 0; cycle++) begin
+        if (cycle == int'(HOLD_CYCLES)) release_owners(owners);
+        if (start_wait < 0 && env.ctrl.migration_starts != starts) start_wait = cycle;
+        if (answer_wait < 0 && env.ctrl.hub_answers[0] != answers) answer_wait = cycle;
+        if (cycle > int'(SETTLE_LIMIT)) tb_fail("core 0 got no hub answer");
+        env.wait_cycles(1);
+      end
+      release_owners(owners);
       env.wait_op(probe);
-      started_at_answer = env.ctrl.migration_starts;
       wait_ops(blockers);
+      if (cleaned != '0) wait_clean(cleaned);
       settle($sformatf("delayed probe round %0d", round));
-      latency = probe.last_request().done_cycle - probe.last_request().accept_cycle;
-      if (started_at_answer != starts && latency > HOLD_CYCLES / 2) begin
+      if (start_wait >= 0 && start_wait < answer_wait && answer_wait > int'(HOLD_CYCLES / 2)) begin
         reach("delayed_probe.started_while_stuck");
       end
       if (env.ctrl.migration_commits != commits && bank_of(line) == int'(cfg.num_cores)) begin
         reach("delayed_probe.committed_after_answer");
       end
       tb_note($sformatf(
-              "delayed probe round %0d: core 0 answered from %s after %0d cycles, %0d started before, line in bank %0d",
-              round, tb_served_name(probe.last_request().served), latency,
-              started_at_answer - starts, bank_of(line)));
+              "delayed probe round %0d: core 0 answered from %s, started after %0d cycles, first hub answer after %0d cycles, line in bank %0d",
+              round, tb_served_name(probe.last_request().served), start_wait, answer_wait,
+              bank_of(line)));
       env.drain();
     end
     report_windows();
