@@ -249,29 +249,13 @@ virtual class tb_test;
     return env.memories[port].write_count[addr];
   endfunction
 
+  function void hold_reads(bit hold);
+    foreach (env.memories[port]) env.memories[port].hold_reads = hold;
+  endfunction
+
   function void hold_responses(bit hold);
     foreach (env.agents[core]) env.agents[core].hold_responses = hold;
   endfunction
-
-  // Private use by one core moves a line into that core's yard. Without a migration engine the
-  // line stays in its static bank, and the test fails here.
-  task move_to_yard(tb_addr_t addr, int unsigned core, int unsigned tries = 32);
-    tb_op op;
-    for (int attempt = 0; attempt < tries; attempt++) begin
-      do_load(core, addr, op);
-      if (op.last_request().served == SERVED_YARD) begin
-        do_evict(core, addr, op);
-        return;
-      end
-      do_evict(core, addr, op);
-    end
-    tb_fail($sformatf(
-            "line %h is not served from the yard of core %0d after %0d private reads (migration is not built yet)",
-            addr,
-            core,
-            tries
-            ));
-  endtask
 
   // a pool of lines spread over every bankset from a base line address
   function void fill_pool(ref tb_addr_t pool[$], input tb_addr_t base, input int unsigned count,

@@ -371,10 +371,6 @@ class tb_test_maint_queued extends tb_test_maint_base;
     super.new(env);
   endfunction
 
-  function void hold_reads(bit hold);
-    foreach (env.memories[port]) env.memories[port].hold_reads = hold;
-  endfunction
-
   // The memory holds its read data, so the miss stays in flight until the operation has had
   // time to reach the locator and wait there.
   task behind_miss(int unsigned op, bit store, int unsigned bank, int unsigned lag);

@@ -861,10 +861,6 @@ class tb_test_migration_delayed_probe extends tb_test_migration_top_base;
     env.wait_cycles(40);
   endtask
 
-  function void hold_reads(bit hold);
-    foreach (env.memories[port]) env.memories[port].hold_reads = hold;
-  endfunction
-
   function void release_owners(int unsigned owners[$]);
     foreach (owners[index]) agent(owners[index]).hold_snoops = 1'b0;
     hold_reads(1'b0);
