@@ -645,9 +645,9 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
 endclass
 
 // A single-bit error and a double-bit error are injected in the data of a line in core 2's yard,
-// which then moves into the yard of core 1. The first is corrected and logged once, the second
-// stays poisoned and is never delivered clean. Last, the same single-bit error is injected in the
-// yard of core 0 without a migration.
+// which then moves into the yard of core 1. The first is corrected and logged by each bank read
+// before the move and by none after it, the second stays poisoned and is never delivered clean.
+// Last, the same single-bit error is injected in the yard of core 0 without a migration.
 class tb_test_migration_ecc extends tb_test_migration_top_base;
   localparam int unsigned SOURCE = 2;
 
@@ -669,6 +669,14 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     do_evict(1, line, op);
   endtask
 
+  // The filling core must leave with an Evict. Its copy came clean from the fill buffer, so a
+  // WriteBack would overwrite the flipped line in the bank and leave no error to find.
+  task make_resident_flipped(tb_addr_t line, int unsigned core);
+    tb_op op;
+    do_load(core, line, op);
+    do_evict(core, line, op, TB_PREFER_EVICT);
+  endtask
+
   // a read with migration disabled logs the error before anything moves
   task read_corrected(int unsigned core, tb_addr_t line, string text);
     tb_op op;
@@ -688,10 +696,11 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     tb_addr_t logged;
     set_migration(0);
 
-    // correctable: the access that raises the candidate is the first read of the line
+    // correctable: the forwarded read that raises the candidate and the Lock read each correct
+    // the beat
     line = geometry.find_line(1, 70, SOURCE, 60000);
     arm_injection(0, 77, SOURCE, 1);
-    make_resident(line, 0);
+    make_resident_flipped(line, 0);
     read_error(ERROR_CORRECTABLE, valid, logged_before, logged);
     migrate(line, "correctable");
     env.wait_cycles(4);
@@ -699,8 +708,8 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     expect_true(valid && logged == line, $sformatf(
                 "correctable: error record valid %b line %h, expected line %h", valid, logged,
                 line));
-    expect_true(logged_after == logged_before + 1, $sformatf(
-                "correctable: %0d errors logged by the access and the move, expected 1",
+    expect_true(logged_after == logged_before + 2, $sformatf(
+                "correctable: %0d errors logged by the access and the move, expected 2",
                 logged_after - logged_before));
     for (int unsigned read = 0; read < 3; read++) begin
       do_load(1, line, op);
@@ -719,7 +728,7 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     line = geometry.find_line(1, 71, SOURCE, 61000);
     env.ref_model.allow_poison(line);
     arm_injection(1, 300, SOURCE, 1);
-    make_resident(line, 0);
+    make_resident_flipped(line, 0);
     migrate(line, "uncorrectable");
     env.wait_cycles(4);
     expect_error(ERROR_UNCORRECTABLE, line, "uncorrectable");
@@ -737,7 +746,7 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
     clear_error(ERROR_CORRECTABLE);
     line = geometry.find_line(1, 72, 0, 62000);
     arm_injection(0, 77, 0, 1);
-    make_resident(line, 0);
+    make_resident_flipped(line, 0);
     read_corrected(3, line, "correctable in the yard of core 0");
     env.read_back();
     settle("end");

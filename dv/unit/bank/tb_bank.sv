@@ -2253,6 +2253,14 @@ module tb_bank;
       end
     endtask
 
+    // a line of bank 0 stored with a single-bit flip
+    task make_flipped(input cm_laddr_t addr, input int bit_index);
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_DATA_SINGLE, bit_index: 9'(bit_index)};
+      wait_cycles(2);
+      make_resident(0, addr);
+      check_flip(addr, 0, bit_index, 1'b0);
+    endtask
+
     // a correctable and an uncorrectable data error
     task directed_ecc();
       cm_laddr_t addr;
@@ -2289,6 +2297,23 @@ module tb_bank;
       run(3, REQ_WRITEBACK, addr);
       run(1, REQ_READ_SHARED, addr);
       expect_answer("poison kept through a write-back", 1, OP_RSP_DATA, MESI_E);
+      run(1, REQ_EVICT, addr);
+
+      // a WriteBack of the corrected copy replaces the flipped line
+      addr = make_addr(20, 700);
+      make_flipped(addr, 77);
+      previous = ecc_events;
+      run(3, REQ_READ_SHARED, addr);
+      if (ecc_events - previous != 1 || last_ecc_addr != addr) begin
+        fail($sformatf("read of a flipped line logged %0d errors", ecc_events - previous));
+      end
+      run(3, REQ_WRITEBACK, addr);
+      previous = ecc_events;
+      run(1, REQ_READ_SHARED, addr);
+      expect_answer("read after a write-back of the corrected line", 1, OP_RSP_DATA, MESI_E);
+      if (ecc_events != previous) begin
+        fail("write-back of the corrected line left the error in the bank");
+      end
       run(1, REQ_EVICT, addr);
     endtask
 
@@ -2865,10 +2890,7 @@ module tb_bank;
       int previous_bad;
 
       line = make_addr(19, 3600);
-      inject_pending[0] = '{valid: 1'b1, kind: INJECT_DATA_SINGLE, bit_index: 9'd77};
-      wait_cycles(2);
-      make_resident(0, line);
-      check_flip(line, 0, 77, 1'b0);
+      make_flipped(line, 77);
       previous = ecc_events;
       migrate_start(0, line, HUB);
       migration_commit(0);
