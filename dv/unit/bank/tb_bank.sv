@@ -2299,7 +2299,7 @@ module tb_bank;
       expect_answer("poison kept through a write-back", 1, OP_RSP_DATA, MESI_E);
       run(1, REQ_EVICT, addr);
 
-      // a WriteBack of the corrected copy replaces the flipped line
+      // a WriteBack from the L1 replaces the flipped line
       addr = make_addr(20, 700);
       make_flipped(addr, 77);
       previous = ecc_events;
@@ -2307,6 +2307,7 @@ module tb_bank;
       if (ecc_events - previous != 1 || last_ecc_addr != addr) begin
         fail($sformatf("read of a flipped line logged %0d errors", ecc_events - previous));
       end
+      store(3, addr);
       run(3, REQ_WRITEBACK, addr);
       previous = ecc_events;
       run(1, REQ_READ_SHARED, addr);
