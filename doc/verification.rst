@@ -207,7 +207,8 @@ Directed tests
      - requirement, ``migration_hub_full``
    * - correctable error on a migrating line
      - A single-bit data error is injected in a line that then migrates. The line arrives
-       corrected and the error is logged once.
+       corrected, every bank read of the flipped beat before the move logs the error once, and
+       reads of the moved line log nothing.
      - requirement, ``migration_ecc``
    * - uncorrectable error never returned clean
      - An AXI read error and an injected double-bit error each poison a line. The poison is seen
