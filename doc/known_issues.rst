@@ -16,44 +16,52 @@ Features not complete
    * - Feature
      - State
    * - Migration
-     - The migration engine, the locator's migration slots and the banks' migration commands are
-       built and wired into the top level. Swaps and moves between yard banks commit at the top
-       level (tests ``migration_swap_small`` and ``migration_move_small``), and random traffic with
-       migration enabled passes in the small build (``random_small_migration``). A private line
-       held in the hub does not move to its user's yard (tests ``model_victim_fence``,
-       ``model_parity_fence``, ``model_migration_fence``, ``model_release`` and ``model_park``
-       wait for such a move and fail). The cause is not found yet.
-   * - Migration payoff
-     - The apache-shaped and ocean-shaped workloads and the report of Equation 1 are not written,
-       so the target of at least 20% lower average latency with migration enabled is not
-       measured.
-   * - Migration rules not yet in the RTL
-     - A LockVictim that finds no way it may choose is set aside in the bank's transaction table
-       and chosen again later, while the protocol model requires an OP_NACK (rule
-       ``FIX_VICTIM_NACK``, Protocol models chapter). With four migration locks and eight open
-       transactions per 16-way set, the deadlock of that rule needs tag parity errors on at least
-       four other ways of the set. A tag parity report for a migrating line is dropped.
+     - The engine, the locator's slots and the banks' migration commands are built and wired.
+       Private lines move between yards and into their user's yard from the hub, shared lines
+       move to the hub, and the hub spills its least recently used line. Three cancellation
+       cases have no top-level test that reaches them: a Nack from the source bank, a Nack from
+       the destination bank, and a victim report naming a migrating line. The bank answers a
+       LockVictim that finds no way with OP_NACK, but making a bank run out of ways needs tag
+       parity errors on at least four ways of one set, and no test does it.
+   * - Migration undone by the mover's own Evict
+     - An Evict or WriteBack that reaches the locator while its line migrates cancels the
+       migration, as the Protocol chapter requires. A core that drops a line soon after the read
+       that raised its candidate therefore undoes the move.
+   * - Maintenance completion
+     - MAINT_STATUS.DONE must be raised only after the AXI write response of every write-back the
+       operation caused. Test ``model_maint_wait`` finds memory without a cleaned victim line's
+       last value at DONE, so this is not yet the case for at least the clean of a line chosen
+       as a victim in the same cycle. The cause is not diagnosed.
    * - Maintenance and migration
-     - A maintenance operation that finds its line migrating cancels the migration through the
-       same lookup check as a request, but no test makes the two meet. A LockVictim pending in a
-       bank and set does not hold back an OP_MAINT_WAY to that set. A full flush does not refuse
-       migration starts, so a swap within a set that the walk is passing can leave a line
-       unflushed.
+     - An OP_MAINT_WAY waits while any migration of a line with the same set index is in flight,
+       which is wider than the rule (a LockVictim pending in that bank and set). The case has a
+       cover point and a model run but no directed top-level test.
    * - Flush time
-     - The flush time of the default build is not measured. The walk alone takes at least 36,864
-       lookups per locator (9 banks, 16 ways, 256 sets).
+     - The full flush of the empty default build takes 47,806 cycles (``maint_reset``). The flush
+       of a cache holding lines is measured by ``maint_flush_time``. Each resident line holds a
+       write-back credit for the round trip of its OP_MAINT_WAY and at most seven are in flight
+       per locator, so a full cache flushes at about that round trip divided by seven per line,
+       which is set by round trips rather than by lookups. Changing it needs a protocol change.
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``
-     - Four units are measured (Implementation chapter). The hub switch, hub sub-bank, yard bank,
-       locator, migration engine, memory interface, maintenance unit and the center and corner
-       routers were not synthesized to the end.
+     - Three units are measured to the end (Implementation chapter). ``hub_switch`` did not
+       finish in over 30 minutes of ABC. ``locator``, ``core_port``, ``mem_if``, ``migration``,
+       ``maint``, ``bank_yard`` and the three router shapes were not run to the end at the
+       current RTL.
    * - ``make pnr``
-     - The flow for one unit of the small build is written, but no run has finished.
+     - The run of ``mesh_endpoint`` passed synthesis, floorplan, global placement and resizing
+       (+286 ps worst setup slack from estimated parasitics) and was stopped in detailed
+       placement. No clock tree, routing, hold or DRC result exists.
    * - ``make model``
-     - The whole target has not been run to the end since the maintenance operations, the second
-       migration slot and the rewritten pipeline model were added, so its time is not known. The
-       runs that were made are listed in the Protocol models chapter.
+     - All 14 runs pass, but the target takes about 90 minutes on a loaded machine, so it runs
+       outside CI. The ``counterexamples`` target has not been run as a whole. Nine of its runs
+       were made with the present rules and fail as they must.
+   * - ``make regress``
+     - Not run as a whole since the snoop ordering fix. ``regress_random_small_conflict`` passes
+       (seeds 15 and 16, 100,000 cycles each). ``regress_random_small`` seed 11 passes every
+       check but misses two cover points, and the runs of the default, three-bankset and quad
+       builds have not been run.
 
 Targets not met
 ---------------
@@ -66,34 +74,33 @@ Targets not met
      - Required
      - Best measured
      - Measured by
-   * - AXI read data occupancy, all cores streaming misses, 50-cycle memory (default build)
+   * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
+       (default build)
      - at least 85%
-     - 44.2% (port 0), 44.4% (port 1), with full L1s; a miss register lives 143 cycles from
-       allocation to reuse
-     - ``make test``, test ``bandwidth``
-   * - Worst setup slack of the edge node at 333 MHz, ASAP7 slow corner
+     - 49.9% (port 0), 49.7% (port 1)
+     - ``make run.bandwidth.1``
+   * - Worst setup slack of the hub sub-bank at 333 MHz, ASAP7 slow corner
      - 0 ps or more
-     - -202 ps, from ``core_tx_flit_i`` through the injection arbiter to ``router_flit_o``
+     - -320 ps, ``tx_ready_i`` to the read data register of a flop tag array, measured before
+       the change to the room check
      - ``make synth``
-   * - CI time
-     - under 30 minutes on 8 cores, under 100 minutes on 2 cores
-     - 14.2 minutes on 8 cores with the compiler cache warm from an earlier run, not measured on 2
-       cores or with a cold cache
+   * - CI time on 2 cores
+     - under 100 minutes
+     - not measured
      - ``.ci/run``
 
-The memory interface alone reaches 93% read data occupancy with a 50-cycle memory (unit test
-``mem_if``), so the shortfall lies upstream of it. With 16 miss-status registers per locator and
-two locators per port, 85% needs a register lifetime of at most about 75 cycles. The test
-``bandwidth`` now keeps the L1s full, so that every miss also carries an Evict or a WriteBack, and
-prints the lifetime split into its parts. FillSent leaves the memory interface three cycles after
-the last R beat, against the two cycles of the budget in the Architecture chapter (Memory
-bandwidth), because sending the first fill flit from the first R beat would hold a virtual channel
-across a gap in R.
+The miss registers no longer limit the bandwidth. In the bandwidth test each locator has 7.8 of
+its 16 registers in use on average and no miss waits for one, and a register is held 62.6 cycles
+from allocation to free. A load takes 247.9 cycles from acceptance to completion, and with 16 L1
+lines each core keeps at most 16 misses in flight, so the supply of misses from the cores sets the
+figure. About 185 of those cycles lie outside the miss register and are not yet split into the
+near probe, the far trip, the fill delivery, the install and the in-order response. Reaching 85%
+needs that latency near 150 cycles. Two attempts were made at this target.
 
-The lifetime splits into 12.7 cycles from the locator to the memory interface, 2.0 for AR issue,
-51.2 for the memory, 3.1 from the last R beat to FillSent, and 45.8 cycles that a freed register
-waits before a waiting miss reuses it. The last part, not the memory side, is what keeps the
-registers from being reused within the budget.
+The hub sub-bank's next paths start at the data-stage tag write, which is fed back into the tag
+read data and runs through the tag compare and the decision logic (-288 ps at the coherence
+engine). About 800 ps of that path is one small inverter that drives 32 loads of the way compare
+and was left unbuffered by synthesis.
 
 Failing tests
 -------------
@@ -106,39 +113,45 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
-   * - ``random_default``, ``random_default_static``, ``random_default_errors``,
-       ``random_three``, ``reset_traffic``, ``reset_traffic_small``, ``maint_flush``,
-       ``maint_flush_small``, ``maint_reset_small``
-     - A snoop for a line reaches the core between the two data beats of that core's ReadShared or
-       ReadUnique response to the same line. The L1 agents now hold their response ready low at
-       random, which widens the window. The cause in the adapter's snoop ordering is not found
-       yet. The unanswered requests that these runs used to end with are no longer seen.
-   * - ``random_default`` (seed 2)
-     - The locator's migration assertion ``migration_one_done_event`` fails (bankset 2, cycle
-       8025). The cause is not found yet.
-   * - ``maint_flush``, ``maint_reset``
-     - The locator's assertion ``lookup_parity_not_queued`` fails during a full flush. A tag
-       parity report whose line is transient is now held and looked up again, and the assertion
-       still expects a report never to wait. Which side is right is not decided yet.
-   * - ``model_victim_fence``, ``model_parity_fence``, ``model_migration_fence``,
-       ``model_release``, ``model_park``
-     - Each test first moves a line into the yard of core 0 by private reads. The line stays in
-       the hub, so the test fails at its first step (see Migration above).
-   * - ``migration_swap``
-     - In the default build no migration commits within the test's 3,000 cycles. The same test
-       passes in the small build.
-   * - ``migration_hub_small``
-     - The shared line is already served from the hub before the migration the test expects, so
-       the test's first check fails. Whether the test or the placement is wrong is not decided.
-   * - ``migration_cancel_small``
-     - In twelve trials every migration committed before the demand request reached the
-       locator, so no cancellation was seen.
-   * - ``locator``
-     - In the migration cases (three-bankset build, seed 1, cycle 1379) the answer read for a
-       refused start names the slot of the previous refused start. The cause is not found yet.
-   * - ``regress_random_*``, ``reset_traffic_quad``, ``set_conflict_three``,
-       ``set_conflict_quad``
-     - The runs of ``make regress`` have not been run since the fill-path fixes.
+   * - ``model_maint_wait``
+     - Memory does not hold the cleaned victim line's last value at DONE (see Maintenance
+       completion above).
+   * - ``migration_delayed_probe``, ``migration_delayed_probe_three``
+     - The eight-core stimulus does not hold core 0's hub probe behind a full transaction table,
+       so the race window is not reached. The small build's stimulus reaches it. The check now
+       times core 0's first hub answer and has not been run in these builds since.
+   * - ``migration_ecc``
+     - Failed in the default build because a random WriteBack from E overwrote the injected
+       flip before any read. The test now makes its lines resident with an Evict and passes in
+       the small build, and it has not been run in the default build since.
+   * - ``regress_random_small``
+     - Seed 11 passes every check but misses the cover points
+       ``transient.read_from_writeback_buffer`` and ``full.axi_writes``.
+   * - ``regress_random_default``, ``regress_random_default_conflict``,
+       ``regress_random_three``, ``regress_random_quad``, ``regress_random_quad_conflict``,
+       ``reset_traffic_quad``, ``set_conflict_quad``
+     - Not run since the snoop ordering fix (see ``make regress`` above).
+
+Weaknesses
+----------
+
+- The same-cycle race between a snoop decision and an arriving answer (design review row P8) has
+  no directed test. Only the adapter assertion ``rob_snoop_between_beats`` guards it.
+- The cover point ``full.axi_writes`` is not reached by the random stalls, because stalls that
+  hold AW and W keep writes inside the block and stalls of B last at most 600 cycles.
+- With migration enabled, a random tag parity flip allows poison on every line of its bankset in
+  the reference model, because the model places a line only by its static bank.
+- The testbench's copy check cannot see locked ways, so during a swap it enforces at most two
+  bank copies of a line. Exactly one copy is enforced in the locator table every cycle, and in
+  the banks only when no migration is in flight.
+- The delayed-probe test and the hub-answer counter read adapter and locator ports by
+  hierarchical reference.
+- A correctable error is logged on every read of the flipped beat, because reads do not write
+  the corrected data back. A line read and then moved logs the error twice.
+- The locator table's same-cycle write bypass is checked against the locator testbench's copy of
+  the table, but no directed case times a victim report into the compare cycle of a lookup.
+- The payoff tests run one seed in CI, and Equation 1 leaves out queueing, the in-order response
+  wait and the locator trip of far hits, so it lies at about half the measured mean.
 
 Mutants
 -------
@@ -147,4 +160,3 @@ Row 28 (reset value of the adapter's response lock) survives its test. The lock 
 only the mask of response sources, where all ones and all zeros both pass every valid source, and
 its next value never depends on itself, so the fault is equivalent. This is argued from the source
 and not proved by eqy, and it takes the second of the two waivers in ``dv/mutants_waived.txt``.
-The six rows of the locator are skipped, because the locator's unit test fails unmutated.
