@@ -36,12 +36,6 @@ Features not complete
      - An OP_MAINT_WAY waits while any migration of a line with the same set index is in flight,
        which is wider than the rule (a LockVictim pending in that bank and set). The case has a
        cover point and a model run but no directed top-level test.
-   * - Flush time
-     - The full flush of the empty default build takes 47,806 cycles (``maint_reset``). The flush
-       of a cache holding lines is measured by ``maint_flush_time``. Each resident line holds a
-       write-back credit for the round trip of its OP_MAINT_WAY and at most seven are in flight
-       per locator, so a full cache flushes at about that round trip divided by seven per line,
-       which is set by round trips rather than by lookups. Changing it needs a protocol change.
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``

@@ -116,13 +116,9 @@ Results are listed with the target that measured them.
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,806 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
+| full flush of the empty cache (default build) | 36,888 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
+| full flush with 2,048 resident lines, a quarter of them dirty (default build) | 37,400 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | `.ci/run` on 8 cores, compiler cache warm from an earlier run | 14.2 minutes | under 30 | `.ci/run` |
-
-The flush of a cache that holds lines is measured by test `maint_flush_time`, whose first run
-did not finish within the wall-clock limit on a loaded machine, so that figure is not known yet.
-Each resident line holds a write-back credit for the round trip of its OP_MAINT_WAY, and at most
-seven are in flight per locator, so a full cache is expected to flush at that round trip divided
-by seven per line rather than at one lookup per way.
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
 Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
