@@ -252,6 +252,8 @@ module cm_locator_maint
   `CM_ASSERT_NEVER(maint_request_while_active, request_i && active_q)
   `CM_ASSERT_NEVER(maint_message_overrun, request_i && (credit_owed_q || done_owed_q))
   `CM_ASSERT_NEVER(maint_take_idle, op_take_i && !generating_q)
+  `CM_ASSERT_NEVER(maint_walk_bank_outside,
+                   generating_q && walk_q && walk_bank_q >= cm_bank_t'(BANKS))
   `CM_ASSERT_NEVER(maint_count_underflow,
                    outstanding_q == '0 && (none_i || done_match_o) && !op_take_i)
   `CM_ASSERT_HANDSHAKE(maint_message, msg_valid_o, msg_ready_i, msg_hdr_o)

@@ -105,6 +105,7 @@ module cm_locator_slots
 
   `CM_ASSERT_KNOWN(slots_control_known, {start_i, done_i})
   `CM_ASSERT_NEVER(slots_start_without_slot, start_i && !free_o)
+  `CM_ASSERT_NEVER(slots_free_missed, valid_q != '1 && !free_o)
   `CM_ASSERT_ONEHOT0(slots_done_one_slot, done_match)
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
