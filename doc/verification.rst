@@ -102,6 +102,11 @@ or pair write of that cycle to the same set shown through. A read followed at on
 another set must show the old entry. The report counts the reads checked and those with a write
 to the same set in the compare cycle.
 
+The testbench of the locator's maintenance slots (``slots``) starts and ends commands at random,
+in phases that fill and drain the eight slots, and keeps its own copy of them. A free slot must be
+offered whenever one is idle and only an idle one, each completion must raise the end event of its
+own slot, and a completion of an invalidating command must name the bank, set and way to clear.
+
 The copy checks mirror every write into the RAM wrappers (``cm_ram_1p``) of the tag arrays of
 every bank and of the locator tables, through hierarchical references to the wrappers' write ports.
 An entry holds the tag in its low bits and a valid bit above it. The wrapper, its ports and this
