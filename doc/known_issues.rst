@@ -78,9 +78,10 @@ Targets not met
      - -320 ps, ``tx_ready_i`` to the read data register of a flop tag array, measured before
        the change to the room check
      - ``make synth``
-   * - CI time on 2 cores
-     - under 100 minutes
-     - not measured
+   * - CI time
+     - under 30 minutes on 8 cores, under 100 minutes on 2 cores
+     - 50.9 minutes on 8 cores with a warm compiler cache, 297 minutes of user CPU time, so two
+       cores would need well over 100 minutes (not measured)
      - ``.ci/run``
 
 The miss registers no longer limit the bandwidth. In the bandwidth test each locator has 7.8 of
@@ -110,14 +111,6 @@ Failing tests
    * - ``model_maint_wait``
      - Memory does not hold the cleaned victim line's last value at DONE (see Maintenance
        completion above).
-   * - ``migration_delayed_probe``, ``migration_delayed_probe_three``
-     - The eight-core stimulus does not hold core 0's hub probe behind a full transaction table,
-       so the race window is not reached. The small build's stimulus reaches it. The check now
-       times core 0's first hub answer and has not been run in these builds since.
-   * - ``migration_ecc``
-     - Failed in the default build because a random WriteBack from E overwrote the injected
-       flip before any read. The test now makes its lines resident with an Evict and passes in
-       the small build, and it has not been run in the default build since.
    * - ``regress_random_small``
      - Seed 11 passes every check but misses the cover points
        ``transient.read_from_writeback_buffer`` and ``full.axi_writes``.

@@ -118,14 +118,15 @@ Results are listed with the target that measured them.
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,806 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
 | full flush of the empty cache (default build) | 36,888 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 2,048 resident lines, a quarter of them dirty (default build) | 37,400 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| `.ci/run` on 8 cores, compiler cache warm from an earlier run | 14.2 minutes | under 30 | `.ci/run` |
+| `.ci/run` on 8 cores, compiler cache warm from an earlier run | 50.9 minutes (297 minutes of user CPU time), missed | under 30 | `.ci/run` |
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
 Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
 includes the wait for earlier responses of the same core, which are returned in order, so it lies
 well above Equation 1, which counts only bank access and hops.
 
-The time of `.ci/run` on two cores and with a cold compiler cache is not measured.
+The time of `.ci/run` on two cores and with a cold compiler cache is not measured. Its CPU time
+means that two cores would need well over 100 minutes.
 
 ## Build and simulation speed
 
