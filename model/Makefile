@@ -18,7 +18,7 @@ COMPILE_LOCK = flock $(BUILD_DIR)/.compile.lock
 CHECK_LOCK = flock $(BUILD_DIR)/.check.lock
 
 COVER_TAGS := miss lines departure buffer parity migration nack move victim spill slots maint cancel \
-  unlock busy
+  unlock busy drain
 
 # message model runs: constant settings and the cover tags that the run must reach
 coherence_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=0
@@ -46,7 +46,7 @@ maint_COVER := maint departure
 cancel_SET := LINES=1 LINE1_IN_YARD=false PARITY_ERRORS=0 MAINTS=1 REQUESTS=2 LAST_CORE_READS=true
 cancel_COVER := migration cancel
 maint_victim_SET := PRELOAD=true LINE1_IN_YARD=false PARITY_ERRORS=0 MIGRATIONS=0 MAINTS=1 REQUESTS=2
-maint_victim_COVER := miss maint
+maint_victim_COVER := miss maint drain
 MESSAGE_RUNS := coherence lines evictions displaced parity migration swap victim slots maint cancel \
   maint_victim
 
@@ -72,11 +72,12 @@ maint_lock_SET := $(maint_SET) FIX_MAINT_LOCK=false
 maint_fence_SET := $(maint_SET) FIX_MAINT_FENCE=false
 maint_owner_SET := $(maint_SET) FIX_MAINT_OWNER=false
 maint_wait_SET := $(maint_victim_SET) FIX_MAINT_WAIT=false
+maint_drain_SET := $(maint_victim_SET) FIX_MAINT_DRAIN=false
 sharer_unique_SET := $(coherence_SET) FIX_SHARER_UNIQUE=false
 
 COUNTEREXAMPLES := fill_id victim_fence parity_fence inv_ordered wb_credit migration_fence \
   release park pulled_data parity_wait wb_reserve victim_nack maint_lock maint_fence \
-  maint_owner maint_wait sharer_unique
+  maint_owner maint_wait maint_drain sharer_unique
 
 # pipeline model runs
 PIPELINE_COVER_TAGS := bank locator

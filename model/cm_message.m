@@ -40,6 +40,7 @@ const
   FIX_MAINT_FENCE : true;
   FIX_MAINT_OWNER : true;
   FIX_MAINT_WAIT : true;
+  FIX_MAINT_DRAIN : true;
   FIX_SHARER_UNIQUE : true;
 
 type
@@ -65,7 +66,7 @@ type
   Lock : enum { LOCK_NONE, LOCK_VICTIM, LOCK_MIGRATION, LOCK_PARITY, LOCK_MAINT };
   Job : enum { JOB_NONE, JOB_SNOOP, JOB_PULL, JOB_EVICT, JOB_PARITY, JOB_MAINT };
   Maint : enum { MAINT_CLEAN, MAINT_INVALIDATE };
-  MaintPhase : enum { MAINT_IDLE, MAINT_SENT, MAINT_QUEUED, MAINT_BANK };
+  MaintPhase : enum { MAINT_IDLE, MAINT_SENT, MAINT_QUEUED, MAINT_BANK, MAINT_DRAIN };
   Stage : enum { STAGE_NEAR, STAGE_FAR };
   Answer : enum { ANSWER_NONE, ANSWER_DATA, ANSWER_EMPTY, ANSWER_NACK };
   Phase : enum { MIG_IDLE, MIG_START, MIG_LOCKING, MIG_CLOSING };
@@ -272,6 +273,10 @@ type
     phase : MaintPhase;
     line : Line;
     kind : Maint;
+    -- write-back buffer entries that must reach memory before DONE
+    drain : array [0..WB_DEPTH-1] of boolean;
+    -- the line was written after the locator finished the operation
+    stored : boolean;
   end;
 
   MemoryRead : record
@@ -357,6 +362,9 @@ end;
 procedure stale(l : Line);
 begin
   memory[l] := false;
+  if maint.phase = MAINT_DRAIN then
+    if maint.line = l then maint.stored := true; end;
+  end;
   for i : 0..WB_DEPTH-1 do
     if buffer[i].valid & buffer[i].line = l then buffer[i].data := false; end;
   end;
@@ -1262,6 +1270,29 @@ begin
   end;
 end;
 
+-- DONE is raised once memory holds every write-back the operation caused
+procedure maint_complete();
+begin
+  assert maint.stored | memory[maint.line] "maintenance done before memory holds the line";
+  undefine maint;
+  maint.phase := MAINT_IDLE;
+end;
+
+-- The locator has answered OP_MAINT_DONE. The maintenance unit marks every entry of the
+-- write-back buffer and waits until the marked entries have reached memory.
+procedure maint_finish();
+begin
+  maint.stored := false;
+  if FIX_MAINT_DRAIN then
+    maint.phase := MAINT_DRAIN;
+    for i : 0..WB_DEPTH-1 do
+      maint.drain[i] := buffer[i].valid;
+    end;
+  else
+    maint_complete();
+  end;
+end;
+
 -- the locator ends the maintenance state with the OP_CMD_DONE
 procedure maint_done(l : Line; b : Bank; w : Way; wrote : boolean; removed : boolean);
 begin
@@ -1272,8 +1303,7 @@ begin
     locator.table[b][w].valid := false;
   end;
   if !wrote then return_wb_credit(); end;
-  undefine maint;
-  maint.phase := MAINT_IDLE;
+  maint_finish();
 end;
 
 procedure bank_maint(b : Bank; m : Command);
@@ -1847,9 +1877,13 @@ begin
       end;
     end;
   end;
-  -- a line that no bank holds completes with no effect
-  undefine maint;
-  maint.phase := MAINT_IDLE;
+  -- a line that no bank holds completes with no effect at the locator
+  for i : 0..WB_DEPTH-1 do
+    if buffer[i].valid & buffer[i].line = l then
+      cover "drain: an operation finds its line only in the write-back buffer" true;
+    end;
+  end;
+  maint_finish();
 end;
 
 -- locator
@@ -2047,6 +2081,7 @@ ruleset i : 0..WB_DEPTH-1 do
     undefine buffer[i];
     buffer[i].valid := false;
     return_wb_credit();
+    if maint.phase = MAINT_DRAIN then maint.drain[i] := false; end;
   end;
 end;
 
@@ -2084,6 +2119,13 @@ rule "locator looks up a maintenance operation"
 ==>
 begin
   maint_process(maint.line);
+end;
+
+rule "maintenance unit raises DONE"
+  maint.phase = MAINT_DRAIN & (forall i : 0..WB_DEPTH-1 do !maint.drain[i] end)
+==>
+begin
+  maint_complete();
 end;
 
 -- migration engine
