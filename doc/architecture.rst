@@ -397,6 +397,10 @@ Some signals travel on registered point-to-point wires instead of the mesh.
    * - write-back credit return
      - memory interface to each locator
      - a 2-bit count of write-back credits returned per bankset and cycle
+   * - write-back drain
+     - maintenance unit to both memory interfaces and back
+     - a request level held until both answer done, once every write marked at the request has
+       its B response (see the Protocol chapter, section Maintenance operations)
    * - request event (``cm_event_t``)
      - every adapter to the maintenance unit
      - one per completed request with opcode, served location and latency

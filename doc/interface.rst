@@ -556,6 +556,9 @@ Where requests meet
      - their victim choices are made one at a time, in arrival order at the locator
    * - a maintenance operation racing traffic to its line
      - serialized at the locator in arrival order
+   * - a maintenance operation on a line whose write-back is in flight, its own or that of a
+       fill victim
+     - MAINT_STATUS.DONE and the done interrupt follow the B response of that write
    * - reads on one AXI port
      - the order of read data is free
    * - all miss-status registers of a locator busy

@@ -108,7 +108,11 @@ Properties
    * - maintenance
      - assertion: when a clean or an invalidation ends at the bank, memory or the write-back
        buffer holds the last written value, and an OP_MAINT_WAY that does not find its line
-       unlocked is answered only on a way in tag parity error
+       unlocked is answered only on a way in tag parity error. When the maintenance unit raises
+       DONE, memory itself holds the last value of the operation's line unless the line was
+       written after the locator finished the operation. The unit marks the write-back buffer
+       entries that are valid when the locator answers and raises DONE once each marked entry
+       has reached memory.
    * - expected messages
      - an assertion in every handler (for example two near hits, a Pull after the WriteBack data
        went to a snoop, an Allocate for a busy fill buffer, a write-back buffer overflow, a credit
@@ -508,6 +512,11 @@ replaced rule in the configuration named and fails unless the checker reports th
      - maint_wait
      - the Allocate locks the line's way as its victim, and the OP_MAINT_WAY behind it finds the
        line gone from the way and would end before the victim is written back (assertion)
+   * - DONE raised when the locator answers, without waiting for the write-back buffer to drain
+       (FIX_MAINT_DRAIN)
+     - maint_drain
+     - the clean ends while its write-back, or the victim write-back of its line, is still in
+       the buffer and memory lacks the value (assertion)
    * - no same-set directory bypass
      - dir_bypass
      - the decision stage reads a stale directory state (assertion)
@@ -555,14 +564,11 @@ of its counterexample as far as the ports allow and sweeps the timing of the rac
        cores, an Evict of core 0, an invalidation by address and a miss of core 1 in swept order,
        and in every third round a clean of a line that core 0 holds in M, after which memory
        must hold the stored value at the done interrupt
-   * - FIX_MAINT_WAIT
+   * - FIX_MAINT_WAIT, FIX_MAINT_DRAIN
      - ``model_maint_wait``
      - a miss that evicts the pseudo-LRU line of a full hub set, which is dirty in the L2, and a
        clean of that line started 0 to 11 cycles later; memory must hold the line's data at the
-       done interrupt. The test fails, because the testbench memory does not hold the value at
-       the done interrupt. The Registers chapter does not say whether the done interrupt waits
-       for the AXI write or only for the write-back buffer, which the message model counts as
-       memory (Known Issues chapter).
+       done interrupt
    * - FIX_DROP_BEHIND
      - ``model_drop_behind``
      - stores of core 1 to lines that core 0 holds in M, with the snoops of core 0 held, fill the

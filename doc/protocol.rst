@@ -914,6 +914,26 @@ parity answers OP_CMD_DONE at once and is left to its parity eviction. At OP_CMD
 ends the maintenance state, invalidates its entry after an invalidation, returns the write-back
 credit when ``dirty`` = 0, answers OP_MAINT_DONE and replays the line's queue.
 
+OP_WB_ACK only says that the write-back buffer holds the line, so OP_MAINT_DONE does not yet mean
+that memory holds it. The write-back may also be one that the operation did not send. An operation
+that reaches the locator while its line is the victim of a fill waits in the conflict queue until
+VictimDone, finds the line resident nowhere and completes with no effect, while the victim's
+write-back may still wait for its B response. The maintenance unit therefore completes an
+operation in two steps.
+
+#. Every locator that the operation named has answered OP_MAINT_DONE. Each write-back that the
+   operation caused, and each that ended a transient state the operation waited for, has had its
+   OP_WB_ACK, so its data is in a write-back buffer or its write has been issued on AXI.
+#. The maintenance unit raises the write-back drain request to both memory interfaces. Each marks
+   the writes it holds at that cycle, in the buffer or issued and waiting for B. A mark moves with
+   the data, to the write id when the write is issued and to the newer entry when a later
+   write-back of the same line replaces the data before issue. A memory interface answers done
+   when every marked write has its B response. The operation completes (MAINT_STATUS.DONE) in the
+   cycle in which both answer done, and the request then falls.
+
+Writes that enter a buffer after the request are not marked, so the drain ends within the time
+that the marked writes need to reach memory under the AXI backpressure, whatever the traffic.
+
 The locator knows the bank and set of an Allocate's victim choice, but not the bank in which a
 LockVictim is still choosing. An OP_MAINT_WAY therefore waits for every migration whose line A has
 the same set index, from its start until its commit or cancellation, which covers the LockVictim

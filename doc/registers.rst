@@ -295,6 +295,12 @@ migration starts while it runs and begins its walk once the migrations in flight
 or been cancelled.
 
 Completion sets MAINT_STATUS.DONE and IRQ_STATUS.MAINT_DONE in the same cycle and clears BUSY.
+DONE is set only after the AXI write response (B) of every write-back that the operation caused,
+including a write-back of the same line that was already under way, as the victim of a fill, when
+the operation reached the locator. At DONE memory holds the last value written to every line the
+operation cleaned or invalidated before it reached the line, unless the write response reported
+an error, which the AXI error log records. The write-backs of a full flush are all answered before
+its DONE in the same way.
 A reset ends an operation in progress. The lines it has not reached keep their state, and BUSY
 and DONE read as 0 after the reset.
 

@@ -471,6 +471,9 @@ module cm_l2_top
   end
 
   // memory interfaces
+  logic                 drain_request;
+  logic [MEM_PORTS-1:0] drain_done;
+
   for (genvar port = 0; port < MEM_PORTS; port++) begin : g_mem
     cm_flit_t      [NUM_CLASSES-1:0] tx_flit    [MAX_LOCAL];
     cm_miss_read_t                   read_source[MAX_LOCAL];
@@ -532,7 +535,9 @@ module cm_l2_top
         .wb_credit_o      (wb_credit[port]),
         .axi_error_valid_o(axi_error_valid[port]),
         .axi_error_write_o(axi_error_write[port]),
-        .axi_error_addr_o (axi_error_addr[port])
+        .axi_error_addr_o (axi_error_addr[port]),
+        .drain_request_i  (drain_request),
+        .drain_done_o     (drain_done[port])
     );
 
     for (genvar link = 0; link < MAX_LOCAL; link++) begin : g_local
@@ -576,6 +581,8 @@ module cm_l2_top
       .axi_error_write_i       (axi_error_write),
       .axi_error_addr_i        (axi_error_addr),
       .event_i                 (core_event),
+      .drain_request_o         (drain_request),
+      .drain_done_i            (&drain_done),
       .ep_tx_valid_o           (maint_tx_valid),
       .ep_tx_flit_o            (maint_tx_flit),
       .ep_tx_ready_i           (maint_tx_ready),

@@ -404,10 +404,14 @@ module cm_locator_lookup
         s1_result = RESULT_EVICT;
       end
     end else if (s1_op_q.kind == LOC_OP_MAINT) begin
-      if (s1_op_q.by_way ? (!s1_entry_valid || s1_entry_error) : !s1_hit_any) begin
+      // A fill victim is no longer in the table once its way holds the new tag, but it stays
+      // transient until VictimDone, so an operation by address waits for its write-back.
+      if (s1_op_q.by_way && (!s1_entry_valid || s1_entry_error)) begin
         s1_result = RESULT_DROP;
       end else if (s1_transient) begin
         s1_result = RESULT_WAIT;
+      end else if (!s1_op_q.by_way && !s1_hit_any) begin
+        s1_result = RESULT_DROP;
       end else begin
         s1_result = RESULT_EVICT;
       end

@@ -47,6 +47,10 @@ module cm_maint
     // completed requests of every core
     input cm_event_t event_i[NUM_CORES],
 
+    // write-back drain of every memory interface
+    output logic drain_request_o,
+    input  logic drain_done_i,
+
     // fabric endpoint
     output logic     [NUM_CLASSES-1:0] ep_tx_valid_o,
     output cm_flit_t                   ep_tx_flit_o [NUM_CLASSES],
@@ -433,25 +437,27 @@ module cm_maint
       .NUM_BANKSETS(NUM_BANKSETS),
       .BANK_KB     (BANK_KB)
   ) u_ops (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (maint_start),
-      .op_i       (cm_maint_e'(command_op)),
-      .target_i   (cm_maint_target_e'(command_target)),
-      .line_i     (maint_line_q),
-      .bankset_i  (maint_way_q[MAINT_WAY_BANKSET_LSB+:MAINT_WAY_BANKSET_W]),
-      .bank_i     (maint_way_q[MAINT_WAY_BANK_LSB+:MAINT_WAY_BANK_W]),
-      .set_i      (maint_way_q[MAINT_WAY_SET_LSB+:MAINT_WAY_SET_W]),
-      .way_i      (maint_way_q[MAINT_WAY_WAY_LSB+:MAINT_WAY_WAY_W]),
-      .busy_o     (maint_busy),
-      .done_o     (maint_done),
-      .tx_valid_o (ops_tx_valid),
-      .tx_flit_o  (ops_tx_flit),
-      .tx_ready_i (ep_tx_ready_i[CLASS_REQ]),
-      .rx_valid_i (ep_rx_valid_i && ep_rx_flit_i.hdr.cls == CLASS_RSP),
-      .rx_op_i    (ep_rx_flit_i.hdr.op),
-      .rx_src_i   (ep_rx_flit_i.hdr.src),
-      .rx_credit_i(ep_rx_flit_i.hdr.credit)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (maint_start),
+      .op_i           (cm_maint_e'(command_op)),
+      .target_i       (cm_maint_target_e'(command_target)),
+      .line_i         (maint_line_q),
+      .bankset_i      (maint_way_q[MAINT_WAY_BANKSET_LSB+:MAINT_WAY_BANKSET_W]),
+      .bank_i         (maint_way_q[MAINT_WAY_BANK_LSB+:MAINT_WAY_BANK_W]),
+      .set_i          (maint_way_q[MAINT_WAY_SET_LSB+:MAINT_WAY_SET_W]),
+      .way_i          (maint_way_q[MAINT_WAY_WAY_LSB+:MAINT_WAY_WAY_W]),
+      .busy_o         (maint_busy),
+      .done_o         (maint_done),
+      .drain_request_o(drain_request_o),
+      .drain_done_i   (drain_done_i),
+      .tx_valid_o     (ops_tx_valid),
+      .tx_flit_o      (ops_tx_flit),
+      .tx_ready_i     (ep_tx_ready_i[CLASS_REQ]),
+      .rx_valid_i     (ep_rx_valid_i && ep_rx_flit_i.hdr.cls == CLASS_RSP),
+      .rx_op_i        (ep_rx_flit_i.hdr.op),
+      .rx_src_i       (ep_rx_flit_i.hdr.src),
+      .rx_credit_i    (ep_rx_flit_i.hdr.credit)
   );
 
   // requests only, and every answer is taken at once

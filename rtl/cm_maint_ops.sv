@@ -22,6 +22,10 @@ module cm_maint_ops
     output logic                             busy_o,
     output logic                             done_o,
 
+    // write-back drain of the memory interfaces
+    output logic drain_request_o,
+    input  logic drain_done_i,
+
     // fabric endpoint
     output logic       tx_valid_o,
     output cm_flit_t   tx_flit_o,
@@ -40,6 +44,8 @@ module cm_maint_ops
 
   // one request per named bankset, one credit per locator
   logic                             busy_q;
+  logic                             drain_q;
+  logic                             answered;
   mask_t                            pending_q;
   mask_t                            waiting_q;
   mask_t                            credit_q;
@@ -127,6 +133,7 @@ module cm_maint_ops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
+      drain_q <= 1'b0;
       pending_q <= '0;
       waiting_q <= '0;
       credit_q <= '1;
@@ -162,6 +169,11 @@ module cm_maint_ops
       end else if (done_o) begin
         busy_q <= 1'b0;
       end
+      if (done_o) begin
+        drain_q <= 1'b0;
+      end else if (answered && !drain_done_i) begin
+        drain_q <= 1'b1;
+      end
     end
   end
 
@@ -173,11 +185,16 @@ module cm_maint_ops
 
   assign tx_valid_o = tx_valid_q;
   assign tx_flit_o = '{hdr: tx_hdr_q, data: '0};
-  assign done_o = busy_q && pending_q == '0 && waiting_q == '0 && !tx_valid_q;
+  // Every locator has answered, so each write-back of the operation holds an entry of a
+  // write-back buffer or has been issued. DONE waits until memory has answered each of them.
+  assign answered = busy_q && pending_q == '0 && waiting_q == '0 && !tx_valid_q;
+  assign drain_request_o = drain_q;
+  assign done_o = drain_q && drain_done_i;
   assign busy_o = busy_q;
 
   `CM_ASSERT_KNOWN(ops_control_known, {start_i, rx_valid_i, tx_valid_o})
   `CM_ASSERT_NEVER(ops_start_while_busy, start_i && busy_q)
+  `CM_ASSERT_NEVER(ops_drain_idle, drain_q && !answered)
   `CM_ASSERT_NEVER(ops_credit_overflow, (credit_return & credit_q) != '0)
   `CM_ASSERT_NEVER(ops_done_unexpected, (done_return & ~waiting_q) != '0)
   `CM_ASSERT_NEVER(ops_done_before_send, (done_return & pending_q) != '0)

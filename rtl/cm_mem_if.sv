@@ -73,7 +73,11 @@ module cm_mem_if
     // axi error events to maintenance
     output logic      axi_error_valid_o,
     output logic      axi_error_write_o,
-    output cm_laddr_t axi_error_addr_o
+    output cm_laddr_t axi_error_addr_o,
+
+    // write-back drain for maintenance completion
+    input  logic drain_request_i,
+    output logic drain_done_o
 );
 
   localparam cm_ep_t SELF = ep_mem(PORT[0]);
@@ -350,6 +354,8 @@ module cm_mem_if
       .write_error_taken_i (write_error_taken),
       .read_issue_i        (m_axi_arvalid_o && m_axi_arready_i),
       .read_issue_line_i   (m_axi_araddr_o[AXI_ADDR_W-1:LINE_OFFSET_W]),
+      .drain_request_i     (drain_request_i),
+      .drain_done_o        (drain_done_o),
       .m_axi_awvalid_o     (m_axi_awvalid_o),
       .m_axi_awready_i     (m_axi_awready_i),
       .m_axi_awid_o        (m_axi_awid_o),

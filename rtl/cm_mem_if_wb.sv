@@ -45,6 +45,11 @@ module cm_mem_if_wb
     input logic      read_issue_i,
     input cm_laddr_t read_issue_line_i,
 
+    // The maintenance unit holds drain_request_i until drain_done_o. The writes held or issued
+    // when the request is taken are marked, and drain_done_o rises once each has its B response.
+    input  logic drain_request_i,
+    output logic drain_done_o,
+
     // axi write address
     output logic                  m_axi_awvalid_o,
     input  logic                  m_axi_awready_i,
@@ -176,6 +181,14 @@ module cm_mem_if_wb
   cm_wb_entry_t                         b_id;
   logic                                 error_valid_q;
   cm_laddr_t                            error_addr_q;
+
+  // drain marks
+  logic                                 drain_taken_q;
+  logic                                 drain_start;
+  cm_wb_mask_t                          mark_entry_q;
+  cm_wb_mask_t                          mark_entry_d;
+  cm_wb_mask_t                          mark_pending_q;
+  cm_wb_mask_t                          mark_pending_d;
 
   // acknowledgments
   cm_wb_mask_t  [    EP_PORTS-1:0]      ack_request;
@@ -548,6 +561,44 @@ module cm_mem_if_wb
 
   assign wb_credit_o = credit_q;
 
+  // drain for maintenance completion
+  assign drain_start = drain_request_i && !drain_taken_q;
+
+  // A mark follows its data: from the entry to the write id at issue, and to the newer entry
+  // when a write of the same line supersedes it before issue.
+  always_comb begin
+    mark_entry_d   = mark_entry_q;
+    mark_pending_d = mark_pending_q;
+    if (drain_start) begin
+      mark_entry_d   = valid_q & ~cancelled_q & ~issued_q;
+      mark_pending_d = pending_q;
+    end
+
+    if (aw_load && mark_entry_d[aw_grant_id]) begin
+      mark_entry_d[aw_grant_id]   = 1'b0;
+      mark_pending_d[aw_grant_id] = 1'b1;
+    end
+    if ((supersede & mark_entry_d) != '0) begin
+      mark_entry_d = mark_entry_d & ~supersede;
+      mark_entry_d[alloc_id] = 1'b1;
+    end
+    mark_pending_d = mark_pending_d & ~write_done_o;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_taken_q  <= 1'b0;
+      mark_entry_q   <= '0;
+      mark_pending_q <= '0;
+    end else begin
+      drain_taken_q  <= drain_request_i;
+      mark_entry_q   <= mark_entry_d;
+      mark_pending_q <= mark_pending_d;
+    end
+  end
+
+  assign drain_done_o = drain_taken_q && mark_entry_q == '0 && mark_pending_q == '0;
+
   // checks
   cm_laddr_t   issue_line;
   cm_wb_mask_t issue_conflict;
@@ -590,6 +641,11 @@ module cm_mem_if_wb
   `CM_ASSERT_NEVER(
       wb_free_entry_clear,
       ((full_q | cancelled_q | issued_q | sent_q | ack_q | forward_q) & ~valid_q) != '0)
+  `CM_ASSERT_NEVER(wb_mark_entry_free, (mark_entry_q & ~(valid_q & ~cancelled_q & ~issued_q)) != '0)
+  `CM_ASSERT_NEVER(wb_mark_pending_idle, (mark_pending_q & ~pending_q) != '0)
+  `CM_ASSERT_NEVER(wb_mark_while_idle, !drain_taken_q && (mark_entry_q | mark_pending_q) != '0)
+  `CM_COVER(wb_drain_waits, drain_start && (valid_q | pending_q) != '0)
+  `CM_COVER(wb_mark_superseded, (supersede & mark_entry_q) != '0)
   `CM_COVER(wb_replaced, supersede != '0)
   `CM_COVER(wb_write_waits, beat_first && new_wait != '0)
 

@@ -54,6 +54,8 @@ module tb_maint;
   logic                          ep_rx_valid;
   cm_flit_t                      ep_rx_flit;
   logic        [NUM_CLASSES-1:0] ep_rx_ready;
+  logic                          drain_request;
+  logic                          drain_done;
 
   cm_maint #(
       .NUM_CORES   (NUM_CORES),
@@ -93,7 +95,9 @@ module tb_maint;
       .ep_tx_ready_i           (ep_tx_ready),
       .ep_rx_valid_i           (ep_rx_valid),
       .ep_rx_flit_i            (ep_rx_flit),
-      .ep_rx_ready_o           (ep_rx_ready)
+      .ep_rx_ready_o           (ep_rx_ready),
+      .drain_request_o         (drain_request),
+      .drain_done_i            (drain_done)
   );
 
   initial begin
@@ -531,6 +535,27 @@ module tb_maint;
   int unsigned dones_owed;
   int unsigned done_latency;
 
+  // memory interfaces: the drain ends a random time after the request, and DONE must wait for it
+  int unsigned drain_wait;
+  bit          drain_ended;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_done <= 1'b0;
+      drain_wait  = 0;
+      drain_ended = 1'b0;
+    end else if (!drain_request) begin
+      drain_done <= 1'b0;
+      drain_wait = $urandom_range(0, 40);
+    end else begin
+      if (!drain_done && !drain_ended && dones_owed != 0)
+        fail("write-back drain requested before every locator answered");
+      if (drain_wait == 0) drain_done <= 1'b1;
+      else drain_wait--;
+      drain_ended = drain_done;
+    end
+  end
+
   function automatic cm_hdr_t locator_answer(input int bankset, input cm_op_e op);
     cm_hdr_t hdr;
     hdr = '0;
@@ -694,6 +719,8 @@ module tb_maint;
       end while (!status[MAINT_STATUS_DONE] && polls <= 1000);
       if (status !== 32'h1) fail($sformatf("maintenance status %08h at completion", status));
       if (dones_owed != 0) fail("done before every locator answered");
+      if (!drain_ended) fail("done before the write-back drain ended");
+      drain_ended = 1'b0;
       check_requests(target, op, line, way_fields);
       model_irq_status[IRQ_MAINT_DONE] = 1'b1;
       settle();

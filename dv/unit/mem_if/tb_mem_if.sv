@@ -59,6 +59,8 @@ module tb_mem_if
   logic                                  axi_error_valid;
   logic                                  axi_error_write;
   cm_laddr_t                             axi_error_addr;
+  logic                                  drain_request;
+  logic                                  drain_done;
 
   tb_mem_if_axi_bus bus (.clk_i(clk));
 
@@ -114,7 +116,9 @@ module tb_mem_if
       .wb_credit_o      (wb_credit),
       .axi_error_valid_o(axi_error_valid),
       .axi_error_write_o(axi_error_write),
-      .axi_error_addr_o (axi_error_addr)
+      .axi_error_addr_o (axi_error_addr),
+      .drain_request_i  (drain_request),
+      .drain_done_o     (drain_done)
   );
 
   tb_axi_memory    memory;
@@ -809,6 +813,103 @@ module tb_mem_if
     $display("wait for response: read held until B, then issued");
   endtask
 
+  // cycle of the last write response of each line, seen on the bus
+  cm_laddr_t       id_line     [int unsigned];
+  longint unsigned b_line_cycle[cm_laddr_t];
+
+  always @(posedge clk) begin
+    if (bus.awvalid && bus.awready) id_line[bus.awid] = bus.awaddr[AXI_ADDR_W-1:LINE_OFFSET_W];
+    if (bus.bvalid && bus.bready) b_line_cycle[id_line[bus.bid]] = cycle;
+  end
+
+  task automatic expect_drain_done(input bit value, input int unsigned cycles, input string text);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (drain_done !== value) $fatal(1, "drain: %s", text);
+    end
+  endtask
+
+  // Three write-backs are acknowledged before the drain request while the write responses are
+  // held: one whose data has gone out, and two behind a held write address channel. Each of the
+  // two is then written back again, which replaces the data of one that is still in the buffer,
+  // so its mark must move to the newer entry. The drain must end only after a write response of
+  // each of the three lines.
+  task automatic test_drain();
+    cm_laddr_t       waiting;
+    cm_laddr_t       blocker;
+    cm_laddr_t       buffered;
+    cm_laddr_t       later;
+    cm_laddr_t       marked       [3];
+    int unsigned     writes_before[3];
+    int unsigned     replaced;
+    longint unsigned requested;
+    int unsigned     waited;
+    waiting  = free_line(0);
+    blocker  = free_line(1);
+    buffered = free_line(0);
+    while (buffered == waiting) buffered = free_line(0);
+    later = free_line(1);
+    while (later == blocker) later = free_line(1);
+    marked = '{waiting, blocker, buffered};
+
+    drain_request = 1'b1;
+    wait_cycles(2);
+    if (drain_done !== 1'b1) $fatal(1, "drain: an empty buffer does not end the drain at once");
+    drain_request = 1'b0;
+    expect_drain_done(1'b0, 4, "done after the request fell");
+
+    memory.hold_b = 1'b1;
+    directed_writeback(waiting, 1'b0, 2'b00);
+    wait_for("acknowledgment", waiting, LINE_MEMORY);
+    while (committed[waiting] < int'(versions[waiting].size()) - 1) @(negedge clk);
+    memory.hold_aw = 1'b1;
+    directed_writeback(blocker, 1'b0, 2'b00);
+    wait_for("acknowledgment", blocker, LINE_MEMORY);
+    directed_writeback(buffered, 1'b1, 2'b00);
+    wait_for("acknowledgment", buffered, LINE_CACHED);
+    wait_cycles(4);
+    foreach (marked[index]) begin
+      writes_before[index] = memory.aw_count.exists(marked[index]) ?
+          memory.aw_count[marked[index]] : 0;
+    end
+
+    drain_request = 1'b1;
+    requested = cycle;
+    expect_drain_done(1'b0, 40, "done with a write still waiting for B");
+    directed_writeback(blocker, 1'b0, 2'b01);
+    wait_for("acknowledgment", blocker, LINE_MEMORY);
+    directed_writeback(buffered, 1'b0, 2'b00);
+    wait_for("acknowledgment", buffered, LINE_MEMORY);
+    directed_writeback(later, 1'b0, 2'b00);
+    expect_drain_done(1'b0, 20, "done with writes held before issue");
+    memory.hold_aw = 1'b0;
+    expect_drain_done(1'b0, 40, "done with the responses held");
+    memory.hold_b = 1'b0;
+    waited = 0;
+    while (drain_done !== 1'b1) begin
+      @(negedge clk);
+      waited++;
+      if (waited > DRAIN_CYCLES) $fatal(1, "drain: never done after the responses were released");
+    end
+    foreach (marked[index]) begin
+      if (!b_line_cycle.exists(marked[index]) || b_line_cycle[marked[index]] < requested) begin
+        $fatal(1, "drain: done before a write response of line %h", marked[index]);
+      end
+    end
+    drain_request = 1'b0;
+    expect_drain_done(1'b0, 2, "done after the request fell");
+    drain("drain");
+
+    // a replaced write-back is written once
+    replaced = 0;
+    for (int index = 1; index < 3; index++) begin
+      if (memory.aw_count[marked[index]] == writes_before[index] + 1) replaced++;
+    end
+    if (replaced == 0) $fatal(1, "drain: no marked write-back was replaced before issue");
+    $display("drain: done after a write response of each marked line, %0d marked write replaced",
+             replaced);
+  endtask
+
   // a second write-back of data still buffered replaces it and returns a credit at once
   task automatic test_replace();
     cm_laddr_t   blocker;
@@ -1111,6 +1212,7 @@ module tb_mem_if
     cycle = 0;
     rst_n = 1'b0;
     init_done = 1'b0;
+    drain_request = 1'b0;
     rx_valid_percent = 100;
     tx_ready_percent = 100;
     drop_after_fill = 1'b0;
@@ -1160,6 +1262,7 @@ module tb_mem_if
     test_forward();
     test_wait_response();
     test_replace();
+    test_drain();
     test_write_after_write();
     test_poison();
     test_errors();
