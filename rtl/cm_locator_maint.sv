@@ -179,6 +179,19 @@ module cm_locator_maint
 
   assign finished = active_q && !generating_q && outstanding_q == '0;
 
+  // lookups of a single-line operation
+  logic single_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      single_taken_q <= 1'b0;
+    end else if (request_i) begin
+      single_taken_q <= 1'b0;
+    end else if (op_take_i && !walk_q) begin
+      single_taken_q <= 1'b1;
+    end
+  end
+
   // slots
   cm_locator_slots #(
       .SLOTS       (MAINT_SLOTS),
@@ -252,6 +265,7 @@ module cm_locator_maint
   `CM_ASSERT_NEVER(maint_request_while_active, request_i && active_q)
   `CM_ASSERT_NEVER(maint_message_overrun, request_i && (credit_owed_q || done_owed_q))
   `CM_ASSERT_NEVER(maint_take_idle, op_take_i && !generating_q)
+  `CM_ASSERT_NEVER(maint_single_lookup_once, op_take_i && !walk_q && single_taken_q)
   `CM_ASSERT_NEVER(maint_walk_bank_outside,
                    generating_q && walk_q && walk_bank_q >= cm_bank_t'(BANKS))
   `CM_ASSERT_NEVER(maint_count_underflow,

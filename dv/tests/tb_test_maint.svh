@@ -1,7 +1,12 @@
 // maintenance operations started through the registers, with the done interrupt enabled
 virtual class tb_test_maint_base extends tb_test;
+  // An operation on one line is served like one more request to that line, so it gets ten times
+  // the bounded wait of the requirements (600 cycles with eight cores on one line).
+  localparam int unsigned LINE_OPERATION_LIMIT = 6000;
+
   longint unsigned started_cycle;
   longint unsigned last_duration;
+  int unsigned     started_target;
 
   function new(tb_env env);
     super.new(env);
@@ -24,13 +29,16 @@ virtual class tb_test_maint_base extends tb_test;
 
   task start_operation(int unsigned op, int unsigned target);
     reg_write(REG_MAINT_CMD, command(op, target));
-    started_cycle = tb_cycle;
+    started_cycle  = tb_cycle;
+    started_target = target;
   endtask
 
   // irq_o is the completion signal, then the status bits are checked and cleared
   task wait_operation(int unsigned limit = 400000);
     bit [APB_DATA_W-1:0] status;
     int unsigned waited = 0;
+    if (started_target != MAINT_TARGET_FLUSH && limit > LINE_OPERATION_LIMIT)
+      limit = LINE_OPERATION_LIMIT;
     while (!env.ctrl.irq) begin
       env.wait_cycles(1);
       waited++;
@@ -73,11 +81,6 @@ virtual class tb_test_maint_base extends tb_test;
   task enable_done_interrupt();
     reg_write(REG_IRQ_ENABLE, IRQ_ENABLE_RESET | (32'h1 << IRQ_MAINT_DONE));
   endtask
-
-  function void expect_memory_current(tb_addr_t addr, string text);
-    expect_true(tb_line_match(env.ref_model.current(addr), env.memory.read(addr)), $sformatf(
-                "%s: line %h in memory is not the last value written", text, addr));
-  endfunction
 
   function void expect_no_l1_copy(tb_addr_t addr, string text);
     foreach (env.agents[core]) begin
