@@ -329,8 +329,7 @@ Maintenance operations
      - major
      - The locator sends OP_MAINT_WAY only while no victim choice is pending in its bank and set,
        and no miss issues while a maintenance command waits at the command port.
-     - protocol model run ``maint_wait``, top-level test ``model_maint_wait``, which fails
-       (Known Issues chapter)
+     - protocol model runs ``maint_wait`` and ``maint_drain``, top-level test ``model_maint_wait``
    * - MA4
      - Every OP_MAINT_WAY holds a write-back credit. A command that writes nothing back never
        returns it, so a flush of a clean cache stops after eight commands per bankset.
@@ -362,7 +361,7 @@ Maintenance operations
      - The locator holds an OP_MAINT_WAY in the line's conflict queue while any migration whose
        line has the same set index is between its start and its commit or cancellation.
      - protocol model run ``maint_wait`` (victim choice of an Allocate), cover point
-       ``lookup_maint_behind_migration``, no directed top-level test
+       ``lookup_maint_behind_migration``, top-level test ``maint_migration``
    * - MA8
      - MIGRATION.ENABLE is cleared while the engine still holds queued candidates. They are
        started after the write, so migrations go on with the enable clear.

@@ -337,6 +337,17 @@ Directed tests
        migration must have committed or been cancelled. Setting the enable again must start
        migrations again. The reference model checks every read.
      - Registers chapter, Migration control, MA8, ``migration_config``
+   * - maintenance beside a migration
+     - Core 1 reads a dirty line of core 0's yard, which then swaps into core 1's full yard set.
+       After 0 to 30 cycles a clean or a clean and invalidate names a way of core 1's yard that
+       the swap does not take, the way of the moving line, or every line (a flush). An operation
+       issued after the migration started completes only after the commit or cancellation. Only
+       an operation that names the moving line may cancel it, and a cancelled line is current in
+       memory. After a flush every touched line is current in memory. The test reports the rounds
+       in which the migration was in flight when the operation was issued, and fails when a kind
+       never reaches its window. 18 rounds in the small build, 9 with one flush in the default
+       build.
+     - MA7, Protocol chapter, Maintenance operations, ``maint_migration``
    * - maintenance errors and interrupt
      - A start with a reserved OP or TARGET, a bank, bankset or set outside the build, and a start
        while a flush runs answer ``pslverr`` and change nothing. The done interrupt is seen with
@@ -451,11 +462,12 @@ when it never does.
        sub-bank. Core 0 evicts the line, an invalidation by address starts 0 to 3 cycles later, and
        core 1 misses on the line. Every third round is a clean of a line that core 0 holds in M,
        after which memory must hold the stored value at the done interrupt.
-   * - maint_wait
+   * - maint_wait, maint_drain
      - ``model_maint_wait``
      - A miss evicts the pseudo-LRU line of a full hub set, which is dirty in the L2, and a clean by
        address of that line starts 0 to 11 cycles later. Memory must hold the line's value at the
-       done interrupt.
+       done interrupt. The small build runs it in ``make test`` and the default build as
+       ``model_maint_wait_default``.
    * - drop_behind
      - ``model_drop_behind``
      - Core 1 stores to six to nine lines of one hub sub-bank that core 0 holds in M, with the

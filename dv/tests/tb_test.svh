@@ -200,6 +200,11 @@ virtual class tb_test;
     return SERVED_FAR;
   endfunction
 
+  function void expect_memory_current(tb_addr_t addr, string text);
+    expect_true(tb_line_match(env.ref_model.current(addr), env.memory.read(addr)), $sformatf(
+                "%s: line %h in memory is not the last value written", text, addr));
+  endfunction
+
   // a resident line that no L1 holds
   task make_resident(tb_addr_t addr, int unsigned core);
     tb_op op;

@@ -19,6 +19,7 @@ package tb_tests_pkg;
   `include "tb_test_hang.svh"
   `include "tb_test_migration.svh"
   `include "tb_test_migration_top.svh"
+  `include "tb_test_maint_migration.svh"
   `include "tb_test_payoff.svh"
   `include "tb_test_models2.svh"
 
@@ -259,6 +260,10 @@ package tb_tests_pkg;
       end
       "migration_writeback": begin
         tb_test_migration_writeback selected = new(env);
+        test = selected;
+      end
+      "maint_migration": begin
+        tb_test_maint_migration selected = new(env);
         test = selected;
       end
       "migration_cancel_cases": begin
