@@ -478,6 +478,10 @@ The near-probe queue of a yard bank holds 4 entries and that of a hub sub-bank 2
 entries, the sum of the credits that can point at it. The locator input queue holds
 LOC_REQ_CREDITS entries per core plus one for maintenance.
 
+The write-back buffer pairs the second beat of a write-back with its first by source and line
+address. The sub-banks of a hub bank share the bank's endpoint, and their write-backs can
+interleave in the mesh.
+
 A write-back credit comes back in one of three ways. The locator returns it to its own pool when
 the answer to its command shows that no write-back was sent, which is a victim report with
 ``valid_line`` = 0, a VictimDone with ``dirty`` = 0, or a command completion with ``dirty`` = 0.

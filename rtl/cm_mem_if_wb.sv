@@ -213,7 +213,10 @@ module cm_mem_if_wb
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       same_line[entry] = entry_q[entry].addr == beat_i.addr;
       same_pending[entry] = pending_q[entry] && pending_addr_q[entry] == beat_i.addr;
-      second_match[entry] = valid_q[entry] && !full_q[entry] && entry_q[entry].src == beat_i.src;
+      // The sub-banks of a hub bank share its endpoint, and their write-backs can interleave
+      // in the mesh, so a second beat is matched by its line as well as by its source.
+      second_match[entry] = valid_q[entry] && !full_q[entry] && entry_q[entry].src == beat_i.src &&
+          same_line[entry];
 
       // data not yet handed to the address channel is replaced
       supersede[entry] = beat_first && valid_q[entry] && full_q[entry] && !cancelled_q[entry] &&
