@@ -199,20 +199,20 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - one line, starts in the yard outside its static bank
      - one maintenance operation, three requests, no migration
      - maint, departure
-     - 92,230
-     - 13 s
+     - 132,657
+     - 37 s
    * - cancel
      - one line
      - one migration, one maintenance operation, two requests, core 2 reads only
      - migration, cancel
-     - 229,350
-     - 55 s
+     - 285,222
+     - 44 s
    * - maint_victim
      - two lines static in the hub, line 0 resident at start
      - one maintenance operation, two requests, no migration
-     - miss, maint
-     - 245,470
-     - 40 s
+     - miss, maint, drain
+     - 334,015
+     - 131 s
 
 Every row was measured with the present rules by ``make -C model model``, which compiles with
 ``-O2 -mcx16``. The machine was shared with other builds at a load average of 15 to
@@ -224,6 +224,11 @@ repeated, so no single time for the whole target was measured. Together the invo
 about 90 minutes. The maint run allows one maintenance operation. The migration run was cut from
 four to three requests, because with four it had not finished its liveness check after 900 s in
 an earlier run compiled with ``-O0``.
+
+The maint, cancel and maint_victim rows were measured again after the maintenance unit was made to
+wait for the write-back buffer before DONE, each through its own Makefile target at a load average
+of about 24. The other runs allow no maintenance operation, so that rule never fires in them, and
+they were not run again.
 
 Every migration step is reached at three cores and two banks (the yard of core 0 and the hub) in
 the run and by the cover listed below. A cover that a run keeps fails the run if it is never hit.
