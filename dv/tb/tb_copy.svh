@@ -1,6 +1,8 @@
 // Copies of every line in the tag arrays of the banks and in the locator tables, mirrored from the
 // write ports of their RAM wrappers by tb_copy_probe. The wrapper ports and the stored entry
-// (the tag in the low bits, then a valid bit) are the only facts used about the arrays.
+// (the tag in the low bits, then a valid bit) are the only facts used about the arrays. The
+// migration slots are followed from the locator's engine ports, and the sharer vectors from the
+// directory write port of each tag path.
 class tb_copy;
   typedef struct {
     int unsigned bankset;
@@ -9,24 +11,57 @@ class tb_copy;
     int unsigned set;
   } place_t;
 
+  // a migration from its start to its end, with the two ways it may hold a line in
+  typedef struct {
+    bit taken;
+    bit committed;
+    bit cancelled;
+    longint unsigned moving_line;
+    longint unsigned victim_line;
+    bit victim_valid;
+    longint unsigned source_place;
+    longint unsigned destination_place;
+    int unsigned destination_bank;
+    longint unsigned moving_tag;
+    longint unsigned victim_tag;
+    longint unsigned start_cycle;
+    longint unsigned finish_cycle;
+  } slot_t;
+
+  typedef longint unsigned key_queue_t[$];
+
+  // A bank answers an Install, Release or Unlock after its tag write, so the stale copy of a
+  // swap is gone when the slot ends. The margin covers the tag write of the data stage.
+  localparam int unsigned END_CYCLES = 2;
+
   static int unsigned tag_bits = MAX_TAG_W;
   static bit enabled;
   static tb_geometry geometry;
   static tb_ref_model ref_model;
 
-  // tag writes left, by bankset and bank, whose lines a parity fault may have hit
-  static int unsigned parity_watch[longint unsigned];
-
   // raw entries by place, and the places that hold each line valid
   static bit [63:0] bank_entry[longint unsigned];
   static bit [63:0] locator_entry[longint unsigned];
-  static int unsigned bank_copies[longint unsigned];
+  static bit bank_places[longint unsigned][longint unsigned];
   static int unsigned locator_copies[longint unsigned];
   static longint unsigned locator_writes;
   static longint unsigned bank_writes;
   static int unsigned most_bank_copies;
 
-  // lines whose count changed in this cycle, checked once every write of the cycle is in
+  // sharer vectors by place, from the directory rows
+  static bit [MAX_CORES-1:0] sharers_at[longint unsigned];
+
+  // migration slots by bankset and slot, and ended slots kept for END_CYCLES
+  static slot_t slots[int unsigned];
+  static slot_t ended[$];
+  static longint unsigned slots_ended;
+  static longint unsigned slots_committed;
+  static longint unsigned swaps_checked;
+  static longint unsigned sharer_checks;
+  static longint unsigned flips_seen;
+
+  // lines whose copies, sharers or holders changed in this cycle, checked once every write of
+  // the cycle is in
   static bit touched_locator[longint unsigned];
   static bit touched_bank[longint unsigned];
 
@@ -53,6 +88,12 @@ class tb_copy;
     return place;
   endfunction
 
+  static function string place_name(longint unsigned key);
+    place_t place;
+    place = place_of(key);
+    return $sformatf("bank %0d way %0d", place.bank, place.way);
+  endfunction
+
   static function longint unsigned line_key(int unsigned bankset, int unsigned set,
                                             bit [63:0] tag);
     return (longint'(bankset) << 60) | (longint'(set) << 40) | longint'(tag[39:0]);
@@ -71,23 +112,10 @@ class tb_copy;
     return entry & ((64'h1 << tag_bits) - 1);
   endfunction
 
-  static function void count(ref int unsigned copies[longint unsigned], ref bit touched[longint unsigned],
-                             input int unsigned bankset, input int unsigned set,
-                             input bit [63:0] entry, input int delta);
-    longint unsigned line;
-    if (!entry_valid(entry)) return;
-    line = line_key(bankset, set, entry_tag(entry));
-    if (!copies.exists(line)) copies[line] = 0;
-    copies[line] = int'(copies[line]) + delta;
-    if (copies[line] == 0) copies.delete(line);
-    touched[line] = 1;
-  endfunction
-
-  // An armed tag fault flips the next tag write of its bank, whichever line moved there, and the
-  // arm reaches the bank some cycles after the register write. The lines of the next few valid
-  // tag writes of that bank may therefore be evicted poisoned.
-  static function void watch_parity(int unsigned bankset, int unsigned bank, int unsigned writes);
-    parity_watch[place_key(bankset, bank, 0, 0)] = writes;
+  static function longint unsigned entry_line(longint unsigned place, bit [63:0] entry);
+    place_t where;
+    where = place_of(place);
+    return line_key(where.bankset, where.set, entry_tag(entry));
   endfunction
 
   static function tb_addr_t line_addr(int unsigned bankset, int unsigned set, bit [63:0] tag);
@@ -102,35 +130,330 @@ class tb_copy;
         tb_addr_t'(bankset);
   endfunction
 
+  static function tb_addr_t addr_of(longint unsigned line);
+    return line_addr(int'(line >> 60), int'(line >> 40) & 'hfffff, 64'(line & 40'hff_ffff_ffff));
+  endfunction
+
   static function void bank_write(int unsigned bankset, int unsigned bank, int unsigned way,
                                   int unsigned set, bit [63:0] entry);
     longint unsigned key;
-    longint unsigned watch;
+    longint unsigned line;
     if (!enabled) return;
-    watch = place_key(bankset, bank, 0, 0);
-    if (parity_watch.exists(watch) && entry_valid(entry) && ref_model != null) begin
-      ref_model.allow_poison(line_addr(bankset, set, entry_tag(entry)));
-      parity_watch[watch]--;
-      if (parity_watch[watch] == 0) parity_watch.delete(watch);
-    end
     key = place_key(bankset, bank, way, set);
-    if (bank_entry.exists(key)) count(bank_copies, touched_bank, bankset, set, bank_entry[key], -1);
+    if (bank_entry.exists(key) && entry_valid(bank_entry[key])) begin
+      line = entry_line(key, bank_entry[key]);
+      bank_places[line].delete(key);
+      if (bank_places[line].size() == 0) bank_places.delete(line);
+      touched_bank[line] = 1;
+    end
     bank_entry[key] = entry;
-    count(bank_copies, touched_bank, bankset, set, entry, 1);
+    if (entry_valid(entry)) begin
+      line = entry_line(key, entry);
+      bank_places[line][key] = 1;
+      touched_bank[line] = 1;
+    end
     bank_writes++;
   endfunction
 
   static function void locator_write(int unsigned bankset, int unsigned bank, int unsigned way,
                                      int unsigned set, bit [63:0] entry);
     longint unsigned key;
+    longint unsigned line;
     if (!enabled) return;
     key = place_key(bankset, bank, way, set);
-    if (locator_entry.exists(key)) begin
-      count(locator_copies, touched_locator, bankset, set, locator_entry[key], -1);
+    if (locator_entry.exists(key) && entry_valid(locator_entry[key])) begin
+      line = entry_line(key, locator_entry[key]);
+      locator_copies[line]--;
+      if (locator_copies[line] == 0) locator_copies.delete(line);
+      touched_locator[line] = 1;
     end
     locator_entry[key] = entry;
-    count(locator_copies, touched_locator, bankset, set, entry, 1);
+    if (entry_valid(entry)) begin
+      line = entry_line(key, entry);
+      if (!locator_copies.exists(line)) locator_copies[line] = 0;
+      locator_copies[line]++;
+      touched_locator[line] = 1;
+    end
     locator_writes++;
+  endfunction
+
+  // a directory row write names the sharers of every way of its set
+  static function void sharers_write(int unsigned bankset, int unsigned bank, int unsigned way,
+                                     int unsigned set, bit [MAX_CORES-1:0] sharers);
+    longint unsigned key;
+    if (!enabled) return;
+    key = place_key(bankset, bank, way, set);
+    if (sharers_at.exists(key) && sharers_at[key] == sharers) return;
+    sharers_at[key] = sharers;
+    if (bank_entry.exists(key) && entry_valid(bank_entry[key])) begin
+      touched_bank[entry_line(key, bank_entry[key])] = 1;
+    end
+  endfunction
+
+  // The tag write that takes an armed parity fault names its line, and only that line may be
+  // evicted poisoned, because the locator evicts the line that its table holds in that way.
+  static function void tag_flip(int unsigned bankset, int unsigned bank, int unsigned set,
+                                bit valid, bit [63:0] tag);
+    if (!enabled) return;
+    flips_seen++;
+    if (valid && ref_model != null) ref_model.allow_poison(line_addr(bankset, set, tag));
+    tb_note($sformatf("tag parity fault taken by bankset %0d bank %0d set %0d, %s", bankset,
+                      bank, set, valid ? $sformatf("line %h", line_addr(bankset, set, tag)) :
+                                     "an invalid way"));
+  endfunction
+
+  // migration slots, seen on the locator's engine ports
+  static function int unsigned slot_key(int unsigned bankset, int unsigned slot);
+    return bankset * MIGRATION_SLOTS + slot;
+  endfunction
+
+  static function void migration_start(int unsigned bankset, int unsigned slot, tb_addr_t line,
+                                       int unsigned source, int unsigned way,
+                                       int unsigned destination);
+    slot_t entry;
+    if (!enabled) return;
+    if (slots.exists(slot_key(bankset, slot))) begin
+      tb_fail($sformatf("migration slot %0d of bankset %0d starts again before its end", slot,
+                        bankset));
+    end
+    entry.moving_line = addr_key(line);
+    entry.source_place = place_key(bankset, source, way, geometry.set_index(line));
+    entry.destination_bank = destination;
+    entry.start_cycle = tb_cycle;
+    slots[slot_key(bankset, slot)] = entry;
+  endfunction
+
+  static function void migration_answer(int unsigned bankset, int unsigned slot, bit taken);
+    if (!enabled) return;
+    if (!slots.exists(slot_key(bankset, slot))) begin
+      tb_fail($sformatf("migration slot %0d of bankset %0d answered with no start", slot,
+                        bankset));
+      return;
+    end
+    if (!taken) begin
+      slots.delete(slot_key(bankset, slot));
+      return;
+    end
+    slots[slot_key(bankset, slot)].taken = 1;
+    touched_bank[slots[slot_key(bankset, slot)].moving_line] = 1;
+  endfunction
+
+  // The commit names the two ways, and X's way with its set finds the slot, because a way is
+  // locked by one migration at a time.
+  static function void migration_commit(int unsigned bankset, int unsigned set,
+                                        int unsigned moving_bank, int unsigned moving_way,
+                                        bit [63:0] moving_tag, int unsigned victim_bank,
+                                        int unsigned victim_way, bit victim_valid,
+                                        bit [63:0] victim_tag);
+    longint unsigned source;
+    int found = -1;
+    if (!enabled) return;
+    source = place_key(bankset, victim_bank, victim_way, set);
+    foreach (slots[key]) begin
+      if (slots[key].taken && !slots[key].committed && slots[key].source_place == source) begin
+        found = int'(key);
+      end
+    end
+    if (found < 0) begin
+      tb_fail($sformatf(
+              "migration commit in bankset %0d set %0d from bank %0d way %0d matches no taken start",
+              bankset, set, victim_bank, victim_way));
+      return;
+    end
+    if (slots[found].cancelled) begin
+      tb_fail($sformatf("migration slot %0d of bankset %0d commits after its cancellation",
+                        found % MIGRATION_SLOTS, bankset));
+    end
+    if (moving_bank != slots[found].destination_bank ||
+        line_key(bankset, set, moving_tag) != slots[found].moving_line) begin
+      tb_fail($sformatf(
+              "migration commit in bankset %0d set %0d moves tag %h to bank %0d, the start named line %h to bank %0d",
+              bankset, set, moving_tag, moving_bank, addr_of(slots[found].moving_line),
+              slots[found].destination_bank));
+    end
+    slots[found].committed = 1;
+    slots[found].destination_place = place_key(bankset, moving_bank, moving_way, set);
+    slots[found].moving_tag = moving_tag;
+    slots[found].victim_valid = victim_valid;
+    slots[found].victim_tag = victim_tag;
+    slots[found].victim_line = line_key(bankset, set, victim_tag);
+    touched_bank[slots[found].moving_line] = 1;
+    if (victim_valid) touched_bank[slots[found].victim_line] = 1;
+  endfunction
+
+  static function void migration_cancel(int unsigned bankset, int unsigned slot);
+    if (!enabled) return;
+    if (!slots.exists(slot_key(bankset, slot)) || !slots[slot_key(bankset, slot)].taken) begin
+      tb_fail($sformatf("migration slot %0d of bankset %0d cancelled with no taken start", slot,
+                        bankset));
+      return;
+    end
+    slots[slot_key(bankset, slot)].cancelled = 1;
+  endfunction
+
+  static function void migration_done(int unsigned bankset, int unsigned slot, bit committed);
+    slot_t entry;
+    if (!enabled) return;
+    if (!slots.exists(slot_key(bankset, slot)) || !slots[slot_key(bankset, slot)].taken) begin
+      tb_fail($sformatf("migration slot %0d of bankset %0d ends with no taken start", slot,
+                        bankset));
+      return;
+    end
+    entry = slots[slot_key(bankset, slot)];
+    if (committed != entry.committed) begin
+      tb_fail($sformatf("migration slot %0d of bankset %0d ends with committed %b, seen %b", slot,
+                        bankset, committed, entry.committed));
+    end
+    entry.finish_cycle = tb_cycle;
+    ended.push_back(entry);
+    slots_ended++;
+    if (committed) slots_committed++;
+    slots.delete(slot_key(bankset, slot));
+  endfunction
+
+  // a reset ends every migration
+  static function void migration_reset();
+    slots.delete();
+    ended.delete();
+  endfunction
+
+  static function bit slot_holds(slot_t entry, longint unsigned line);
+    return entry.moving_line == line || (entry.committed && entry.victim_valid &&
+                                         entry.victim_line == line);
+  endfunction
+
+  static function bit slot_place(slot_t entry, longint unsigned place);
+    return place == entry.source_place || (entry.committed && place == entry.destination_place);
+  endfunction
+
+  // a line of a slot in flight or ended less than END_CYCLES ago
+  static function bit migrating(longint unsigned line);
+    foreach (slots[key]) if (slots[key].taken && slot_holds(slots[key], line)) return 1;
+    foreach (ended[index]) if (slot_holds(ended[index], line)) return 1;
+    return 0;
+  endfunction
+
+  // Two copies of a line are the stale and the installed copy of a committed swap, in its two
+  // ways, from the commit until END_CYCLES after the slot's end.
+  static function bit swap_pair(slot_t entry, longint unsigned line);
+    key_queue_t places;
+    if (!entry.committed || !slot_holds(entry, line)) return 0;
+    places = places_of(line);
+    foreach (places[index]) if (!slot_place(entry, places[index])) return 0;
+    return 1;
+  endfunction
+
+  static function key_queue_t places_of(longint unsigned line);
+    key_queue_t places;
+    bit held[longint unsigned];
+    if (!bank_places.exists(line)) return places;
+    held = bank_places[line];
+    foreach (held[place]) places.push_back(place);
+    return places;
+  endfunction
+
+  static function string places_text(longint unsigned line);
+    key_queue_t places;
+    string text = "";
+    places = places_of(line);
+    foreach (places[index]) text = {text, " ", place_name(places[index])};
+    return text;
+  endfunction
+
+  static function void check_line(longint unsigned line);
+    key_queue_t places;
+    int unsigned copies;
+    bit paired;
+    places = places_of(line);
+    copies = places.size();
+    if (copies > most_bank_copies) most_bank_copies = copies;
+    if (copies > 2) begin
+      tb_fail($sformatf("line %s is valid in %0d bank ways:%s", line_name(line), copies,
+                        places_text(line)));
+    end else if (copies == 2) begin
+      paired = 0;
+      foreach (slots[key]) if (slots[key].taken && swap_pair(slots[key], line)) paired = 1;
+      foreach (ended[index]) if (swap_pair(ended[index], line)) paired = 1;
+      if (!paired) begin
+        tb_fail($sformatf("line %s is valid in two bank ways outside a committed swap:%s",
+                          line_name(line), places_text(line)));
+      end
+      swaps_checked++;
+    end
+
+    // until its commit a migrating line stays in its source way
+    foreach (slots[key]) begin
+      if (slots[key].taken && !slots[key].committed && slot_holds(slots[key], line)) begin
+        foreach (places[index]) begin
+          if (!slot_place(slots[key], places[index])) begin
+            tb_fail($sformatf("line %s of migration slot %0d of bankset %0d is valid in %s",
+                              line_name(line), key % MIGRATION_SLOTS, key / MIGRATION_SLOTS,
+                              place_name(places[index])));
+          end
+        end
+      end
+    end
+    check_sharers(line, places);
+  endfunction
+
+  // Every L1 copy has an L2 copy whose sharer vector names its core. A line that migrates is
+  // left out, because its only copy may be in the engine's buffer or in an Install.
+  static function void check_sharers(longint unsigned line, key_queue_t places);
+    bit [MAX_CORES-1:0] holders;
+    bit [MAX_CORES-1:0] sharers;
+    if (ref_model == null) return;
+    holders = ref_model.holders(addr_of(line));
+    if (holders == 0 || migrating(line)) return;
+    sharer_checks++;
+    sharers = '0;
+    foreach (places[index]) begin
+      if (sharers_at.exists(places[index])) sharers |= sharers_at[places[index]];
+    end
+    if (places.size() == 0) begin
+      tb_fail($sformatf("line %h is held by L1s %b and has no L2 copy", addr_of(line), holders));
+    end else if ((holders & ~sharers) != 0) begin
+      tb_fail($sformatf("line %h is held by L1s %b, its L2 copy in%s has sharers %b",
+                        addr_of(line), holders, places_text(line), sharers));
+    end
+  endfunction
+
+  // At the end of a slot each of its ways holds what the locator table names there, unless the
+  // table has moved on to another line since.
+  static function void check_end(slot_t entry);
+    longint unsigned places[$];
+    places.push_back(entry.source_place);
+    if (entry.committed) places.push_back(entry.destination_place);
+    foreach (places[index]) begin
+      longint unsigned place;
+      bit [63:0] named;
+      bit [63:0] held;
+      bit expected_valid;
+      longint unsigned expected_line;
+      place = places[index];
+      if (!entry.committed) begin
+        expected_valid = 1;
+        expected_line = entry.moving_line;
+      end else if (place == entry.destination_place) begin
+        expected_valid = 1;
+        expected_line = entry.moving_line;
+      end else begin
+        expected_valid = entry.victim_valid;
+        expected_line = entry.victim_line;
+      end
+      named = locator_entry.exists(place) ? locator_entry[place] : '0;
+      held = bank_entry.exists(place) ? bank_entry[place] : '0;
+      if (entry_valid(named) != expected_valid) continue;
+      if (expected_valid && entry_line(place, named) != expected_line) continue;
+      if (entry_valid(held) != expected_valid ||
+          (expected_valid && entry_line(place, held) != expected_line)) begin
+        tb_fail($sformatf(
+                "migration %s of line %s ended at cycle %0d: %s holds %s, the locator table names %s",
+                entry.committed ? "commit" : "cancellation", line_name(entry.moving_line),
+                entry.finish_cycle, place_name(place),
+                entry_valid(held) ? line_name(entry_line(place, held)) : "no line",
+                expected_valid ? line_name(expected_line) : "no line"));
+      end
+    end
   endfunction
 
   static function string line_name(longint unsigned line);
@@ -139,25 +462,27 @@ class tb_copy;
   endfunction
 
   // Every cycle the locator table names at most one way for a line, also in the cycle of a
-  // commit. A locked way keeps its tag in the bank until its Install, Release or Unlock, so a
-  // swap can show a line in two bank ways, never in three.
+  // commit, and the banks hold at most one copy outside a committed swap.
   static function void end_cycle();
     if (!enabled) return;
+    while (ended.size() != 0 && ended[0].finish_cycle + END_CYCLES <= tb_cycle) begin
+      slot_t entry;
+      entry = ended.pop_front();
+      check_end(entry);
+      touched_bank[entry.moving_line] = 1;
+      if (entry.committed && entry.victim_valid) touched_bank[entry.victim_line] = 1;
+    end
+    if (ref_model != null) begin
+      foreach (ref_model.holders_moved[addr]) touched_bank[addr_key(addr)] = 1;
+      ref_model.holders_moved.delete();
+    end
     foreach (touched_locator[line]) begin
       if (locator_copies.exists(line) && locator_copies[line] > 1) begin
         tb_fail($sformatf("line %s is valid in %0d ways of the locator table", line_name(line),
                           locator_copies[line]));
       end
     end
-    foreach (touched_bank[line]) begin
-      if (bank_copies.exists(line)) begin
-        if (bank_copies[line] > most_bank_copies) most_bank_copies = bank_copies[line];
-        if (bank_copies[line] > 2) begin
-          tb_fail($sformatf("line %s is valid in %0d bank ways", line_name(line),
-                            bank_copies[line]));
-        end
-      end
-    end
+    foreach (touched_bank[line]) check_line(line);
     touched_locator.delete();
     touched_bank.delete();
   endfunction
@@ -191,10 +516,10 @@ class tb_copy;
                 entry_tag(bank_entry[key])));
       end
     end
-    foreach (bank_copies[line]) begin
-      if (bank_copies[line] != 1) begin
+    foreach (bank_places[line]) begin
+      if (bank_places[line].size() != 1) begin
         tb_fail($sformatf("%s: line %s is valid in %0d bank ways", text, line_name(line),
-                          bank_copies[line]));
+                          bank_places[line].size()));
       end
     end
     return valid_ways;
@@ -203,24 +528,31 @@ class tb_copy;
   // the bank and way that hold a line, or bank -1 when it is not resident
   static function void locate(tb_addr_t addr, output int bank, output int way);
     longint unsigned line;
+    key_queue_t places;
     line = addr_key(addr);
+    places = places_of(line);
     bank = -1;
     way  = -1;
-    foreach (bank_entry[key]) begin
+    foreach (places[index]) begin
       place_t place;
-      place = place_of(key);
-      if (entry_valid(bank_entry[key]) &&
-          line_key(place.bankset, place.set, entry_tag(bank_entry[key])) == line) begin
-        bank = int'(place.bank);
-        way  = int'(place.way);
-      end
+      place = place_of(places[index]);
+      bank = int'(place.bank);
+      way  = int'(place.way);
     end
   endfunction
 
   static function int unsigned copies_of(tb_addr_t addr);
     longint unsigned line;
     line = addr_key(addr);
-    return bank_copies.exists(line) ? bank_copies[line] : 0;
+    return bank_places.exists(line) ? bank_places[line].size() : 0;
+  endfunction
+
+  static function void report();
+    if (!enabled) return;
+    tb_note($sformatf(
+            "copy check: %0d bank and %0d locator tag writes, %0d migrations ended (%0d committed), %0d checks of a swap's two copies, %0d sharer checks, %0d parity faults taken",
+            bank_writes, locator_writes, slots_ended, slots_committed, swaps_checked,
+            sharer_checks, flips_seen));
   endfunction
 
   static function void dump_set(int unsigned bankset, int unsigned set);

@@ -30,6 +30,8 @@ class tb_ref_model;
   bit [MAX_CORES-1:0] holders_e[tb_addr_t];
   bit [MAX_CORES-1:0] holders_m[tb_addr_t];
   bit changed[tb_addr_t];
+  // lines whose holders changed, taken by the copy check at the end of the cycle
+  bit holders_moved[tb_addr_t];
 
   longint unsigned data_checks;
   longint unsigned poison_seen;
@@ -296,6 +298,7 @@ class tb_ref_model;
       default: ;
     endcase
     changed[addr] = 1'b1;
+    holders_moved[addr] = 1'b1;
   endfunction
 
   // single writer or many readers
@@ -332,5 +335,6 @@ class tb_ref_model;
     holders_e.delete();
     holders_m.delete();
     changed.delete();
+    holders_moved.delete();
   endfunction
 endclass

@@ -202,7 +202,8 @@ module tb_top;
       .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS)
   ) copy_probe (
-      .clk_i(clk)
+      .clk_i (clk),
+      .rst_ni(ctrl.rst_n)
   );
 
   virtual tb_core_if core_vif[NUM_CORES];
@@ -216,8 +217,8 @@ module tb_top;
     initial axi_vif[port] = axi_if[port];
   end
 
-  // migration events, read through hierarchical references so that tests can tell a migration
-  // happened
+  // Migration events are read from the ports of each locator's migration unit, because the block
+  // reports them on no port or register and tests need the cycle of each start and commit.
   int unsigned starts_seen [NUM_BANKSETS];
   int unsigned commits_seen[NUM_BANKSETS];
   int unsigned moves_seen  [NUM_BANKSETS];
@@ -248,6 +249,8 @@ module tb_top;
     end
   end
 
+  // The first hub answer to a near probe is taken from the adapter's reorder buffer, because a
+  // hub answer that misses never reaches the core port.
   for (genvar core = 0; core < MAX_CORES; core++) begin : g_hub_answer_probe
     if (core < NUM_CORES) begin : g_present
       always @(posedge clk) begin

@@ -17,9 +17,11 @@ virtual class tb_test;
 
   task run();
     cfg.trace = $test$plusargs("trace");
+    tb_copy::start(geometry, env.ref_model);
     configure();
     env.start();
     body();
+    tb_copy::report();
     env.finish();
   endtask
 

@@ -45,15 +45,6 @@ class tb_test_random extends tb_test;
     bankset = rng.range(0, cfg.num_banksets - 1);
     parity = rng.chance(50);
     bit_index = rng.range(0, parity ? 30 : 511);
-    // a migrated line can sit in any bank of its bankset, so with migration on a tag parity flip
-    // may poison any line of the bankset
-    if (parity && migration) begin
-      for (int unsigned other = 0; other <= cfg.num_cores; other++) begin
-        env.ref_model.allow_poison_bank(bankset, other);
-      end
-    end else if (parity) begin
-      env.ref_model.allow_poison_bank(bankset, bank);
-    end
     if (cfg.trace) begin
       tb_note($sformatf(
               "arm %s bit %0d in bank %0d of bankset %0d",
@@ -63,6 +54,7 @@ class tb_test_random extends tb_test;
               bankset
               ));
     end
+    // the copy probe allows poison on the line whose tag write takes a parity fault
     arm_injection(parity ? 2 : 0, bit_index, bank, bankset);
   endtask
 
