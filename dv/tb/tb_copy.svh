@@ -194,12 +194,14 @@ class tb_copy;
   // evicted poisoned, because the locator evicts the line that its table holds in that way.
   static function void tag_flip(int unsigned bankset, int unsigned bank, int unsigned set,
                                 bit valid, bit [63:0] tag);
+    string text;
     if (!enabled) return;
     flips_seen++;
+    text = "an invalid way";
+    if (valid) text = $sformatf("line %h", line_addr(bankset, set, tag));
     if (valid && ref_model != null) ref_model.allow_poison(line_addr(bankset, set, tag));
     tb_note($sformatf("tag parity fault taken by bankset %0d bank %0d set %0d, %s", bankset,
-                      bank, set, valid ? $sformatf("line %h", line_addr(bankset, set, tag)) :
-                                     "an invalid way"));
+                      bank, set, text));
   endfunction
 
   // migration slots, seen on the locator's engine ports
@@ -446,12 +448,19 @@ class tb_copy;
       if (expected_valid && entry_line(place, named) != expected_line) continue;
       if (entry_valid(held) != expected_valid ||
           (expected_valid && entry_line(place, held) != expected_line)) begin
+        string kind;
+        string held_name;
+        string named_name;
+        kind = "cancellation";
+        if (entry.committed) kind = "commit";
+        held_name = "no line";
+        if (entry_valid(held)) held_name = line_name(entry_line(place, held));
+        named_name = "no line";
+        if (expected_valid) named_name = line_name(expected_line);
         tb_fail($sformatf(
                 "migration %s of line %s ended at cycle %0d: %s holds %s, the locator table names %s",
-                entry.committed ? "commit" : "cancellation", line_name(entry.moving_line),
-                entry.finish_cycle, place_name(place),
-                entry_valid(held) ? line_name(entry_line(place, held)) : "no line",
-                expected_valid ? line_name(expected_line) : "no line"));
+                kind, line_name(entry.moving_line), entry.finish_cycle, place_name(place),
+                held_name, named_name));
       end
     end
   endfunction
