@@ -210,8 +210,11 @@ Unit protocol
        cycle as the first beat.
      - major
      - An answer arriving in the ordering cycle counts as answered, so the snoop follows the rows
-       for answered requests.
-     - found by reading, no directed test. The assertion of P7 covers it in every run
+       for answered requests. The snoop unit asserts that it never delivers a snoop in that cycle
+       (``snoop_meets_answer_held``) and covers the cycle (``snoop_meets_answer``).
+     - core port unit test ``core_port``, which fails without the change in all four request and
+       snoop pairs when the answer follows the snoop by one cycle. The assertion of P7 also covers
+       it in every run
 
 Protocol models
 ---------------

@@ -30,6 +30,7 @@ package cm_core_port_pkg;
     cm_req_e op;
     logic sent;
     logic answered;
+    logic arriving;
     logic present;
     logic older_missing;
     cm_mesi_e grant;

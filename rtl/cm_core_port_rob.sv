@@ -264,6 +264,7 @@ module cm_core_port_rob
   assign snoop_match_o.op = op_q[snoop_slot];
   assign snoop_match_o.sent = sent_q[snoop_slot];
   assign snoop_match_o.answered = answered_q[snoop_slot] || answer_now;
+  assign snoop_match_o.arriving = answer_now;
   assign snoop_match_o.present = present_q[snoop_slot];
   assign snoop_match_o.older_missing = ((older & valid_q & ~present_q) != '0);
   assign snoop_match_o.grant = grant_q[snoop_slot];

@@ -162,6 +162,17 @@ module cm_core_port_snoop
   assign lower_valid_o = deliver && lower_now;
   assign lower_grant_o = target;
 
+  // The first answer of the request arrives while a snoop that the rows for unanswered requests
+  // would deliver is ordered. The answer can enter the response queue in this cycle, so the snoop
+  // must follow the rows for answered requests and stay here.
+  logic unanswered_row;
+  logic answer_meets;
+
+  assign unanswered_row = (from_sharer && !head.owner && !head.ordered) || head.ordered;
+  assign answer_meets = head_valid && match.found && match.sent && match.arriving &&
+                        (match.op != REQ_WRITEBACK) && (match.op != REQ_EVICT) && unanswered_row &&
+                        (!snp_valid_q || snp_ready_i) && context_ready;
+
   // the line may be written by another core once WriteBack data has left, so that data leaves
   // once only and later snoops of the line are answered without it
   logic writeback_match;
@@ -413,6 +424,8 @@ module cm_core_port_snoop
   `CM_ASSERT_NEVER(snoop_take_without_valid, rsp_tx_take_i && !rsp_tx_valid_o)
   `CM_ASSERT_NEVER(fence_take_without_valid, fence_tx_take_i && !fence_tx_valid_o)
   `CM_ASSERT_HANDSHAKE(snoop_core, snp_valid_o, snp_ready_i, snp_o)
+  `CM_ASSERT_NEVER(snoop_meets_answer_held, answer_meets && deliver)
+  `CM_COVER(snoop_meets_answer, answer_meets)
   `CM_COVER(snoop_lowered, lower_valid_o)
   `CM_COVER(snoop_stripped, answer && snp_rsp_i.dirty && context_head.strip)
   `CM_COVER(snoop_waits, head_valid && !pass_now && !lower_now)
