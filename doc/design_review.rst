@@ -213,8 +213,10 @@ Unit protocol
        for answered requests. The snoop unit asserts that it never delivers a snoop in that cycle
        (``snoop_meets_answer_held``) and covers the cycle (``snoop_meets_answer``).
      - core port unit test ``core_port``, which fails without the change in all four request and
-       snoop pairs when the answer follows the snoop by one cycle. The assertion of P7 also covers
-       it in every run
+       snoop pairs when the answer follows the snoop by one cycle. No top-level sequence is known
+       to reach the window. The bank that sends a sharer Invalidate serves the core's request only
+       after the core has answered it, and an OP_INV_ORDERED follows that bank's earlier answers
+       to the core on the response class. The assertion of P7 also covers the window in every run
 
 Protocol models
 ---------------
