@@ -1,6 +1,3 @@
-// Directed cases of the adapter's snoop ordering, driven on the fabric side flit by flit. One
-// request of the core meets a snoop to its line, and its first answer arrives at every offset
-// around the cycle in which the snoop is ordered.
 module tb_core_port;
 
   import cm_pkg::*;
@@ -178,8 +175,9 @@ module tb_core_port;
     endcase
   endfunction
 
-  // The snoop arrives, and the first answer follows it by the offset. The answer of the line's
-  // bank comes from the hub, and the yard's near answer is a miss.
+  // One request of the core meets a snoop to its line, and the request's first answer follows
+  // the snoop by the offset. An offset of one puts the answer in the snoop's ordering cycle. The
+  // answer comes from the hub, and the yard's near answer is a miss.
   task automatic run_case(input case_e kind, input int offset, input cm_laddr_t addr);
     cm_bankset_t bankset;
     cm_txn_t     txn;
