@@ -72,8 +72,19 @@ The reference model and the scoreboard check the following on every run.
   before it.
 
 Unit testbenches cover the infrastructure modules, the mesh, the bank controller, the locator, the
-memory interface, the maintenance unit and the migration engine. Each has its own reference model
-and follows the same conventions.
+memory interface, the maintenance unit, the migration engine and the core port adapter. Each
+except the adapter's has its own reference model, and all follow the same conventions.
+
+The core port adapter's testbench (``core_port``) is directed. It sends the adapter's flits one per
+cycle and plays the L1, which takes every snoop and response at once. One request of the core
+meets a snoop to its line: a ReadUnique and an Upgrade meet a sharer Invalidate, and a ReadShared
+and a ReadUnique meet an OP_INV_ORDERED. The first answer from the hub arrives in every cycle from
+three cycles before the snoop to four cycles after it that the snoop and the answer's other beat
+leave free, and the yard's near answer is a miss. The
+core must take the snoop once and every beat, never take the snoop in the cycle of the first beat
+or between the beats, and the request must retire. An answer one cycle after the snoop reaches the
+adapter in the cycle in which the snoop is ordered, and the adapter's cover point
+``snoop_meets_answer`` must count that window in each of the four cases.
 
 The migration engine's testbench plays the locator and the banks. It checks drops with the engine
 disabled, with an empty token bucket and with a full candidate queue, counts starts against a
