@@ -111,7 +111,12 @@ write and pair ports and cleared when the tag sweep runs. In the cycle after eve
 valid bit and tag of every bank and way must equal the copy of the set that was read, with a write
 or pair write of that cycle to the same set shown through. A read followed at once by a write to
 another set must show the old entry. The report counts the reads checked and those with a write
-to the same set in the compare cycle.
+to the same set in the compare cycle. In a directed case, a resident line is forced as the victim
+of a miss to its set, and every core asks for the victim line while the fabric takes no forward,
+so that the lookups queue behind the first one. The fabric becomes ready at a delay swept from six
+cycles before the victim report is let go to six cycles after it, and the queued lookups drain
+while the report writes the set. The testbench counts the cycles in which the report's write meets
+the compare stage of a lookup of the victim line and fails when no delay reaches one.
 
 The testbench of the locator's maintenance slots (``slots``) starts and ends commands at random,
 in phases that fill and drain the eight slots, and keeps its own copy of them. A free slot must be

@@ -149,6 +149,7 @@ module tb_locator_env
   int unsigned cover_pool_wait;
   int unsigned cover_join;
   int unsigned cover_victim_event;
+  int unsigned cover_victim_compare;
 
   always @(posedge clk_i) begin
     if (rst_n && init_done) begin
@@ -167,6 +168,11 @@ module tb_locator_env
       if (dut.u_lookup.s1_advance && dut.u_lookup.victim_event_i &&
           dut.u_lookup.victim_event_addr_i == dut.u_lookup.s1_line) begin
         cover_victim_event++;
+      end
+      if (dut.u_lookup.s1_advance && dut.u_lookup.victim_event_i &&
+          dut.u_lookup.victim_event_addr_i == dut.u_lookup.s1_line && dut.u_table.write_i &&
+          dut.u_table.write_set_i == dut.u_lookup.s1_set) begin
+        cover_victim_compare++;
       end
     end
   end
@@ -526,18 +532,23 @@ module tb_locator_env
       fail("second Allocate ahead of the victim report");
   endtask
 
+  // two lines of one bank and set, the first resident and forced as the victim of the next miss
+  task automatic victim_pair(input int set, output cm_laddr_t lines[$]);
+    int key;
+    crowded_lines(2, set, lines);
+    void'(env.send(0, REQ_READ_SHARED, lines[0]));
+    wait_quiet(3000);
+    key = cfg.static_bank_of(lines[0]) * int'(cfg.sets) + cfg.set_of(lines[0]);
+    env.force_victim[key] = lines[0];
+  endtask
+
   // a request to a line between its victim report and VictimDone waits, then misses
   task automatic directed_victim_line();
     cm_laddr_t  lines  [$];
     loc_request waiters[$];
     loc_request late;
     loc_alloc   alloc;
-    int         key;
-    crowded_lines(2, 6 % int'(cfg.sets), lines);
-    void'(env.send(0, REQ_READ_SHARED, lines[0]));
-    wait_quiet(3000);
-    key = cfg.static_bank_of(lines[0]) * int'(cfg.sets) + cfg.set_of(lines[0]);
-    env.force_victim[key] = lines[0];
+    victim_pair(6 % int'(cfg.sets), lines);
     env.hold_done_for[lines[1]] = 1'b1;
     void'(env.send(1, REQ_READ_SHARED, lines[1]));
     wait_alloc(lines[1], alloc);
@@ -558,17 +569,78 @@ module tb_locator_env
     foreach (waiters[index]) expect_outcome(waiters[index], "forward");
   endtask
 
+  // The victim report of a miss reaches the table in the compare cycle of a lookup of the victim
+  // line. A lookup that arrives on the port compares before the report's write or two cycles
+  // after it, so the lookups of the victim line are first queued behind a forward that the fabric
+  // does not take. The fabric then becomes ready at a delay swept around the report, and the
+  // queue drains one lookup per cycle while the report writes the set.
+  cm_laddr_t watch_line = '1;
+  longint    watch_report;
+  longint    watch_compares[$];
+
+  always @(posedge clk_i) begin
+    if (rst_n && init_done) begin
+      if (dut.u_lookup.s1_advance && dut.u_lookup.s1_line == watch_line) begin
+        watch_compares.push_back(cycle);
+      end
+      if (dut.u_lookup.victim_event_i && dut.u_lookup.victim_event_addr_i == watch_line) begin
+        watch_report = cycle;
+      end
+    end
+  end
+
+  task automatic directed_victim_compare();
+    int unsigned reached;
+    string       timing;
+    reached = cover_victim_compare;
+    timing  = "";
+    for (int offset = -6; offset <= 6; offset++) begin
+      cm_laddr_t lines[$];
+      loc_alloc  alloc;
+      victim_pair((40 + offset) % int'(cfg.sets), lines);
+      env.hold_report_for[lines[1]] = 1'b1;
+      void'(env.send(0, REQ_READ_SHARED, lines[1]));
+      wait_alloc(lines[1], alloc);
+      wait_cycles(10);
+      watch_line = lines[0];
+      watch_report = -1;
+      watch_compares.delete();
+      env.ready_percent = 0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        void'(env.send(core, (core % 2 == 0) ? REQ_READ_SHARED : REQ_READ_UNIQUE, lines[0]));
+      end
+      wait_cycles(NUM_CORES + 6);
+      if (offset < 0) begin
+        env.ready_percent = 100;
+        wait_cycles(-offset);
+        alloc.hold_report = 1'b0;
+      end else begin
+        alloc.hold_report = 1'b0;
+        wait_cycles(offset);
+        env.ready_percent = 100;
+      end
+      env.hold_report_for.delete(lines[1]);
+      wait_quiet(3000);
+      if (!alloc.victim_valid || alloc.victim_line != lines[0]) fail("forced victim not taken");
+      timing = {timing, $sformatf(" [%0d: report %0d, lookups %p]", offset, watch_report,
+                                  watch_compares)};
+    end
+    env.ready_percent = 75;
+    watch_line = '1;
+    $display("[%s] victim report in the compare cycle of a lookup of its line: %0d", NAME,
+             cover_victim_compare - reached);
+    if (cover_victim_compare == reached) begin
+      fail({"no victim report reached the table in the compare cycle of a lookup of its line:",
+            timing});
+    end
+  endtask
+
   // a request to a line between FillSent and VictimDone waits, then goes to the new way
   task automatic directed_fill_sent();
     cm_laddr_t  lines [$];
     loc_request late;
     loc_alloc   alloc;
-    int         key;
-    crowded_lines(2, 7 % int'(cfg.sets), lines);
-    void'(env.send(0, REQ_READ_SHARED, lines[0]));
-    wait_quiet(3000);
-    key = cfg.static_bank_of(lines[0]) * int'(cfg.sets) + cfg.set_of(lines[0]);
-    env.force_victim[key] = lines[0];
+    victim_pair(7 % int'(cfg.sets), lines);
     env.hold_done_for[lines[1]] = 1'b1;
     env.fill_delay_for[lines[1]] = 0;
     void'(env.send(1, REQ_READ_SHARED, lines[1]));
@@ -1209,6 +1281,7 @@ module tb_locator_env
     directed_burst();
     directed_same_set();
     directed_victim_line();
+    directed_victim_compare();
     directed_fill_sent();
     directed_exhaust();
     directed_issue_under_stream();
