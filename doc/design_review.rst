@@ -210,8 +210,13 @@ Unit protocol
        cycle as the first beat.
      - major
      - An answer arriving in the ordering cycle counts as answered, so the snoop follows the rows
-       for answered requests.
-     - found by reading, no directed test. The assertion of P7 covers it in every run
+       for answered requests. The snoop unit asserts that it never delivers a snoop in that cycle
+       (``snoop_meets_answer_held``) and covers the cycle (``snoop_meets_answer``).
+     - core port unit test ``core_port``, which fails without the change in all four request and
+       snoop pairs when the answer follows the snoop by one cycle. No top-level sequence is known
+       to reach the window. The bank that sends a sharer Invalidate serves the core's request only
+       after the core has answered it, and an OP_INV_ORDERED follows that bank's earlier answers
+       to the core on the response class. The assertion of P7 also covers the window in every run
 
 Protocol models
 ---------------

@@ -72,8 +72,19 @@ The reference model and the scoreboard check the following on every run.
   before it.
 
 Unit testbenches cover the infrastructure modules, the mesh, the bank controller, the locator, the
-memory interface, the maintenance unit and the migration engine. Each has its own reference model
-and follows the same conventions.
+memory interface, the maintenance unit, the migration engine and the core port adapter. Each
+except the adapter's has its own reference model, and all follow the same conventions.
+
+The core port adapter's testbench (``core_port``) is directed. It sends the adapter's flits one per
+cycle and plays the L1, which takes every snoop and response at once. One request of the core
+meets a snoop to its line: a ReadUnique and an Upgrade meet a sharer Invalidate, and a ReadShared
+and a ReadUnique meet an OP_INV_ORDERED. The first answer from the hub arrives in every cycle from
+three cycles before the snoop to four cycles after it that the snoop and the answer's other beat
+leave free, and the yard's near answer is a miss. The
+core must take the snoop once and every beat, never take the snoop in the cycle of the first beat
+or between the beats, and the request must retire. An answer one cycle after the snoop reaches the
+adapter in the cycle in which the snoop is ordered, and the adapter's cover point
+``snoop_meets_answer`` must count that window in each of the four cases.
 
 The migration engine's testbench plays the locator and the banks. It checks drops with the engine
 disabled, with an empty token bucket and with a full candidate queue, counts starts against a
@@ -100,7 +111,12 @@ write and pair ports and cleared when the tag sweep runs. In the cycle after eve
 valid bit and tag of every bank and way must equal the copy of the set that was read, with a write
 or pair write of that cycle to the same set shown through. A read followed at once by a write to
 another set must show the old entry. The report counts the reads checked and those with a write
-to the same set in the compare cycle.
+to the same set in the compare cycle. In a directed case, a resident line is forced as the victim
+of a miss to its set, and every core asks for the victim line while the fabric takes no forward,
+so that the lookups queue behind the first one. The fabric becomes ready at a delay swept from six
+cycles before the victim report is let go to six cycles after it, and the queued lookups drain
+while the report writes the set. The testbench counts the cycles in which the report's write meets
+the compare stage of a lookup of the victim line and fails when no delay reaches one.
 
 The testbench of the locator's maintenance slots (``slots``) starts and ends commands at random,
 in phases that fill and drain the eight slots, and keeps its own copy of them. A free slot must be
