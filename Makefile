@@ -6,7 +6,7 @@ BUILD ?= $(CURDIR)/build
 TOP ?= cm_l2_top
 RTL_F ?= rtl/cm_l2.f
 SEEDS ?= 1 2
-TEST_TIMEOUT ?= 3600
+TEST_TIMEOUT ?= 7200
 UNITS ?=
 
 CONFIGS := default small
@@ -56,7 +56,8 @@ $(foreach key,$(sort $(foreach entry,$(PLAN),$(call plan_key,$(entry)))),\
 $(foreach entry,$(PLAN),$(foreach seed,$(call plan_seeds,$(entry)),\
   $(eval $(call run_rule,$(call plan_name,$(entry)),$(call plan_key,$(entry)),$(seed)))))
 
-.PHONY: all lint test elab regress model format format-check mutants clean synth pnr regs lint-regs
+.PHONY: all lint test elab regress flush-time model format format-check mutants clean synth pnr regs
+.PHONY: lint-regs
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
 all: lint test elab
@@ -94,20 +95,34 @@ elab: $(addprefix elab-,$(CONFIGS))
 
 $(addprefix elab-,$(CONFIGS)): elab-%: check-top
 	mkdir -p $(BUILD)
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab-$*.log -p "read_slang -DSYNTHESIS -DCM_MACRO_BLACKBOX \
+	TMPDIR=/tmp scripts/sim.sh slot yosys -q -l $(BUILD)/elab-$*.log -p "read_slang -DSYNTHESIS -DCM_MACRO_BLACKBOX \
 	  -f $(RTL_F) $(MACRO_MODELS) --top $(TOP) $(addprefix -G ,$(PARAMS_$*)); \
 	  hierarchy -check -top $(TOP); script syn/elab.ys; write_rtlil $(BUILD)/elab-$*.il"
 	@# read_slang ties an undriven net to a constant X, which check cannot see
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab-$*.il; then \
 	  echo "error: nets above are undriven or assigned X ($*)"; exit 1; fi
 
-# every run waits only for its own build, and builds and runs share the job server
-test: $(call RUNS_OF,$(TESTS))
+# Every run waits only for its own build, and builds and runs share the job server. The longest
+# runs are started first, so that none of them is left for the end.
+LONG_TESTS := maint_flush maint_reset maint_flush_time maintenance maint_errors \
+  migration_cancel_cases migration_writeback payoff_apache payoff_ocean migration_cancel_cases_small \
+  probe_race random_three_wide alias_three
+TEST_ORDER = $(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) \
+  $(filter-out $(LONG_TESTS),$(TESTS))
+
+test: $(call RUNS_OF,$(TEST_ORDER))
 	@TESTS="$(TESTS)" scripts/sim.sh summary
 
-# long random runs of dv/regress.list, outside CI
+# long random runs and full-length forms of dv/regress.list, outside CI
 regress:
 	$(MAKE) --no-print-directory LIST=regress test
+
+# the flush time of the default build with 256 lines per core, as the README gives it
+FLUSH_TIME_LOG = $(BUILD)/tests/$(shell LIST=regress scripts/sim.sh key maint_flush_time_long)/run.maint_flush_time_long.1.log
+
+flush-time:
+	$(MAKE) --no-print-directory LIST=regress TESTS=maint_flush_time_long test
+	@grep -E '\] flush (of the empty cache|with)' $(FLUSH_TIME_LOG)
 
 # each mutant waits for the unmutated run of its test and reuses that build's compiled objects
 MUTANT_PLAN := $(shell scripts/mutants_run.sh plan $(UNITS))

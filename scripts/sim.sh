@@ -10,6 +10,7 @@ usage: scripts/sim.sh list
        scripts/sim.sh build KEY
        scripts/sim.sh run NAME SEED
        scripts/sim.sh summary
+       scripts/sim.sh slot COMMAND...
 
 Builds and runs the self-checking tests from the repository root. Unit tests are found as
 dv/unit/<unit>/tb.f with top module tb_<unit>. Further tests and configurations are listed in
@@ -26,11 +27,12 @@ A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prin
 is exactly "TEST PASSED". The time-out is a backstop far above every run time, because the
 testbench's cycle watchdog decides a hang. The summary reports every listed run, counts a run
 without a result as failed and marks failures of tests named in dv/known_issues.txt as known.
-It fails if any other run failed.
+It fails if any other run failed. The slot command runs a command that needs as much memory as a
+front end, such as elaboration, in a front-end slot.
 
 Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ and dv/, default
 the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"),
-TEST_TIMEOUT (default 3600), VERILATOR_JOBS (default 1), OPT_FAST (C++ optimization of the
+TEST_TIMEOUT (default 7200), VERILATOR_JOBS (default 1), OPT_FAST (C++ optimization of the
 model, default -O1), OUTPUT_GROUPS (C++ files of a build, default 32), CCACHE_DIR (default
 BUILD_DIR/ccache), SKIP_TESTS (names of tests to report as skipped), LOCK_DIR (front-end
 slot locks, shared by builds that share a machine, default BUILD_DIR/locks) and FRONT_END_SLOTS
@@ -42,7 +44,7 @@ USAGE
 root=$(pwd)
 src_root=${SRC_ROOT:-$root}
 build_dir=${BUILD_DIR:-$root/build}
-timeout_seconds=${TEST_TIMEOUT:-3600}
+timeout_seconds=${TEST_TIMEOUT:-7200}
 jobs=${VERILATOR_JOBS:-1}
 list=${LIST:-tests}
 opt_fast=${OPT_FAST:--O1}
@@ -277,6 +279,13 @@ case ${1:-} in
       echo "$passed passed, $failed failed"
     fi
     [[ $unexpected -eq 0 ]]
+    ;;
+
+  slot)
+    [[ $# -ge 2 ]] || usage
+    shift
+    front_end_slot
+    "$@"
     ;;
 
   *)

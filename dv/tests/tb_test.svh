@@ -27,6 +27,12 @@ virtual class tb_test;
     return env.agents[core];
   endfunction
 
+  // a plusarg of the same name replaces the test's own length
+  function int unsigned length_arg(string name, int unsigned value);
+    void'($value$plusargs({name, "=%d"}, value));
+    return value;
+  endfunction
+
   function void expect_true(bit condition, string message);
     if (!condition) tb_fail(message);
   endfunction

@@ -14,7 +14,7 @@ class tb_test_set_conflict extends tb_test;
     disable_migration();
     rng = new(cfg.seed, 64'h600);
     refills = 0;
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < length_arg("rounds", 4); round++) begin
       tb_addr_t lines[$];
       int unsigned set;
       int unsigned set_index;
@@ -84,9 +84,11 @@ class tb_test_refill_conflict extends tb_test;
 
   task body();
     int unsigned refilled;
+    int unsigned rounds;
     disable_migration();
     refilled = 0;
-    for (int round = 0; round < 12; round++) begin
+    rounds = length_arg("rounds", 12);
+    for (int round = 0; round < rounds; round++) begin
       tb_addr_t lines[$];
       tb_addr_t target;
       tb_op ops[$];
@@ -127,7 +129,7 @@ class tb_test_refill_conflict extends tb_test;
       foreach (env.agents[core]) env.agents[core].evict_all();
       env.wait_idle();
     end
-    tb_note($sformatf("target refilled from memory in %0d of 12 rounds", refilled));
+    tb_note($sformatf("target refilled from memory in %0d of %0d rounds", refilled, rounds));
     expect_true(refilled != 0, "the target line was never evicted and refilled");
     env.read_back();
   endtask

@@ -567,18 +567,22 @@ endclass
 // are queued during the swap, and every request completes with current data. The rounds with a
 // clean come last.
 class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
-  localparam int unsigned ROUNDS = 36;
+  localparam int unsigned SWEEP = 48;
 
   function new(tb_env env);
     super.new(env);
   endfunction
 
   task body();
+    int unsigned step;
+    int unsigned delays;
+    step = length_arg("delay_step", 4);
+    delays = SWEEP / step;
     window("cancel.demand_moving_line");
     window("cancel.demand_victim");
     window("cancel.clean_moving_line");
     window("cancel.requests_queued_across_commit");
-    for (int unsigned round = 0; round < ROUNDS; round++) begin
+    for (int unsigned round = 0; round < 3 * delays; round++) begin
       tb_addr_t line;
       tb_addr_t yard_lines[$];
       tb_addr_t victim;
@@ -594,8 +598,8 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
       int unsigned accept_starts;
       int unsigned accept_commits;
       int unsigned accept_cancels;
-      kind = round < 24 ? round % 2 : 2;
-      delay = round < 24 ? (round / 2) * 4 : (round - 24) * 4;
+      kind = round < 2 * delays ? round % 2 : 2;
+      delay = round < 2 * delays ? (round / 2) * step : (round - 2 * delays) * step;
       bankset = round % cfg.num_banksets;
       set_index = 100 + round;
       set_migration(0);

@@ -72,7 +72,7 @@ class tb_test_probe_race extends tb_test;
     tb_rng rng;
     disable_migration();
     rng = new(cfg.seed, 64'h400);
-    for (int round = 0; round < 24; round++) begin
+    for (int round = 0; round < length_arg("rounds", 24); round++) begin
       tb_addr_t lines[$];
       tb_addr_t target;
       tb_addr_t newcomer;
