@@ -24,9 +24,10 @@ VERILATOR_JOBS jobs otherwise, and through ccache when it is installed.
 
 A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prints a line that
 is exactly "TEST PASSED". The time-out is a backstop far above every run time, because the
-testbench's cycle watchdog decides a hang. The summary reports every listed run, counts a run
-without a result as failed and marks failures of tests named in dv/known_issues.txt as known.
-It fails if any other run failed.
+testbench's cycle watchdog decides a hang. A run that prints "simulated N cycles" (every run of
+tb_top does) also reports its cycles per CPU second, in its log and on the line the run command
+prints. The summary reports every listed run, counts a run without a result as failed and marks
+failures of tests named in dv/known_issues.txt as known. It fails if any other run failed.
 
 Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ and dv/, default
 the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"),
@@ -206,9 +207,27 @@ case ${1:-} in
     top=$(cat "$dir/build.ok")
     options=$(field "$name" 5)
     status=0
+    # the testbench prints the cycles it simulated, and bash times the run in CPU seconds
+    TIMEFORMAT='%U %S %R'
     # shellcheck disable=SC2086
-    (cd "$src_root" && timeout "$timeout_seconds" "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +seed="$seed" $options) >"$log" 2>&1 || status=$?
+    { time { (cd "$src_root" && timeout "$timeout_seconds" "$dir/V$top" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" +seed="$seed" $options) >"$log" 2>&1; }; } 2>"$log.time" ||
+      status=$?
+    read -r user_seconds system_seconds wall_seconds <"$log.time" || true
+    cycles=$(sed -n 's/^simulated \([0-9]*\) cycles$/\1/p' "$log" | tail -n 1)
+    speed=
+    if [[ -n $cycles && -n $wall_seconds ]]; then
+      speed=$(awk -v cycles="$cycles" -v user="$user_seconds" -v sys="$system_seconds" \
+        -v wall="$wall_seconds" 'BEGIN {
+          cpu = user + sys
+          rate = (cpu > 0) ? cycles / cpu : 0
+          printf "%d cycles in %.1f s CPU (%.1f s wall), %.0f cycles/s", cycles, cpu, wall, rate
+        }')
+    fi
+    rm -f "$log.time"
+    if [[ -n $speed ]]; then
+      echo "speed $speed" >>"$log"
+    fi
     if [[ $status -eq 124 ]]; then
       result "$name" "$seed" "FAIL $name seed=$seed: timed out after ${timeout_seconds} s"
     elif [[ $status -ne 0 ]]; then
@@ -218,7 +237,7 @@ case ${1:-} in
     else
       result "$name" "$seed" "PASS $name seed=$seed"
     fi
-    echo "run $name seed=$seed: $(cut -d' ' -f1 "$results_dir/$name.$seed")"
+    echo "run $name seed=$seed: $(cut -d' ' -f1 "$results_dir/$name.$seed")${speed:+, $speed}"
     ;;
 
   summary)

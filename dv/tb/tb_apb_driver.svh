@@ -36,11 +36,10 @@ class tb_apb_driver;
     waited = 0;
     forever begin
       bit ready;
-      #7;
+      @(posedge vif.clk_i);
       ready  = vif.pready;
       rdata  = vif.prdata;
       slverr = vif.pslverr;
-      @(posedge vif.clk_i);
       #1;
       if (ready) break;
       waited++;

@@ -42,17 +42,18 @@ class tb_env;
     monitor.axi_vif.push_back(vif);
   endfunction
 
-  // handshakes are sampled two time units before the edge, and inputs change one unit after it
+  // Handshakes are sampled at the edge, before the flops update, and inputs change one unit after
+  // it. The test threads act at the falling edge. Each further time step in a cycle would cost a
+  // pass over the sampled values of every assertion.
   task run();
     forever begin
       @(posedge ctrl.clk_i);
-      #1;
-      tb_cycle++;
-      step();
-      #7;
       monitor.sample();
       foreach (agents[core]) agents[core].sample();
       foreach (memories[port]) memories[port].sample();
+      #1;
+      tb_cycle++;
+      step();
     end
   endtask
 
@@ -65,16 +66,16 @@ class tb_env;
     scoreboard.check_bounds();
   endfunction
 
-  // test threads act three units after the edge, between the step and the sample
+  // test threads act at the falling edge, between the step and the sample
   task wait_cycles(int unsigned cycles);
+    if (cycles == 0) return;
     repeat (cycles) @(posedge ctrl.clk_i);
-    #3;
+    @(negedge ctrl.clk_i);
   endtask
 
   // the block, the L1s and the memory slave reset together
   task reset(int unsigned cycles = 5);
-    @(posedge ctrl.clk_i);
-    #3;
+    wait_cycles(1);
     ctrl.rst_n = 1'b0;
     in_reset   = 1'b1;
     foreach (agents[core]) agents[core].reset();

@@ -299,4 +299,7 @@ module tb_top;
     tb_tests_pkg::run_test(test_name, env);
   end
 
+  // read by scripts/sim.sh for the cycles per second of the run
+  final $display("simulated %0d cycles", tb_pkg::tb_cycle);
+
 endmodule
