@@ -87,16 +87,16 @@ lint-regs: $(REGS_GEN)
 	diff -u $(REGS_HEADER) $(BUILD)/regs/cm_l2_regs.h
 
 $(addprefix lint-,$(CONFIGS)): lint-%: check-top
-	verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP) \
-	  $(addprefix -G,$(PARAMS_$*))
+	scripts/sim.sh slot verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) \
+	  --top-module $(TOP) $(addprefix -G,$(PARAMS_$*))
 	slang -q -Werror -f rtl/lint/slang.f -f $(RTL_F) --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
 
 elab: $(addprefix elab-,$(CONFIGS))
 
 $(addprefix elab-,$(CONFIGS)): elab-%: check-top
 	mkdir -p $(BUILD)
-	TMPDIR=/tmp scripts/sim.sh slot yosys -q -l $(BUILD)/elab-$*.log -p "read_slang -DSYNTHESIS -DCM_MACRO_BLACKBOX \
-	  -f $(RTL_F) $(MACRO_MODELS) --top $(TOP) $(addprefix -G ,$(PARAMS_$*)); \
+	TMPDIR=/tmp scripts/sim.sh slot yosys -q -l $(BUILD)/elab-$*.log -p "read_slang -DSYNTHESIS \
+	  -DCM_MACRO_BLACKBOX -f $(RTL_F) $(MACRO_MODELS) --top $(TOP) $(addprefix -G ,$(PARAMS_$*)); \
 	  hierarchy -check -top $(TOP); script syn/elab.ys; write_rtlil $(BUILD)/elab-$*.il"
 	@# read_slang ties an undriven net to a constant X, which check cannot see
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab-$*.il; then \
@@ -105,8 +105,8 @@ $(addprefix elab-,$(CONFIGS)): elab-%: check-top
 # Every run waits only for its own build, and builds and runs share the job server. The longest
 # runs are started first, so that none of them is left for the end.
 LONG_TESTS := maint_flush maint_reset maint_flush_time maintenance maint_errors \
-  migration_cancel_cases migration_writeback payoff_apache payoff_ocean migration_cancel_cases_small \
-  probe_race random_three_wide alias_three
+  migration_cancel_cases migration_writeback payoff_apache payoff_ocean \
+  migration_cancel_cases_small probe_race random_three_wide alias_three
 TEST_ORDER = $(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) \
   $(filter-out $(LONG_TESTS),$(TESTS))
 
@@ -118,7 +118,8 @@ regress:
 	$(MAKE) --no-print-directory LIST=regress test
 
 # the flush time of the default build with 256 lines per core, as the README gives it
-FLUSH_TIME_LOG = $(BUILD)/tests/$(shell LIST=regress scripts/sim.sh key maint_flush_time_long)/run.maint_flush_time_long.1.log
+FLUSH_TIME_KEY = $(shell LIST=regress scripts/sim.sh key maint_flush_time_long)
+FLUSH_TIME_LOG = $(BUILD)/tests/$(FLUSH_TIME_KEY)/run.maint_flush_time_long.1.log
 
 flush-time:
 	$(MAKE) --no-print-directory LIST=regress TESTS=maint_flush_time_long test
