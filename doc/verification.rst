@@ -174,9 +174,9 @@ Configurations
      - the ``make pnr`` build, one top-level test on the routed netlist
 
 Together they cover 4 and 8 cores, 2 to 4 banksets, banks of 32, 64 and 256 KiB and 4 to 16 miss
-registers. CI runs the first three builds from ``dv/tests.list``. The longer runs and the build
-with four banksets and four miss registers are listed in ``dv/regress.list``, which has the same
-format.
+registers. CI runs the first four builds from ``dv/tests.list``, the build with four banksets and
+four miss registers for ``migration_random_quad`` alone. The longer runs, and the directed tests of
+that build, are listed in ``dv/regress.list``, which has the same format.
 
 Directed tests
 --------------
@@ -872,8 +872,11 @@ Make targets
        the RTL and run against the test named in the mutant table. A surviving fault gets a new
        test or is proved equivalent, and at most two are waived, each with its reason.
    * - ``regress``
-     - the long random runs of ``dv/regress.list``, in the format of ``dv/tests.list``. It runs
-       outside CI.
+     - the long random runs of ``dv/regress.list``, in the format of ``dv/tests.list``, and the
+       full forms of the runs that CI shortens. It runs outside CI.
+   * - ``flush-time``
+     - the flush time of the default build with 256 lines per core, the figure of the README. It
+       runs outside CI.
    * - ``model``
      - the Murphi models of the protocol under rumur. It runs outside CI.
    * - ``pnr``
@@ -884,16 +887,84 @@ Make targets
    * - ``synth``
      - synthesis and timing of the default build. It runs outside CI.
 
-CI runs ``lint``, ``test``, ``elab`` and ``mutants`` in one make with one job per core, and adds
-``coverage`` and ``formal`` once they exist. A failing test stays in the suite and is recorded with
-a missed target or a missing feature in the Known Issues chapter.
+A failing test stays in the suite and is recorded with a missed target or a missing feature in
+the Known Issues chapter.
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` runs ``make test mutants elab lint`` in one make with one job per core (``nproc``),
+and adds ``coverage`` and ``formal`` once they exist. Builds, runs, mutants, elaboration and lint
+share the make job server, and every run waits only for its own build, so runs of one build start
+while the others are still compiled. The runs named in ``LONG_TESTS`` of the Makefile start first,
+longest first, so that no long run is left for the end. Elaboration and lint come last and fill the
+cores while the first builds run their front ends.
+
+Tests with the same file list, top and build options share one build. CI builds ``tb_top`` in the
+default, small, three-bankset and four-bankset builds (the first four rows of the build table) and
+each unit testbench once. The C++ of every build is compiled through ccache. CI starts with an
+empty cache, so the cache saves nothing on the first build of a configuration. A mutant's build
+takes from the cache every file whose source and headers its fault leaves unchanged. Every file
+includes the precompiled header of the whole model, so a fault that changes a class header
+compiles the whole build again, which is the case in the unit testbenches built without
+``-fno-inline``, such as the locator's.
+
+Memory sets how many front ends run at once. A Verilator front end or lint of the default build
+holds about 4.4 GB and Yosys elaboration of the default build about 8.5 GB, so each waits for a
+front-end slot, one per 8 GiB of memory (``FRONT_END_SLOTS`` sets another count, and
+``LOCK_DIR`` shares the slots between builds on one machine). A build keeps its make job while it
+waits for a slot.
+
+Each mutant is applied to its own copy of the RTL and built and run against the test in the test
+column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
+that build is the cheapest, and a fault in the core port adapter or the locator's maintenance
+walk, which no unit testbench contains, is run in the small build with a test that reaches the
+faulty logic within its first few thousand cycles.
+
+CI keeps every test of ``dv/tests.list``. A test whose full length would dominate the run time
+runs a shorter form in CI, set by a plusarg whose default is the full length, and its full form is
+listed in ``dv/regress.list`` (``make regress``). The checks and cover points of the shorter form
+are those of the full one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - In CI
+     - Full form in ``dv/regress.list``
+   * - ``maint_flush``
+     - seed 1
+     - ``maint_flush_long``, seed 2
+   * - ``maint_flush_time``
+     - 64 lines per core (``+flush_lines``)
+     - ``maint_flush_time_long``, 256 lines per core
+   * - ``probe_race``
+     - 12 rounds (``+rounds``)
+     - ``probe_race_long``, 24 rounds
+   * - ``set_conflict``
+     - 2 rounds, the first yard bank and the hub bank
+     - ``set_conflict_long``, 4 rounds
+   * - ``refill_conflict``
+     - 6 rounds
+     - ``refill_conflict_long``, 12 rounds
+   * - ``migration_cancel_cases`` and ``_small``
+     - delays of 0 to 40 cycles in steps of 8 (``+delay_step``)
+     - ``migration_cancel_cases_long`` and ``_small_long``, steps of 4
+
+The flush time of the default build is measured with 256 lines per core by ``make flush-time``,
+which runs ``maint_flush_time_long`` and prints its two figures. A full flush of the default build
+walks 36,864 ways in each locator, so every default-build test that flushes (``maint_flush``,
+``maint_flush_time``, ``maint_reset``, ``maintenance`` and ``maint_errors``) spends at least
+37,000 cycles per flush, and these tests remain the longest runs of CI.
 
 A top-level test decides a hang by the testbench's cycle watchdog: a request without a response
-after 20,000 cycles, or 2,000,000 cycles in all. The wall-clock
-limit of a run (``TEST_TIMEOUT``, 3,600 seconds) is only a backstop far above the run time of
-every test on a two-core machine. A run that reaches it fails, and a mutant that reaches it counts
-as not killed.
+after 20,000 cycles, a maintenance operation or settling step past its own bound, or 2,000,000
+cycles in all. The wall-clock limit of a run (``TEST_TIMEOUT``, 7,200 seconds) is only a backstop
+far above the run time of every test on a two-core machine, and no list sets a limit of its own.
+A run that reaches it fails, and a mutant that reaches it counts as not killed. A mutant is run
+only when its test passes unmutated with the same seed, and is reported as skipped otherwise.
 
-A mutant is run only when its test passes unmutated with the same seed, and is reported as skipped
-otherwise. Random runs in CI last 4,000 cycles on one seed each. Their long versions, and any
-further long runs, are listed in ``dv/regress.list``.
+Random runs in CI last 4,000 cycles in the default build and 8,000 to 15,000 cycles in the
+smaller builds. Their long versions, and any further long runs, are listed in
+``dv/regress.list``.
