@@ -48,9 +48,13 @@ class tb_env;
   task run();
     forever begin
       @(posedge ctrl.clk_i);
-      monitor.sample();
-      foreach (agents[core]) agents[core].sample();
-      foreach (memories[port]) memories[port].sample();
+      // Nothing is sampled before the first edge. A flop whose reset was already low at time zero
+      // sees no reset edge, so it keeps its random initial value until that edge.
+      if (tb_cycle != 0) begin
+        monitor.sample();
+        foreach (agents[core]) agents[core].sample();
+        foreach (memories[port]) memories[port].sample();
+      end
       #1;
       tb_cycle++;
       step();
