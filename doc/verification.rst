@@ -906,8 +906,9 @@ each unit testbench once. The C++ of every build is compiled through ccache. CI 
 empty cache, so the cache saves nothing on the first build of a configuration. A mutant's build
 takes from the cache every file whose source and headers its fault leaves unchanged. Every file
 includes the precompiled header of the whole model, so a fault that changes a class header
-compiles the whole build again, which is the case in the unit testbenches built without
-``-fno-inline``, such as the locator's.
+compiles the whole build again. A build that inlines modules holds the faulty module in the root
+class, whose header a fault often changes, as it does for every locator fault in the locator's
+testbench.
 
 Memory sets how many front ends run at once. A Verilator front end or lint of the default build
 holds about 4.4 GB and Yosys elaboration of the default build about 8.5 GB, so each waits for a
