@@ -907,7 +907,7 @@ empty cache, so the cache saves nothing on the first build of a configuration. A
 takes from the cache every file whose source and headers its fault leaves unchanged. Every file
 includes the precompiled header of the whole model, so a fault that changes a class header
 compiles the whole build again. A build that inlines modules holds the faulty module in the root
-class, whose header a fault often changes, as it does for every locator fault in the locator's
+class, whose header a fault can change, as mutant 11 did in the locator's
 testbench.
 
 Memory sets how many front ends run at once. A Verilator front end or lint of the default build
