@@ -32,7 +32,7 @@ failures of tests named in dv/known_issues.txt as known. It fails if any other r
 Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ and dv/, default
 the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"),
 TEST_TIMEOUT (default 3600), VERILATOR_JOBS (default 1), OPT_FAST (C++ optimization of the
-model, default -O1), OUTPUT_GROUPS (C++ files of a build, default 32), CCACHE_DIR (default
+model, default -O2), OUTPUT_GROUPS (C++ files of a build, default 32), CCACHE_DIR (default
 BUILD_DIR/ccache), SKIP_TESTS (names of tests to report as skipped), LOCK_DIR (front-end
 slot locks, shared by builds that share a machine, default BUILD_DIR/locks) and FRONT_END_SLOTS
 (front ends at once, default one per 8 GiB).
@@ -46,7 +46,7 @@ build_dir=${BUILD_DIR:-$root/build}
 timeout_seconds=${TEST_TIMEOUT:-3600}
 jobs=${VERILATOR_JOBS:-1}
 list=${LIST:-tests}
-opt_fast=${OPT_FAST:--O1}
+opt_fast=${OPT_FAST:--O2}
 groups=${OUTPUT_GROUPS:-32}
 export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
 results_dir=$build_dir/results
