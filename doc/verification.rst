@@ -897,3 +897,88 @@ as not killed.
 A mutant is run only when its test passes unmutated with the same seed, and is reported as skipped
 otherwise. Random runs in CI last 4,000 cycles on one seed each. Their long versions, and any
 further long runs, are listed in ``dv/regress.list``.
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+Every run of ``tb_top`` prints the number of cycles it simulated, reset and drain included, and
+``scripts/sim.sh run`` adds the line ``speed N cycles in C s CPU (W s wall), R cycles/s`` to the
+run's log and prints it with the result. The rate divides the testbench's cycle count by the CPU
+time of the simulator, because the wall time follows the load of the machine. On the shared 8-core
+machine, under a load average of 23 to 35, the CPU time of one binary varied by up to a third
+between runs, so each comparison below ran the builds before and after at the same time. Before
+is the build with ``-fno-inline`` at ``-O1`` and five time steps per cycle, after is the inlined
+build at ``-O1`` with three. The ``-O2`` now used by ``scripts/sim.sh`` runs the small build a
+further 1.31 times as fast and was not measured on the other builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 12 20 20
+
+   * - Build
+     - Target
+     - Cycles
+     - Before (cycles/s)
+     - After (cycles/s)
+   * - default
+     - ``run.random_default.1``
+     - 6,450
+     - 138
+     - 297
+   * - 4 cores, 2 banksets
+     - ``run.random_small.1``
+     - 17,001
+     - 409
+     - 697
+   * - 8 cores, 3 banksets
+     - ``run.random_three.1``
+     - 17,196
+     - 185
+     - not measured
+
+The gain comes from the build options and leaves the RTL and every check as they were. The builds
+no longer pass ``-fno-inline`` to Verilator, so the modules are inlined into one model class and
+evaluated without a call per instance. The front end takes the same time and memory (327 s and
+4.4 GB for the default build) and the C++ compile about the same CPU time, and a mutant still
+recompiles only the few C++ files that its line changes.
+
+The testbench also samples the ports at the clock edge, before the flops update, and its test
+threads act at the falling edge, so a cycle takes three time steps instead of five. Verilator
+copies the sampled value of every signal that a concurrent assertion reads (about 13,500 signals
+in the default build) at the start of each time step, but the saving was only about 2% of the run
+time. The logs of a run are unchanged apart from the new lines.
+
+The options were chosen by the CPU time they cost in CI, where every configuration of ``tb_top``
+is built once and each mutant of a top-level test rebuilds the small build through ccache. The
+table gives the CPU seconds of the small build, each C++ compile without a hit in the compiler
+cache. The first two runs were taken together, and the run at ``-O2`` together with a run of the
+inlined ``-O1`` binary that took 26.5 s, so ``-O2`` runs 1.31 times as fast for a compile that
+costs 24% more. For the four configurations that is about 16 CPU minutes more when nothing is
+cached, against a quarter less CPU time in every run of ``tb_top``. The mutant rebuild is the
+front end and the C++ files that one mutant of the core port changes, with the cache filled by
+the unmutated build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 18 18 20
+
+   * - Verilator and C++ options
+     - Front end
+     - C++ compile
+     - Mutant rebuild
+     - ``run.random_small.1``
+   * - ``-fno-inline``, ``-O1`` (before)
+     - 131
+     - 765
+     - not measured
+     - 40.7
+   * - inlined, ``-O1``
+     - 131
+     - 759
+     - 185
+     - 24.4
+   * - inlined, ``-O2`` (after)
+     - 131
+     - 938
+     - not measured
+     - 20.2
