@@ -573,10 +573,15 @@ writes of an armed bank, seen by the copy checks, may also be evicted poisoned.
    * - ``+shared=N``, ``+private=N``, ``+conflict=N``, ``+wide=N``
      - lines in the pools shared by all cores, private to each core, in one set of one bank, and
        spread with a stride of 7 lines
+   * - ``+conflict_sets=N``
+     - N sets of ``+conflict`` lines each, in one bank of each bankset in turn (default 1)
    * - ``+backpressure``
      - random ready and valid on every core and AXI channel
    * - ``+stalls``
      - held AXI writes or write responses and held core responses, in random stretches
+   * - ``+write_stalls=N``
+     - each AXI port holds either its write address and data channels or its write responses for
+       N/2 to N cycles, then runs freely for N to 3N cycles, while traffic goes on
    * - ``+read_errors=N``, ``+write_errors=N``
      - AXI read and write errors per thousand transactions
    * - ``+inject=N``

@@ -71,6 +71,12 @@ class tb_axi_memory;
   bit hold_responses;
   bit hold_reads;
   bit aw_offered[tb_addr_t];
+
+  // stretches of held write addresses or held write responses of at most write_stall_max cycles
+  int unsigned write_stall_max;
+  bit stall_writes;
+  bit stall_responses;
+  longint unsigned stall_change;
   longint unsigned read_count[tb_addr_t];
   longint unsigned write_count[tb_addr_t];
 
@@ -349,15 +355,37 @@ class tb_axi_memory;
     drive();
   endfunction
 
+  // a stall lasts half to all of write_stall_max cycles, and the gap after it one to three times
+  local function void pace_write_stalls();
+    if (write_stall_max == 0) begin
+      stall_writes = 1'b0;
+      stall_responses = 1'b0;
+      return;
+    end
+    if (tb_cycle < stall_change) return;
+    if (stall_writes || stall_responses) begin
+      stall_writes = 1'b0;
+      stall_responses = 1'b0;
+      stall_change = tb_cycle + 64'(rng.range(write_stall_max, 3 * write_stall_max));
+    end else begin
+      if (rng.chance(50)) stall_writes = 1'b1;
+      else stall_responses = 1'b1;
+      stall_change = tb_cycle + 64'(rng.range(write_stall_max / 2, write_stall_max));
+    end
+  endfunction
+
   local function void drive();
     bit fixed;
+    bit writes_held;
     fixed = cfg.fixed_latency;
-    vif.awready = !hold_writes && (fixed || rng.chance(cfg.axi_ready_percent));
-    vif.wready = !hold_writes && (fixed || rng.chance(cfg.axi_ready_percent));
+    pace_write_stalls();
+    writes_held = hold_writes || stall_writes;
+    vif.awready = !writes_held && (fixed || rng.chance(cfg.axi_ready_percent));
+    vif.wready = !writes_held && (fixed || rng.chance(cfg.axi_ready_percent));
     vif.arready = fixed || rng.chance(cfg.axi_ready_percent);
 
     // write responses in any order
-    if (response_current == null && !hold_responses && (fixed || rng.chance(
+    if (response_current == null && !hold_responses && !stall_responses && (fixed || rng.chance(
             cfg.axi_valid_percent
         ))) begin
       int unsigned candidates[$];

@@ -111,6 +111,8 @@ class tb_coverage;
   bit waits_for_b[tb_addr_t];
   int unsigned bankset_reads[4];
   int unsigned port_writes[MEM_PORTS];
+  int unsigned most_bankset_reads;
+  int unsigned most_port_writes;
 
   function new();
     tb_active_coverage = this;
@@ -183,6 +185,7 @@ class tb_coverage;
     reads_pending[addr]++;
     reads_issued[addr] = read_count(addr) + 1;
     bankset_reads[bankset]++;
+    if (bankset_reads[bankset] > most_bankset_reads) most_bankset_reads = bankset_reads[bankset];
     if (bankset_reads[bankset] >= num_mshrs) hit("full.miss_registers");
   endfunction
 
@@ -194,6 +197,7 @@ class tb_coverage;
   function void axi_write_start(int unsigned port, tb_addr_t addr);
     writes_pending[addr] = 1'b1;
     port_writes[port]++;
+    if (port_writes[port] > most_port_writes) most_port_writes = port_writes[port];
     if (port_writes[port] >= WB_BUFFER_DEPTH) hit("full.axi_writes");
   endfunction
 
@@ -231,6 +235,9 @@ class tb_coverage;
       else missed.push_back(points[index]);
     end
     tb_note($sformatf("cover points hit: %0d of %0d", covered, points.size()));
+    tb_note($sformatf(
+            "most AXI reads outstanding for one bankset %0d of %0d, most writes waiting for B on one port %0d of %0d",
+            most_bankset_reads, num_mshrs, most_port_writes, WB_BUFFER_DEPTH));
     foreach (missed[index]) begin
       foreach (prefixes[prefix]) begin
         if (missed[index].substr(0, prefixes[prefix].len() - 1) == prefixes[prefix]) begin

@@ -5,6 +5,8 @@ class tb_test_random extends tb_test;
   int unsigned private_lines = 24;
   int unsigned conflict_lines = 24;
   int unsigned wide_lines = 0;
+  int unsigned conflict_sets = 1;
+  int unsigned write_stall_max = 0;
   bit migration = 1;
   int unsigned inject_period = 0;
   int unsigned resets = 0;
@@ -21,6 +23,8 @@ class tb_test_random extends tb_test;
     if ($value$plusargs("private=%d", value)) private_lines = value;
     if ($value$plusargs("conflict=%d", value)) conflict_lines = value;
     if ($value$plusargs("wide=%d", value)) wide_lines = value;
+    if ($value$plusargs("conflict_sets=%d", value)) conflict_sets = value;
+    if ($value$plusargs("write_stalls=%d", value)) write_stall_max = value;
     if ($value$plusargs("l1_lines=%d", value)) cfg.l1_lines = value;
     if ($value$plusargs("issue=%d", value)) cfg.issue_percent = value;
     if ($value$plusargs("read_errors=%d", value)) cfg.read_error_permille = value;
@@ -81,7 +85,8 @@ class tb_test_random extends tb_test;
     agent(core).hold_responses = 1'b0;
   endtask
 
-  // lines that share one set of one bank, so that fills choose valid victims
+  // Lines that share one set of one bank, so that fills choose valid victims. Further sets go to
+  // the next banksets in turn, so that write-backs reach both memory ports.
   function void conflict_pool(ref tb_addr_t pool[$], input int unsigned count);
     int unsigned set;
     int unsigned set_index;
@@ -89,15 +94,19 @@ class tb_test_random extends tb_test;
     int unsigned start;
     tb_rng rng;
     rng = new(cfg.seed, 64'h300);
-    set = rng.range(0, cfg.num_banksets - 1);
-    set_index = rng.range(0, cfg.bank_kb - 1);
-    bank = rng.range(0, cfg.num_cores);
-    start = rng.range(1, 1000);
-    for (int unsigned index = 0; index < count; index++) begin
-      tb_addr_t addr;
-      addr = geometry.find_line(set, set_index, bank, start);
-      pool.push_back(addr);
-      start = int'(geometry.tag(addr) >> ((cfg.num_banksets == 3) ? 2 : 0)) + 1;
+    for (int unsigned group = 0; group < conflict_sets; group++) begin
+      int unsigned drawn;
+      drawn = rng.range(0, cfg.num_banksets - 1);
+      set = group == 0 ? drawn : (set + 1) % cfg.num_banksets;
+      set_index = rng.range(0, cfg.bank_kb - 1);
+      bank = rng.range(0, cfg.num_cores);
+      start = rng.range(1, 1000);
+      for (int unsigned index = 0; index < count; index++) begin
+        tb_addr_t addr;
+        addr = geometry.find_line(set, set_index, bank, start);
+        pool.push_back(addr);
+        start = int'(geometry.tag(addr) >> ((cfg.num_banksets == 3) ? 2 : 0)) + 1;
+      end
     end
   endfunction
 
@@ -107,6 +116,7 @@ class tb_test_random extends tb_test;
     tb_rng rng;
     rng = new(cfg.seed, 64'h301);
     if (!migration) disable_migration();
+    foreach (env.memories[port]) env.memories[port].write_stall_max = write_stall_max;
     fill_pool(shared, 34'h0_0100_0000 + tb_addr_t'(rng.range(0, 1 << 20)), shared_lines);
     conflict_pool(conflict, conflict_lines);
     foreach (env.agents[core]) begin
@@ -142,6 +152,7 @@ class tb_test_random extends tb_test;
         end
       end
     end
+    foreach (env.memories[port]) env.memories[port].write_stall_max = 0;
     env.drain();
     env.read_back();
   endtask
