@@ -594,8 +594,56 @@ writes of an armed bank, seen by the copy checks, may also be evicted poisoned.
    * - ``+cover_require=G,...``
      - the run fails unless every cover point of the named groups was hit
 
-CI keeps its random runs short. ``dv/regress.list`` holds runs of 60,000 to 100,000 cycles on
-further seeds in every build, which require the cover points below.
+CI keeps its random runs short. The long runs are described below.
+
+Long random runs
+~~~~~~~~~~~~~~~~
+
+``make regress`` runs the random tests of ``dv/regress.list`` outside CI, on further seeds and for
+60,000 cycles in the default build and 100,000 cycles in the others. The runs named
+``regress_random_BUILD`` and ``regress_migration_BUILD`` require every cover point of the groups
+``state``, ``transient``, ``full`` and ``reset``. The ``migration`` runs use the test
+``migration_random``. The ``_conflict`` runs use small pools and one conflict set and require no
+cover point.
+
+Two cover points need stimulus that the short runs do not give. A write-back to memory comes only
+from a victim, and migration spreads the lines of one set index over every bank of the bankset,
+so a conflict set causes victims only when it has more lines than (NUM_CORES + 1) x 16 ways. The
+long runs therefore use four conflict sets of 100 lines in the builds with four cores and of 200
+lines in the builds with eight cores (three sets in the build with three banksets), in the
+banksets in turn. Memory then sees about one write-back every 50 cycles on each port. The
+``+write_stalls=4000`` option holds the write address and data channels or the write responses
+of each port for 2,000 to 4,000 cycles at a time. Victims that are read again while their
+write waits in the buffer reach ``transient.read_from_writeback_buffer``, and held write
+responses let writes pile up toward ``full.axi_writes``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 16 36
+
+   * - Build
+     - Runs
+     - Seeds
+     - Cycles per run
+   * - default
+     - ``regress_random_default``, ``regress_migration_default``,
+       ``regress_random_default_conflict``
+     - 11 to 13, 21, 14
+     - 60,000
+   * - small
+     - ``regress_random_small``, ``regress_migration_small``, ``regress_random_small_conflict``
+     - 11 to 14, 21 and 22, 15 and 16
+     - 100,000
+   * - three
+     - ``regress_random_three``, ``regress_migration_three``
+     - 11 to 13, 21
+     - 100,000
+   * - quad
+     - ``regress_random_quad``, ``regress_migration_quad``, ``regress_random_quad_conflict``
+     - 11 to 14, 21 and 22, 15
+     - 100,000
+
+RESULTS_PLACEHOLDER
 
 Targets
 -------
