@@ -643,7 +643,40 @@ responses let writes pile up toward ``full.axi_writes``.
      - 11 to 14, 21 and 22, 15
      - 100,000
 
-RESULTS_PLACEHOLDER
+The table gives the random runs made at the present RTL, each ended by a drain and a read-back
+of every line. A run counts as passing only with every check and every required cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 14 14 30
+
+   * - Build
+     - Runs made
+     - Random cycles run
+     - Cycles passing
+     - Cover points reached
+   * - default
+     - none
+     - 0
+     - 0
+     - not run
+   * - small
+     - ``regress_random_small`` seed 11, ``regress_migration_small`` seed 21
+     - 200,000
+     - 0
+     - 30 of 31. Every check passes. ``full.axi_writes`` is missed, because at most 15 writes of
+       a port ever wait for B.
+   * - three
+     - none
+     - 0
+     - 0
+     - not run
+   * - quad
+     - ``regress_random_quad`` seed 11 with the options before the conflict sets and write stalls
+     - 100,000
+     - 0
+     - 29 of 31. Every check passes. ``transient.read_from_writeback_buffer`` and
+       ``full.axi_writes`` are missed.
 
 Targets
 -------
