@@ -656,27 +656,30 @@ of every line. A run counts as passing only with every check and every required 
      - Cycles passing
      - Cover points reached
    * - default
-     - none
+     - ``regress_random_default`` seed 11 cut to 8,000 cycles
+     - 8,000
      - 0
-     - 0
-     - not run
+     - 23 of 31, as expected of so short a run. Every check passes.
    * - small
-     - ``regress_random_small`` seed 11, ``regress_migration_small`` seed 21
-     - 200,000
+     - ``regress_random_small`` seed 11, ``regress_migration_small`` seed 21, and four runs of
+       40,000 cycles with shorter write stalls or smaller conflict sets (seeds 11 and 12)
+     - 360,000
      - 0
-     - 30 of 31. Every check passes. ``full.axi_writes`` is missed, because at most 15 writes of
-       a port ever wait for B.
+     - 30 of 31 in the listed runs. Every check passes. ``full.axi_writes`` is missed, because at
+       most 15 writes of a port ever wait for B.
    * - three
      - none
      - 0
      - 0
      - not run
    * - quad
-     - ``regress_random_quad`` seed 11 with the options before the conflict sets and write stalls
+     - ``regress_random_quad`` seed 11 with the options before the conflict sets and write
+       stalls, ``regress_random_quad_conflict`` seed 15
+     - 200,000
      - 100,000
-     - 0
-     - 29 of 31. Every check passes. ``transient.read_from_writeback_buffer`` and
-       ``full.axi_writes`` are missed.
+     - 29 of 31 in ``regress_random_quad``, which misses
+       ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Every check passes in
+       both runs.
 
 Targets
 -------
