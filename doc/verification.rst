@@ -656,10 +656,13 @@ of every line. A run counts as passing only with every check and every required 
      - Cycles passing
      - Cover points reached
    * - default
-     - ``regress_random_default`` seed 11 cut to 8,000 cycles
-     - 8,000
+     - ``regress_random_default`` seeds 11 and 12 and ``regress_migration_default`` seed 21, each
+       cut to 8,000 cycles
+     - 24,000
      - 0
-     - 23 of 31, as expected of so short a run. Every check passes.
+     - 22 to 24 of 31, as expected of so short a run. Every data and protocol check passes. The
+       migration run also fails its own check that a migration was cancelled after the last
+       reset, with 9 commits in the 2,000 cycles after it.
    * - small
      - ``regress_random_small`` seed 11, ``regress_migration_small`` seed 21, and four runs of
        40,000 cycles with shorter write stalls or smaller conflict sets (seeds 11 and 12)
