@@ -615,7 +615,12 @@ banksets in turn. Memory then sees about one write-back every 50 cycles on each 
 ``+write_stalls=4000`` option holds the write address and data channels or the write responses
 of each port for 2,000 to 4,000 cycles at a time. Victims that are read again while their
 write waits in the buffer reach ``transient.read_from_writeback_buffer``, and held write
-responses let writes pile up toward ``full.axi_writes``.
+responses let writes pile up toward ``full.axi_writes``. Each locator keeps one write-back credit
+for parity evictions, so victims alone fill at most 15 entries of a port whose share one locator
+owns, and 14 in the builds where two locators share a port. The last entries are taken only by
+tag parity evictions while the other writes wait for B. The random stimulus does not yet arm
+tag parity faults in the banksets of a port during its held write responses, so no long run has
+reached ``full.axi_writes``.
 
 .. list-table::
    :header-rows: 1
@@ -668,8 +673,8 @@ of every line. A run counts as passing only with every check and every required 
        40,000 cycles with shorter write stalls or smaller conflict sets (seeds 11 and 12)
      - 360,000
      - 0
-     - 30 of 31 in the listed runs. Every check passes. ``full.axi_writes`` is missed, because at
-       most 15 writes of a port ever wait for B.
+     - 30 of 31 in the listed runs. Every check passes. ``full.axi_writes`` is missed, and at
+       most 15 writes of a port waited for B.
    * - three
      - none
      - 0
