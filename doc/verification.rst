@@ -601,10 +601,15 @@ writes of an armed bank, seen by the copy checks, may also be evicted poisoned.
    * - ``+shared=N``, ``+private=N``, ``+conflict=N``, ``+wide=N``
      - lines in the pools shared by all cores, private to each core, in one set of one bank, and
        spread with a stride of 7 lines
+   * - ``+conflict_sets=N``
+     - N sets of ``+conflict`` lines each, in one bank of each bankset in turn (default 1)
    * - ``+backpressure``
      - random ready and valid on every core and AXI channel
    * - ``+stalls``
      - held AXI writes or write responses and held core responses, in random stretches
+   * - ``+write_stalls=N``
+     - each AXI port holds either its write address and data channels or its write responses for
+       N/2 to N cycles, then runs freely for N to 3N cycles, while traffic goes on
    * - ``+read_errors=N``, ``+write_errors=N``
      - AXI read and write errors per thousand transactions
    * - ``+inject=N``
@@ -617,8 +622,100 @@ writes of an armed bank, seen by the copy checks, may also be evicted poisoned.
    * - ``+cover_require=G,...``
      - the run fails unless every cover point of the named groups was hit
 
-CI keeps its random runs short. ``dv/regress.list`` holds runs of 60,000 to 100,000 cycles on
-further seeds in every build, which require the cover points below.
+CI keeps its random runs short. The long runs are described below.
+
+Long random runs
+~~~~~~~~~~~~~~~~
+
+``make regress`` runs the random tests of ``dv/regress.list`` outside CI, on further seeds and for
+60,000 cycles in the default build and 100,000 cycles in the others. The runs named
+``regress_random_BUILD`` and ``regress_migration_BUILD`` require every cover point of the groups
+``state``, ``transient``, ``full`` and ``reset``. The ``migration`` runs use the test
+``migration_random``. The ``_conflict`` runs use small pools and one conflict set and require no
+cover point.
+
+Two cover points need stimulus that the short runs do not give. A write-back to memory comes only
+from a victim, and migration spreads the lines of one set index over every bank of the bankset,
+so a conflict set causes victims only when it has more lines than (NUM_CORES + 1) x 16 ways. The
+long runs therefore use four conflict sets of 100 lines in the builds with four cores and of 200
+lines in the builds with eight cores (three sets in the build with three banksets), in the
+banksets in turn. Memory then sees about one write-back every 50 cycles on each port. The
+``+write_stalls=4000`` option holds the write address and data channels or the write responses
+of each port for 2,000 to 4,000 cycles at a time. Victims that are read again while their
+write waits in the buffer reach ``transient.read_from_writeback_buffer``, and held write
+responses let writes pile up toward ``full.axi_writes``. Each locator keeps one write-back credit
+for parity evictions, so victims alone fill at most 15 entries of a port whose share one locator
+owns, and 14 in the builds where two locators share a port. The last entries are taken only by
+tag parity evictions while the other writes wait for B. The random stimulus does not yet arm
+tag parity faults in the banksets of a port during its held write responses, so no long run has
+reached ``full.axi_writes``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 16 36
+
+   * - Build
+     - Runs
+     - Seeds
+     - Cycles per run
+   * - default
+     - ``regress_random_default``, ``regress_migration_default``,
+       ``regress_random_default_conflict``
+     - 11 to 13, 21, 14
+     - 60,000
+   * - small
+     - ``regress_random_small``, ``regress_migration_small``, ``regress_random_small_conflict``
+     - 11 to 14, 21 and 22, 15 and 16
+     - 100,000
+   * - three
+     - ``regress_random_three``, ``regress_migration_three``
+     - 11 to 13, 21
+     - 100,000
+   * - quad
+     - ``regress_random_quad``, ``regress_migration_quad``, ``regress_random_quad_conflict``
+     - 11 to 14, 21 and 22, 15
+     - 100,000
+
+The table gives the random runs made at the present RTL, each ended by a drain and a read-back
+of every line. A run counts as passing only with every check and every required cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 14 14 30
+
+   * - Build
+     - Runs made
+     - Random cycles run
+     - Cycles passing
+     - Cover points reached
+   * - default
+     - ``regress_random_default`` seeds 11 and 12 and ``regress_migration_default`` seed 21, each
+       cut to 8,000 cycles
+     - 24,000
+     - 0
+     - 22 to 24 of 31, as expected of so short a run. Every data and protocol check passes. The
+       migration run also fails its own check that a migration was cancelled after the last
+       reset, with 9 commits in the 2,000 cycles after it.
+   * - small
+     - ``regress_random_small`` seed 11, ``regress_migration_small`` seed 21, and four runs of
+       40,000 cycles with shorter write stalls or smaller conflict sets (seeds 11 and 12)
+     - 360,000
+     - 0
+     - 30 of 31 in the listed runs. Every check passes. ``full.axi_writes`` is missed, and at
+       most 15 writes of a port waited for B.
+   * - three
+     - none
+     - 0
+     - 0
+     - not run
+   * - quad
+     - ``regress_random_quad`` seed 11 with the options before the conflict sets and write
+       stalls, ``regress_random_quad_conflict`` seed 15
+     - 200,000
+     - 100,000
+     - 29 of 31 in ``regress_random_quad``, which misses
+       ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Every check passes in
+       both runs.
 
 Targets
 -------
