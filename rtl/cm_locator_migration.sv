@@ -522,15 +522,18 @@ module cm_locator_migration
       end
     end
 
-    // a Nack from Z ends its victim choice without a victim report
+    // A Nack from either bank cancels the migration, and a Nack from Z ends its victim choice
+    // without a victim report.
     if (locked_valid_i) begin
       locked_d[locked_slot_i] = 1'b1;
       source_locked_d[locked_slot_i] = locked_source_i;
       destination_locked_d[locked_slot_i] = locked_victim_i;
+      if (!locked_source_i || !locked_victim_i) begin
+        cancelled_d[locked_slot_i] = 1'b1;
+      end
       if (!locked_victim_i) begin
         choice_d[locked_slot_i] = 1'b0;
         reported_d[locked_slot_i] = 1'b1;
-        cancelled_d[locked_slot_i] = 1'b1;
       end
     end
 

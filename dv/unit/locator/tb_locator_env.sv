@@ -1042,6 +1042,10 @@ module tb_locator_env
     end
     wait_done(slot, commit);
     wait_cycles(10);
+    if (mig_cancelled[slot] == commit) begin
+      fail($sformatf("migration that %s reported %s cancellation",
+                     commit ? "committed" : "ended without a commit", commit ? "a" : "no"));
+    end
     if (env.mig_seen.size() != (commit ? (victim_valid ? 6 : 5) :
                                 (kind == MIGRATE_NACK || victim_nack) ? 3 : 4))
       fail("extra migration command");
