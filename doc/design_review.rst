@@ -30,8 +30,9 @@ Architecture
        and unlocked is answered with Nack.
      - bank unit test (a locked way is never a victim, Nack for a locked or absent line), and
        top-level tests ``migration_cancel_cases`` and ``migration_writeback``, in which demand
-       requests, a clean and write-backs meet the Lock and the LockVictim of a swap. A fill and
-       two migrations choosing in one set at once are not run at the top level
+       requests, a clean and write-backs meet the Lock and the LockVictim of a swap, and
+       ``migration_victim_race``, in which a fill or another migration's LockVictim chooses the
+       moving line
    * - R2
      - A core's near probe to its yard waits in the yard's queue while the line, just served from
        the hub, moves from the hub into that yard. The delayed probe hits again and grants M a
@@ -404,9 +405,9 @@ Migration
      - A LockVictim that finds no way it may choose is answered with OP_NACK, and the migration is
        cancelled (model rule ``FIX_VICTIM_NACK``).
      - locator and migration engine unit tests (Nack from Z), protocol model runs ``slots`` and
-       ``victim_nack``, top-level test ``model_victim_nack`` (crossing migrations with busy ways);
-       no test makes a bank run out of ways, which needs tag parity errors on at least four ways
-       of one set
+       ``victim_nack``, top-level tests ``model_victim_nack`` (crossing migrations with busy ways)
+       and ``migration_victim_race`` (a set with fifteen ways in tag parity error and the last
+       way locked by a Lock)
    * - MG4
      - A tag parity report names a line that is migrating, and the locator drops it.
      - minor
@@ -420,6 +421,14 @@ Migration
      - minor
      - A cancellation that meets the start of its slot's commit is not reported.
      - top-level test ``migration_cancel_cases_small``
+   * - MG6
+     - The source bank answers a Lock with OP_NACK, because a candidate that waited in the
+       engine's queue starts after its line was filled into the same way again with a tag parity
+       error. The locator unlocks Z and ends the slot, but never reports the cancellation, so the
+       engine and the migration events show a migration that neither committed nor was cancelled.
+     - minor
+     - A Nack from X cancels the slot as a Nack from Z does.
+     - top-level test ``migration_source_nack``
 
 Fill storage is stressed when many Allocates target one bank, which the fill-buffer credits now
 bound. This suspect remains open.

@@ -756,6 +756,13 @@ when the Unlocks have been answered.
 A Nack from X cancels the migration in the same way, and only Z then receives an Unlock. A Nack
 from Z cancels it too, and only X then receives an Unlock.
 
+The start checks A's bank and way, and every later command to A's set follows the Lock, so X
+answers OP_NACK only when A's tag fails parity. This happens when the candidate waited in the
+engine's queue while A left its way and was filled into the same way again with a tag fault. A
+victim report names A only when its victim choice was already pending in A's set at the start,
+because the Lock waits for that choice to end. No victim report names the B of another slot,
+because B's way is locked from its LockVictim on.
+
 A LockVictim never waits for a way. Two migrations whose lines sit in each other's destination set
 would otherwise each hold the way that the other's LockVictim waits for, and only their own
 Install, Release or Unlock could free it.

@@ -381,9 +381,10 @@ Error injection
 ---------------
 
 INJECT arms a one-shot fault in one bank. A write with ARM set sends the request to the bank named
-by BANKSET and BANK, which applies the flip to the next data write (KIND 0 or 1) or tag write
-(KIND 2) of any of its sub-banks. The armed fault stays in that bank until it is used, and arming
-the same bank again before then replaces it.
+by BANKSET and BANK, which applies the flip to the next data write (KIND 0 or 1) or the next write
+of a valid tag (KIND 2) of any of its sub-banks, so an invalidation never takes a tag flip. The
+armed fault stays in that bank until it is used, and arming the same bank again before then
+replaces it.
 
 .. list-table::
    :header-rows: 1

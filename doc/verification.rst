@@ -528,6 +528,23 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        whose memory reads are held for the same 400 cycles, go first and take entries as
        commands. Six rounds, in the default, three-bankset (``_three``) and small builds.
      - migration started while the probe waits, line placed after the answer
+   * - ``migration_victim_race``
+     - Fifteen ways of one set of core 0's yard fail tag parity, so the line in the last way is
+       the only victim that a fill or a LockVictim may take there. Core 1 reads that line, which
+       starts its move to core 1's yard. From 18 cycles before to 15 cycles after core 1's
+       request, in steps of 3, core 2 misses on another line of the set, or core 0 reads a line
+       of the same set in core 2's yard, which starts a LockVictim in the set, in 24 rounds.
+     - victim report of a fill or of another slot's LockVictim naming the moving line, Nack from
+       a destination with no way to choose
+   * - ``migration_source_nack``
+     - Fifteen ways of one set of core 2's yard fail tag parity and the last one is busy with a
+       read behind a held snoop, so a fill to the set waits for a way and its victim choice stays
+       pending. Core 2 reads four lines of that set in core 1's yard, whose migrations take every
+       slot and wait for the choice. Core 2 then reads a line of core 0's yard, whose candidate
+       waits in the engine's queue while an invalidation by address removes the line and a fill
+       brings it back to the same way with a tag fault. When the snoop is released, the slots end
+       and the queued start is taken, and the source bank answers its Lock with a Nack.
+     - Nack from the source bank
    * - ``migration_ecc``
      - A single-bit error is injected into a line of core 2's yard, and core 1 then pulls the
        line into its yard. The error is logged exactly once by the access and the move together,
@@ -537,10 +554,11 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        logged by a read.
      - none
 
-A Nack from the source or the destination bank and a cancellation by a victim report are not
-reached by these tests. A Lock finds its line valid unless the locator let another operation
-take it, and a destination set with no way to choose needs every one of its 16 ways locked or
-open at once.
+The last two tests make ways that no victim choice may take with tag parity faults. A fault armed
+in a bank lands on the next valid tag written there, here the fill of each line in turn. The
+victim choice of the next fill reports the first failing way, and its parity eviction waits for
+the Invalidate that core 3 holds, so every later failing way is reported behind it, dropped, and
+left in place until core 3 takes its snoops again.
 
 Random tests
 ------------

@@ -223,6 +223,18 @@ class tb_copy;
     return bank_copies.exists(line) ? bank_copies[line] : 0;
   endfunction
 
+  // ways of one bank and set whose tag word fails parity
+  static function int unsigned parity_ways(int unsigned bankset, int unsigned bank,
+                                           int unsigned set);
+    int unsigned found = 0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      longint unsigned key;
+      key = place_key(bankset, bank, way, set);
+      if (bank_entry.exists(key) && ^bank_entry[key]) found++;
+    end
+    return found;
+  endfunction
+
   static function void dump_set(int unsigned bankset, int unsigned set);
     foreach (bank_entry[key]) begin
       place_t place;

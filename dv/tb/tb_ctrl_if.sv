@@ -12,6 +12,13 @@ interface tb_ctrl_if (
   int unsigned migration_moves;
   int unsigned migration_cancels;
 
+  // Nacks from the source and destination banks, and cancellations by a victim report of a fill
+  // or of another migration's LockVictim
+  int unsigned migration_source_nacks;
+  int unsigned migration_destination_nacks;
+  int unsigned migration_fill_victim_cancels;
+  int unsigned migration_lock_victim_cancels;
+
   // first answers to the hub near probes of each core, counted at its credit return
   int unsigned hub_answers[cm_pkg::MAX_CORES];
 

@@ -222,14 +222,37 @@ module tb_top;
   int unsigned commits_seen[NUM_BANKSETS];
   int unsigned moves_seen  [NUM_BANKSETS];
   int unsigned cancels_seen[NUM_BANKSETS];
+  int unsigned source_nacks_seen[NUM_BANKSETS];
+  int unsigned destination_nacks_seen[NUM_BANKSETS];
+  int unsigned fill_victim_cancels_seen[NUM_BANKSETS];
+  int unsigned lock_victim_cancels_seen[NUM_BANKSETS];
 
   for (genvar bankset = 0; bankset < NUM_BANKSETS; bankset++) begin : g_migration_probe
+    logic source_nack;
+    logic destination_nack;
+    logic victim_cancel;
+    logic lock_victim;
+
+    // Nacks by the answering bank, and victim reports that cancel a slot not yet cancelled
+    assign source_nack = dut.g_bankset[bankset].g_present.u_migration.rx_nack &&
+        dut.g_bankset[bankset].g_present.u_migration.rx_line == cm_migration_pkg::LINE_MOVING;
+    assign destination_nack = dut.g_bankset[bankset].g_present.u_migration.rx_nack &&
+        dut.g_bankset[bankset].g_present.u_migration.rx_line == cm_migration_pkg::LINE_VICTIM;
+    assign victim_cancel = dut.g_bankset[bankset].g_present.u_locator.u_migration.victim_i &&
+        (dut.g_bankset[bankset].g_present.u_locator.u_migration.victim_cancel &
+         ~dut.g_bankset[bankset].g_present.u_locator.u_migration.cancelled_q) != '0;
+    assign lock_victim = dut.g_bankset[bankset].g_present.u_locator.u_migration.victim_own_o;
+
     always @(posedge clk) begin
       if (!ctrl.rst_n) begin
         starts_seen[bankset]  <= 0;
         commits_seen[bankset] <= 0;
         moves_seen[bankset]   <= 0;
         cancels_seen[bankset] <= 0;
+        source_nacks_seen[bankset] <= 0;
+        destination_nacks_seen[bankset] <= 0;
+        fill_victim_cancels_seen[bankset] <= 0;
+        lock_victim_cancels_seen[bankset] <= 0;
       end else begin
         if (dut.g_bankset[bankset].g_present.u_locator.u_migration.decide_valid_i &&
             dut.g_bankset[bankset].g_present.u_locator.u_migration.decide_taken_i) begin
@@ -244,6 +267,16 @@ module tb_top;
         cancels_seen[bankset] <= cancels_seen[bankset] + $countones(
             dut.g_bankset[bankset].g_present.u_locator.u_migration.cancel_o
         );
+        if (source_nack) source_nacks_seen[bankset] <= source_nacks_seen[bankset] + 1;
+        if (destination_nack) begin
+          destination_nacks_seen[bankset] <= destination_nacks_seen[bankset] + 1;
+        end
+        if (victim_cancel && lock_victim) begin
+          lock_victim_cancels_seen[bankset] <= lock_victim_cancels_seen[bankset] + 1;
+        end
+        if (victim_cancel && !lock_victim) begin
+          fill_victim_cancels_seen[bankset] <= fill_victim_cancels_seen[bankset] + 1;
+        end
       end
     end
   end
@@ -267,11 +300,19 @@ module tb_top;
     ctrl.migration_commits = 0;
     ctrl.migration_moves   = 0;
     ctrl.migration_cancels = 0;
+    ctrl.migration_source_nacks = 0;
+    ctrl.migration_destination_nacks = 0;
+    ctrl.migration_fill_victim_cancels = 0;
+    ctrl.migration_lock_victim_cancels = 0;
     for (int bankset = 0; bankset < int'(NUM_BANKSETS); bankset++) begin
       ctrl.migration_starts += starts_seen[bankset];
       ctrl.migration_commits += commits_seen[bankset];
       ctrl.migration_moves += moves_seen[bankset];
       ctrl.migration_cancels += cancels_seen[bankset];
+      ctrl.migration_source_nacks += source_nacks_seen[bankset];
+      ctrl.migration_destination_nacks += destination_nacks_seen[bankset];
+      ctrl.migration_fill_victim_cancels += fill_victim_cancels_seen[bankset];
+      ctrl.migration_lock_victim_cancels += lock_victim_cancels_seen[bankset];
     end
   end
 

@@ -60,10 +60,12 @@ virtual class tb_test_migration_top_base extends tb_test;
 
   // no request, migration or install left, then the banks must match the locator tables and
   // every L1 copy must have its L2 copy
-  task settle(string text);
+  // A core that holds its snoops is never idle, so a settle under a held snoop waits for the
+  // migrations alone.
+  task settle(string text, bit held = 1'b0);
     int unsigned waited;
     int unsigned lines;
-    env.wait_idle();
+    if (!held) env.wait_idle();
     waited = 0;
     while (in_flight() != 0) begin
       env.wait_cycles(1);
@@ -74,7 +76,7 @@ virtual class tb_test_migration_top_base extends tb_test;
       end
     end
     env.wait_cycles(SETTLE_CYCLES);
-    env.wait_idle();
+    if (!held) env.wait_idle();
     lines = tb_copy::check_quiet(text);
     foreach (env.ref_model.holders_s[addr]) begin
       if (env.ref_model.holders(addr) != 0 && tb_copy::copies_of(addr) != 1) begin
@@ -170,11 +172,16 @@ virtual class tb_test_migration_top_base extends tb_test;
     foreach (lines[index]) make_resident(lines[index], core);
   endtask
 
-  task start_clean(tb_addr_t addr);
+  task start_maint(tb_addr_t addr, cm_maint_e operation);
     reg_write(REG_MAINT_ADDR_LO, {addr[25:0], 6'b0});
     reg_write(REG_MAINT_ADDR_HI, 32'(addr[33:26]));
     reg_write(REG_MAINT_CMD, (32'h1 << MAINT_CMD_START) |
-              (32'(MAINT_TARGET_ADDRESS) << MAINT_CMD_TARGET_LSB));
+              (32'(MAINT_TARGET_ADDRESS) << MAINT_CMD_TARGET_LSB) |
+              (32'(operation) << MAINT_CMD_OP_LSB));
+  endtask
+
+  task start_clean(tb_addr_t addr);
+    start_maint(addr, MAINT_CLEAN);
   endtask
 
   task wait_clean(tb_addr_t addr);
@@ -192,6 +199,45 @@ virtual class tb_test_migration_top_base extends tb_test;
   task clean(tb_addr_t addr);
     start_clean(addr);
     wait_clean(addr);
+  endtask
+
+  // An injected tag fault lands on the next valid tag written in the bank, here the fill of
+  // each line in turn. The victim choice of the next fill reports the first failing way, whose
+  // parity eviction then waits for the Invalidate that the holding core never takes. The later
+  // failing ways are reported behind it and dropped, so they stay valid and are never chosen.
+  // The caller sets the holder, and the loader keeps the lines.
+  task spoil_ways(int unsigned bankset, int unsigned set_index, int unsigned bank,
+                  int unsigned count, int unsigned start, int unsigned loader);
+    tb_addr_t lines[$];
+    set_lines(lines, bankset, set_index, bank, start, count);
+    foreach (lines[index]) begin
+      arm_injection(2, 0, bank, bankset);
+      load_alone(loader, lines[index], 1'b1);
+    end
+    env.wait_cycles(SETTLE_CYCLES);
+    if ($test$plusargs("copy_dump")) tb_copy::dump_set(bankset, set_index % cfg.bank_kb);
+    expect_true(tb_copy::parity_ways(bankset, bank, set_index % cfg.bank_kb) == count, $sformatf(
+                "%0d ways of set %0d of bank %0d fail parity, expected %0d",
+                tb_copy::parity_ways(bankset, bank, set_index % cfg.bank_kb), set_index, bank,
+                count));
+  endtask
+
+  // a load, and an Evict unless the line is kept, without waiting for the other cores
+  task load_alone(int unsigned core, tb_addr_t addr, bit keep);
+    tb_op op;
+    op = agent(core).load(addr);
+    env.wait_op(op);
+    if (!keep) begin
+      op = agent(core).evict(addr);
+      env.wait_op(op);
+    end
+  endtask
+
+  task evict_alone(int unsigned core, tb_addr_t addr);
+    tb_op op;
+    if (agent(core).state(addr) == MESI_I) return;
+    op = agent(core).evict(addr);
+    env.wait_op(op);
   endtask
 
   // the request of an operation was accepted; the migration state at that moment is kept
@@ -646,6 +692,224 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
               env.ctrl.migration_cancels - cancels, bank_of(line)));
       env.drain();
     end
+    report_windows();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
+// Fifteen ways of one set of core 0's yard fail tag parity, so the line in the last way is the
+// only victim that a fill or a LockVictim can choose there. Core 1 reads that line, which starts
+// its move to core 1's yard, and at a swept offset either core 2 misses on another line of the
+// set (kind 0) or core 0 reads a line of the same set in core 2's yard, which starts a LockVictim
+// in the set (kind 1). A victim report that names the moving line cancels its migration, and a
+// LockVictim that finds the way locked by the Lock is answered with a Nack.
+class tb_test_migration_victim_race extends tb_test_migration_top_base;
+  localparam int unsigned ROUNDS = 24;
+  localparam int unsigned OFFSETS = ROUNDS / 2;
+  localparam int OFFSET_STEP = 3;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int unsigned bankset;
+    int unsigned set_index;
+    int unsigned holder;
+    window("victim.fill_names_moving_line");
+    window("victim.lock_victim_names_moving_line");
+    window("nack.destination_no_way");
+    bankset = 1 % cfg.num_banksets;
+    set_index = 20;
+    holder = 3;
+    set_migration(0);
+    agent(holder).hold_snoops = 1'b1;
+    spoil_ways(bankset, set_index, 0, WAYS - 1, 80000, 2);
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      tb_addr_t line;
+      tb_addr_t other;
+      tb_op op;
+      tb_op other_op;
+      int unsigned kind;
+      int unsigned other_core;
+      int offset;
+      int unsigned starts;
+      int unsigned cancels;
+      int unsigned fill_cancels;
+      int unsigned lock_cancels;
+      int unsigned nacks;
+      kind = round % 2;
+      other_core = kind == 0 ? 2 : 0;
+      offset = (int'(round / 2) - int'(OFFSETS / 2)) * OFFSET_STEP;
+      set_migration(0);
+      line = geometry.find_line(bankset, set_index, 0, 81000 + round * 40);
+      load_alone(0, line, 1'b0);
+      if (kind == 0) begin
+        other = geometry.find_line(bankset, set_index, 0, 82000 + round * 40);
+      end else begin
+        other = geometry.find_line(bankset, set_index, 2, 83000 + round * 40);
+        load_alone(2, other, 1'b0);
+      end
+      settle($sformatf("victim race round %0d setup", round), 1'b1);
+      expect_true(bank_of(line) == 0 && way_of(line) == WAYS - 1, $sformatf(
+                  "victim race round %0d: line %h in bank %0d way %0d, expected the last way of bank 0",
+                  round, line, bank_of(line), way_of(line)));
+
+      set_migration(1);
+      starts = env.ctrl.migration_starts;
+      cancels = env.ctrl.migration_cancels;
+      fill_cancels = env.ctrl.migration_fill_victim_cancels;
+      lock_cancels = env.ctrl.migration_lock_victim_cancels;
+      nacks = env.ctrl.migration_destination_nacks;
+      if (offset >= 0) begin
+        op = agent(1).load(line);
+        env.wait_cycles(offset);
+        other_op = agent(other_core).load(other);
+      end else begin
+        other_op = agent(other_core).load(other);
+        env.wait_cycles(-offset);
+        op = agent(1).load(line);
+      end
+      env.wait_op(op);
+      env.wait_op(other_op);
+      settle($sformatf("victim race round %0d", round), 1'b1);
+      if (env.ctrl.migration_fill_victim_cancels != fill_cancels) begin
+        reach("victim.fill_names_moving_line");
+      end
+      if (env.ctrl.migration_lock_victim_cancels != lock_cancels) begin
+        reach("victim.lock_victim_names_moving_line");
+      end
+      if (env.ctrl.migration_destination_nacks != nacks) reach("nack.destination_no_way");
+      tb_note($sformatf(
+              "victim race round %0d: kind %0d offset %0d, %0d started, %0d cancelled, %0d by a fill victim, %0d by a LockVictim, %0d Nacks, line in bank %0d",
+              round, kind, offset, env.ctrl.migration_starts - starts,
+              env.ctrl.migration_cancels - cancels,
+              env.ctrl.migration_fill_victim_cancels - fill_cancels,
+              env.ctrl.migration_lock_victim_cancels - lock_cancels,
+              env.ctrl.migration_destination_nacks - nacks, bank_of(line)));
+      set_migration(0);
+      evict_alone(1, line);
+      evict_alone(other_core, other);
+    end
+
+    // the parity eviction of the first failing way goes on, and the others are found later
+    agent(holder).hold_snoops = 1'b0;
+    settle("snoops released");
+    env.drain();
+    report_windows();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
+// A candidate waits in the engine's queue while its line leaves its way and is filled into the
+// same way again with a tag parity fault, so the Lock of the start finds no valid copy and the
+// source bank answers it with a Nack. To hold the queue, every slot is started toward one set of
+// core 2's yard in which a fill has no way to choose: fifteen ways fail tag parity and the last
+// one is busy with a read that waits for the snoop that core 3 holds. The victim choice of that
+// fill stays pending, so no slot can send its Lock.
+class tb_test_migration_source_nack extends tb_test_migration_top_base;
+  localparam int unsigned BLOCKED_BANK = 2;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    tb_addr_t line;
+    tb_addr_t busy;
+    tb_addr_t parked;
+    tb_addr_t movers[$];
+    tb_op held;
+    tb_op parked_op;
+    int unsigned bankset;
+    int unsigned blocked_set;
+    int unsigned set_index;
+    int unsigned starts;
+    int unsigned nacks;
+    int unsigned cancels;
+    int unsigned holder;
+    window("nack.source_tag_parity");
+    holder = 3;
+    bankset = 1 % cfg.num_banksets;
+    blocked_set = 24;
+    set_index = 12;
+    set_migration(0);
+
+    // the line alone in way 0 of its set, the movers in core 1's yard and the busy line in way 0
+    // of the blocked set, owned by the holder
+    busy = geometry.find_line(bankset, blocked_set, BLOCKED_BANK, 91000);
+    parked = geometry.find_line(bankset, blocked_set, BLOCKED_BANK, 92000);
+    set_lines(movers, bankset, blocked_set, 1, 93000, MIGRATION_SLOTS);
+    make_lines_resident(movers, 1);
+    line = geometry.find_line(bankset, set_index, 0, 94000);
+    make_resident(line, 0);
+    begin
+      tb_op op;
+      do_store(holder, busy, op, TB_PREFER_READ_UNIQUE);
+    end
+    settle("source nack setup");
+    expect_true(way_of(line) == 0 && way_of(busy) == 0, $sformatf(
+                "line %h in way %0d and busy line %h in way %0d, expected way 0", line,
+                way_of(line), busy, way_of(busy)));
+
+    // the fill of the parked line waits for a way
+    agent(holder).hold_snoops = 1'b1;
+    spoil_ways(bankset, blocked_set, BLOCKED_BANK, WAYS - 1, 90000, 1);
+    held = agent(0).load(busy);
+    env.wait_cycles(200);
+    parked_op = agent(1).load(parked);
+    env.wait_cycles(200);
+    expect_true(!held.done && !parked_op.done, "the blocked set did not hold its requests");
+
+    // Every slot waits for the victim choice in the blocked set. Core 2 keeps the lines, because
+    // its Evict would cancel their migrations.
+    set_migration(1);
+    starts = env.ctrl.migration_starts;
+    foreach (movers[index]) load_alone(2, movers[index], 1'b1);
+    env.wait_cycles(200);
+    expect_true(env.ctrl.migration_starts == starts + MIGRATION_SLOTS, $sformatf(
+                "%0d migrations started toward the blocked set, expected %0d",
+                env.ctrl.migration_starts - starts, MIGRATION_SLOTS));
+
+    // the candidate of the line waits while the line leaves way 0 and comes back with a bad tag
+    load_alone(2, line, 1'b0);
+    env.wait_cycles(200);
+    expect_true(env.ctrl.migration_starts == starts + MIGRATION_SLOTS,
+                "the line started while every slot was taken");
+    set_migration(0);
+    start_maint(line, MAINT_INVALIDATE);
+    wait_clean(line);
+    env.ref_model.allow_poison(line);
+    arm_injection(2, 0, 0, bankset);
+    load_alone(2, line, 1'b1);
+    expect_true(way_of(line) == 0 && tb_copy::parity_ways(bankset, 0, set_index % cfg.bank_kb) == 1,
+                $sformatf("line %h came back to way %0d with %0d failing ways, expected way 0",
+                          line, way_of(line),
+                          tb_copy::parity_ways(bankset, 0, set_index % cfg.bank_kb)));
+
+    // the slots end, the queued start is taken and its Lock is refused
+    set_migration(1);
+    nacks = env.ctrl.migration_source_nacks;
+    cancels = env.ctrl.migration_cancels;
+    agent(holder).hold_snoops = 1'b0;
+    env.wait_op(held);
+    env.wait_op(parked_op);
+    settle("source nack");
+    set_migration(0);
+    if (env.ctrl.migration_source_nacks != nacks) reach("nack.source_tag_parity");
+    tb_note($sformatf(
+            "source nack: %0d started, %0d cancelled, %0d source Nacks, line in bank %0d",
+            env.ctrl.migration_starts - starts, env.ctrl.migration_cancels - cancels,
+            env.ctrl.migration_source_nacks - nacks, bank_of(line)));
+
+    // the bad tag is found by a forwarded read and the line is evicted with poison
+    begin
+      tb_op op;
+      do_load(1, line, op);
+    end
+    env.drain();
     report_windows();
     env.read_back();
     settle("end");

@@ -265,6 +265,14 @@ package tb_tests_pkg;
         tb_test_migration_cancel_cases selected = new(env);
         test = selected;
       end
+      "migration_victim_race": begin
+        tb_test_migration_victim_race selected = new(env);
+        test = selected;
+      end
+      "migration_source_nack": begin
+        tb_test_migration_source_nack selected = new(env);
+        test = selected;
+      end
       "migration_ecc": begin
         tb_test_migration_ecc selected = new(env);
         test = selected;
