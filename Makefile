@@ -150,6 +150,8 @@ SYN_locator := cm_locator NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
 SYN_migration := cm_migration_engine NUM_CORES NUM_BANKSETS
 SYN_mem_if := cm_mem_if NUM_CORES NUM_BANKSETS BANK_KB PORT=0
 SYN_maint := cm_maint NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
+# units mapped with the quick ABC script
+SYN_FAST := hub_switch locator
 
 UNIT_TOP = $(word 1,$(SYN_$(1)))
 UNIT_PARAMS = $(foreach word,$(wordlist 2,99,$(SYN_$(1))),\
@@ -174,7 +176,7 @@ $(SYN_DIR)/%.v: $(SYN_LIB_DIR)/.done $(SV_FILES) syn/synth.tcl
 	rm -f $@
 	SYN_TOP=$(call UNIT_TOP,$*) SYN_PARAMS="$(addprefix -G ,$(call UNIT_PARAMS,$*,default))" \
 	  SYN_OUT=$(SYN_DIR)/$* LIB_DIR=$(SYN_LIB_DIR) RTL_F=$(RTL_F) MACRO_MODELS="$(MACRO_MODELS)" \
-	  TMPDIR=/tmp yosys -q -l $(SYN_DIR)/$*.yosys.log -c syn/synth.tcl > /dev/null
+	  SYN_ABC=$(if $(filter $*,$(SYN_FAST)),fast,full) TMPDIR=/tmp yosys -q -l $(SYN_DIR)/$*.yosys.log -c syn/synth.tcl > /dev/null
 
 $(SYN_DIR)/%.summary: $(SYN_DIR)/%.v syn/sta.tcl syn/cm_l2.sdc
 	rm -f $@

@@ -45,10 +45,14 @@ module cm_bank_issue
   // input queues
   logic         near_valid;
   cm_bank_req_t near_head;
+  logic         near_stored;
+  cm_bank_req_t near_entry;
   logic         near_commit;
   logic         near_rewind;
   logic         cmd_valid;
   cm_bank_req_t cmd_head;
+  logic         cmd_stored;
+  cm_bank_req_t cmd_entry;
   logic         cmd_commit;
   logic         cmd_rewind;
   logic         take_table;
@@ -58,29 +62,33 @@ module cm_bank_issue
   cm_bank_queue #(
       .DEPTH(NEAR_DEPTH)
   ) u_near_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (near_push_i),
-      .push_data_i (push_data_i),
-      .head_valid_o(near_valid),
-      .head_data_o (near_head),
-      .issue_i     (take_near),
-      .commit_i    (near_commit),
-      .rewind_i    (near_rewind)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (near_push_i),
+      .push_data_i  (push_data_i),
+      .head_valid_o (near_valid),
+      .head_data_o  (near_head),
+      .stored_o     (near_stored),
+      .stored_data_o(near_entry),
+      .issue_i      (take_near),
+      .commit_i     (near_commit),
+      .rewind_i     (near_rewind)
   );
 
   cm_bank_queue #(
       .DEPTH(BANK_CMD_CREDITS)
   ) u_cmd_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (cmd_push_i),
-      .push_data_i (push_data_i),
-      .head_valid_o(cmd_valid),
-      .head_data_o (cmd_head),
-      .issue_i     (take_cmd),
-      .commit_i    (cmd_commit),
-      .rewind_i    (cmd_rewind)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (cmd_push_i),
+      .push_data_i  (push_data_i),
+      .head_valid_o (cmd_valid),
+      .head_data_o  (cmd_head),
+      .stored_o     (cmd_stored),
+      .stored_data_o(cmd_entry),
+      .issue_i      (take_cmd),
+      .commit_i     (cmd_commit),
+      .rewind_i     (cmd_rewind)
   );
 
   // every pass in flight has a place reserved in the output queues
@@ -190,14 +198,27 @@ module cm_bank_issue
     end
   end
 
+  // The tag address is the pushed flit's address whenever the chosen queue holds nothing, so the
+  // late decode of the incoming flit drives only the last multiplexer in front of the tag arrays.
+  logic      stored_cmd;
+  logic      use_push;
+  cm_laddr_t stored_addr;
+
+  assign stored_cmd = cmd_stored && !cmd_blocked_q &&
+      (prefer_cmd_q || !near_stored || near_blocked_q);
+  assign stored_addr = table_ok ? table_ready_req_i.addr :
+      (stored_cmd ? cmd_entry.addr : near_entry.addr);
+  assign use_push = !table_ok && (pick_cmd ? !cmd_stored : !near_stored);
+
   assign read_o = pass_s1.valid;
-  assign read_addr_o = pass_s1.req.addr;
+  assign read_addr_o = use_push ? push_data_i.addr : stored_addr;
   assign pass_s2_o = pass_s2_q;
   assign cmd_commit_o = cmd_commit;
 
   `CM_ASSERT_ONEHOT0(issue_one_source, {take_table, take_near, take_cmd})
   `CM_ASSERT_NEVER(issue_reject_and_release, reject_i && release_i)
   `CM_ASSERT_NEVER(issue_accept_and_reject, accept_i && reject_i)
+  `CM_ASSERT_NEVER(issue_read_addr_of_pass, read_o && read_addr_o != pass_s1.req.addr)
   `CM_ASSERT_NEVER(issue_decision_idle, (accept_i || reject_i) && !pass_s2_q.valid)
 
 endmodule

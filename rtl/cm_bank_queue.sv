@@ -12,6 +12,8 @@ module cm_bank_queue
     input  cm_bank_req_t push_data_i,
     output logic         head_valid_o,
     output cm_bank_req_t head_data_o,
+    output logic         stored_o,
+    output cm_bank_req_t stored_data_o,
     input  logic         issue_i,
     input  logic         commit_i,
     input  logic         rewind_i
@@ -34,6 +36,8 @@ module cm_bank_queue
   assign issue_index = issue_q[INDEX_W-1:0];
   assign head_valid_o = stored || push_i;
   assign head_data_o = stored ? entry_q[issue_index] : push_data_i;
+  assign stored_o = stored;
+  assign stored_data_o = entry_q[issue_index];
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin

@@ -14,6 +14,31 @@ foreach lib [lsort [glob $::env(LIB_DIR)/*.lib]] {
 read_verilog $out.v
 link_design $::env(SYN_TOP)
 
+# An input shared by several macros gets one strong buffer in front of them, as placement would
+# give it. ABC sees such a net as a single output and leaves a small cell driving all the pins.
+set macro_loads {}
+foreach macro [get_cells -quiet -filter "ref_name =~ fake*" *] {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if {![string match *clk [get_property $pin lib_pin_name]]} {
+      dict lappend macro_loads [get_nets -of_objects $pin] $pin
+    }
+  }
+}
+set buffers 0
+dict for {net pins} $macro_loads {
+  if {[llength $pins] > 1} {
+    make_net macro_net_$buffers
+    make_instance macro_buffer_$buffers BUFx12f_ASAP7_75t_R
+    connect_pin $net macro_buffer_$buffers/A
+    connect_pin macro_net_$buffers macro_buffer_$buffers/Y
+    foreach pin $pins {
+      disconnect_pin $net $pin
+      connect_pin macro_net_$buffers $pin
+    }
+    incr buffers
+  }
+}
+
 # the reset tree is built at placement, so only data pins are timed before it
 set sta_recovery_removal_checks_enabled 0
 read_sdc $::env(SDC)

@@ -45,7 +45,19 @@ set constraints [open $out.abc.constr w]
 puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constraints "set_load 3.898"
 close $constraints
-abc {*}$liberty {*}$dont_use -constr $out.abc.constr -D 3000
+# ABC buffers every net past a fanout of eight, flop outputs included, because the flops are
+# weak drivers and the timer here has no repair step. The largest units take the quick mapping
+# script, as the full one runs for over half an hour on them.
+set period 3000
+set sizing "buffer -p -N 8; upsize -D $period; dnsize -D $period; stime -p"
+if {[info exists ::env(SYN_ABC)] && $::env(SYN_ABC) eq "fast"} {
+  set script "strash; &get -n; &nf -D $period; &put; $sizing"
+} else {
+  set script "strash; &get -n; &fraig -x; &put; scorr; dc2; dretime; strash; &get -n; &dch -f;\
+    &nf -D $period; &put; $sizing"
+}
+abc {*}$liberty {*}$dont_use -constr $out.abc.constr -D $period \
+  -script "+[string map {{ } ,} $script]"
 
 splitnets
 opt_clean -purge
