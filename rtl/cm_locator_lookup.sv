@@ -422,23 +422,30 @@ module cm_locator_lookup
     end
   end
 
-  // parity of the whole set
+  // Parity of the whole set. The lowest erring copy is isolated as a one-hot mask and its tag
+  // taken by AND-OR, because a priority chain over every copy is far too long for the cycle.
+  localparam int unsigned COPIES = BANKS * WAYS;
+
+  logic [COPIES-1:0] copy_error;
+  logic [COPIES-1:0] first_error;
+  logic [ TAG_W-1:0] error_tag;
+
   always_comb begin
-    s1_copy_error = 1'b0;
-    s1_copy_error_line = '0;
-    for (int unsigned bank = BANKS; bank > 0; bank--) begin
-      for (int unsigned way = WAYS; way > 0; way--) begin
-        if (table_parity_error_i[bank-1][way-1]) begin
-          s1_copy_error = 1'b1;
-          s1_copy_error_line = addr_join(
-            MAX_TAG_W'(table_tag_i[bank-1][way-1]),
-            MAX_SET_W'(s1_set),
-            bankset_i,
-            NUM_BANKSETS,
-            BANK_KB
-          );
+    copy_error  = table_parity_error_i;
+    first_error = copy_error & (~copy_error + COPIES'(1));
+    error_tag   = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (first_error[bank*WAYS+way]) begin
+          error_tag = error_tag | table_tag_i[bank][way];
         end
       end
+    end
+    s1_copy_error = (copy_error != '0);
+    s1_copy_error_line = '0;
+    if (s1_copy_error) begin
+      s1_copy_error_line =
+          addr_join(MAX_TAG_W'(error_tag), MAX_SET_W'(s1_set), bankset_i, NUM_BANKSETS, BANK_KB);
     end
   end
 
