@@ -75,6 +75,7 @@ module cm_bank_data
         .WIDTH(CODEWORD_W)
     ) u_column (
         .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
         .enable_i(enable),
         .write_i (write),
         .addr_i  (address),

@@ -90,6 +90,7 @@ module cm_bank_tag_path
         .WIDTH(WORD_W)
     ) u_tag (
         .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
         .enable_i(way_enable),
         .write_i (way_write),
         .addr_i  (way_address),

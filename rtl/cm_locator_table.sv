@@ -108,6 +108,7 @@ module cm_locator_table
           .WIDTH(ENTRY_W)
       ) u_ram (
           .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
           .enable_i(enable),
           .write_i (write),
           .addr_i  (addr),

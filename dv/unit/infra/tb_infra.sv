@@ -100,6 +100,7 @@ module tb_infra;
       .CYCLES(CYCLES)
   ) u_ram_1p_flop (
       .clk_i (clk),
+      .rst_ni(rst_n),
       .done_o(done[7])
   );
 
@@ -109,6 +110,7 @@ module tb_infra;
       .CYCLES(CYCLES)
   ) u_ram_1p_deep (
       .clk_i (clk),
+      .rst_ni(rst_n),
       .done_o(done[8])
   );
 
@@ -118,6 +120,7 @@ module tb_infra;
       .CYCLES(CYCLES)
   ) u_ram_1p_wide (
       .clk_i (clk),
+      .rst_ni(rst_n),
       .done_o(done[9])
   );
 

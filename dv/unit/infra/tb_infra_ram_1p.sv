@@ -4,10 +4,19 @@ module tb_infra_ram_1p #(
     parameter int unsigned CYCLES = 4000
 ) (
     input  logic clk_i,
+    input  logic rst_ni,
     output logic done_o
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  // A flop array holds the word read until the next read. The macro models scramble it on a
+  // write, so only the cycle after a read is checked for them.
+`ifdef SYNTHESIS
+  localparam bit HOLDS = (DEPTH * WIDTH <= cm_ram_pkg::FLOP_LIMIT_BITS);
+`else
+  localparam bit HOLDS = 1'b1;
+`endif
 
   typedef logic [WIDTH-1:0] word_t;
 
@@ -22,6 +31,7 @@ module tb_infra_ram_1p #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .enable_i(enable),
       .write_i (write),
       .addr_i  (addr),
@@ -32,6 +42,8 @@ module tb_infra_ram_1p #(
   word_t       model      [int unsigned];
   word_t       expected;
   logic        check_next;
+  word_t       held;
+  logic        held_valid;
   int unsigned cycles;
   int unsigned checked;
   int unsigned address;
@@ -51,15 +63,26 @@ module tb_infra_ram_1p #(
     addr = '0;
     wdata = '0;
     check_next = 1'b0;
+    held_valid = 1'b0;
     cycles = 0;
     checked = 0;
     forever begin
       @(negedge clk_i);
+      // the output is undefined after a reset until the next read
+      if (!rst_ni) begin
+        check_next = 1'b0;
+        held_valid = 1'b0;
+        enable = 1'b0;
+        continue;
+      end
+
       if (check_next) begin
         if (rdata != expected) begin
           $fatal(1, "ram_1p %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rdata, expected);
         end
         checked++;
+      end else if (HOLDS && held_valid && rdata != held) begin
+        $fatal(1, "ram_1p %0dx%0d: held %h, expected %h", DEPTH, WIDTH, rdata, held);
       end
       check_next = 1'b0;
 
@@ -74,6 +97,10 @@ module tb_infra_ram_1p #(
       end else if (enable && model.exists(address)) begin
         expected   = model[address];
         check_next = 1'b1;
+        held       = expected;
+        held_valid = 1'b1;
+      end else if (enable) begin
+        held_valid = 1'b0;
       end
 
       cycles++;
