@@ -422,24 +422,26 @@ module cm_locator_lookup
     end
   end
 
-  // Parity of the whole set. The lowest erring copy is isolated as a one-hot mask and its tag
-  // taken by AND-OR, because a priority chain over every copy is far too long for the cycle.
+  // Parity of the whole set. The lowest erring copy is isolated as a one-hot mask and each bit of
+  // its tag is an OR reduction across the copies, because a priority chain or an accumulated OR
+  // over every copy is far too long for the cycle.
   localparam int unsigned COPIES = BANKS * WAYS;
 
   logic [COPIES-1:0] copy_error;
   logic [COPIES-1:0] first_error;
+  logic [COPIES-1:0] tag_bit     [TAG_W];
   logic [ TAG_W-1:0] error_tag;
 
   always_comb begin
     copy_error  = table_parity_error_i;
     first_error = copy_error & (~copy_error + COPIES'(1));
-    error_tag   = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      for (int unsigned way = 0; way < WAYS; way++) begin
-        if (first_error[bank*WAYS+way]) begin
-          error_tag = error_tag | table_tag_i[bank][way];
+    for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned way = 0; way < WAYS; way++) begin
+          tag_bit[bit_index][bank*WAYS+way] = table_tag_i[bank][way][bit_index];
         end
       end
+      error_tag[bit_index] = |(first_error & tag_bit[bit_index]);
     end
     s1_copy_error = (copy_error != '0);
     s1_copy_error_line = '0;
