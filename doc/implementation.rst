@@ -65,10 +65,22 @@ Every unit is read with ``read_slang`` with ``SYNTHESIS`` and ``CM_MACRO_BLACKBO
 that the SRAM macros chosen by the RAM wrappers stay black boxes with the pins of their Liberty
 views. The standard cells are the RVT cells of the slow corner. Yosys flattens the unit, maps
 the flops and then maps the logic with ABC at a 3000 ps delay target, with the cells that the
-ASAP7 platform marks as not to be used excluded. A buffer is placed on every wire that passes an
-input straight to an output, so that the timer sees a cell on it. OpenSTA links the netlist
-against the same cells and the macro Liberty files. Neither Yosys nor OpenSTA repairs fanout or
-slew after mapping, so a high-fanout net that ABC leaves on a small cell is timed as it stands.
+ASAP7 platform marks as not to be used excluded. ABC then buffers every net with more than eight
+loads, flop outputs included, and sizes the cells against the target. A buffer is placed on every
+wire that passes an input straight to an output, so that the timer sees a cell on it.
+
+The hub switch and the locator are mapped with a shorter ABC script, which keeps the delay mapping,
+buffering and sizing but leaves out SAT sweeping and structural choices (``&fraig``, ``scorr``,
+``dc2`` and ``&dch``). The full script ran for over half an hour on each of them on the shared
+machine without finishing. Their netlists are less optimized than those of the other units, so a
+long chain of logic in them is not rebalanced by synthesis and has to be written as a tree.
+
+OpenSTA links the netlist against the same cells and the macro Liberty files. ABC sees a net that
+feeds macro inputs as one output with the load of one gate, so it leaves a small cell driving all
+the macro pins behind it. Before timing, OpenSTA therefore places one ``BUFx12f`` buffer between
+such a net and its macro pins whenever the net feeds more than one macro, as placement would.
+No other repair of fanout or slew is made, and there are no wires, so the figures are those of the
+mapped netlist with these buffers.
 
 Timing constraints
 ------------------
@@ -135,48 +147,101 @@ when it issues the next pass. That check depends on the endpoint's ready input, 
 The pass is now chosen from the ready table entry and the queue heads alone, and the room check
 gates only its valid bit and source, so the ready input no longer reaches the tag address.
 
+The decode of a request arriving at a sub-bank then still chose between the ready table entry and
+the two input queues, and each queue passed the flit through when it was empty, before the set
+address reached the read multiplexers of the flop tag arrays. The tag address is now either the
+arriving flit's address or a stored one, and the stored one is chosen from the table entry and
+the queue contents, which are registered. The decode of the flit drives only that last
+two-input multiplexer. An assertion in the issue stage checks that the address equals that of the
+pass it issues.
+
+A one-port RAM small enough to be built from flops captured the addressed word into an output
+register, so the address path ran through the whole read multiplexer within the issuing cycle. It
+now registers the read address, as a macro does, and selects the word after the clock edge. A
+hold register keeps the word from the following cycle on, so a later write to the same address
+leaves the output unchanged until the next read, exactly as before. The unit testbench of the RAM
+wrappers checks the held word as well.
+
+The locator's lookup took the address of the first copy with a parity error in a set through a
+priority chain over all 144 copies of the bankset. It now isolates the lowest erring copy as a
+one-hot mask and takes its tag by AND-OR.
+
+None of these changes adds a cycle.
+
 Results
 -------
 
-The table lists the units that ``make synth`` took to the end, in one run per unit with one Yosys
-job at a time on the shared machine. Cells count standard cells, area includes the macros, and
-slack is the worst setup slack at the slow corner. The before column is the same unit before the
-timing changes above.
+The table lists the units that ``make synth`` took to the end, with the netlist of the latest
+run of each. The units were run at most two Yosys jobs at a time on a shared machine whose load
+stayed between 20 and 35 on its eight cores. Synthesis and timing together took 4 minutes for
+``router_edge`` and ``core_port``, 18 minutes for ``locator``, 19 minutes for ``mem_if``, 23 minutes for ``bank_yard`` and
+32 minutes for ``hub_subbank``. The ``hub_switch`` netlist took 17 minutes to synthesize and
+58 minutes to time. Cells count standard cells, area includes the macros, and slack is the worst
+setup slack at the slow corner.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 11 8 12 13 13 27
+   :widths: 15 10 8 11 10 46
 
    * - Unit
      - Cells
      - Macros
      - Area (um2)
      - Slack (ps)
-     - Before (ps)
      - Worst path
-   * - ``edge_node``
-     - 35,992
+   * - ``router_edge``
+     - 158,907
      - 0
-     - 4,916
-     - +35
-     - -202
-     - ``core_tx_flit_i`` to ``core_tx_ready_o``
-   * - ``mesh_endpoint``
-     - 21,896
-     - 0
-     - 3,187
-     - +438
-     - +438
-     - ``tx_valid_i`` to ``router_flit_o``
+     - 21,315
+     - +615
+     - ``in_valid_i[0]`` to ``g_input[4].u_buffer.entry_q[0][241]_reg/D``
+   * - ``core_port``
+     - 56,182
+     - 5
+     - 8,640
+     - +138
+     - ``ep_rx_flit_i[359]`` to ``u_snoop.u_contexts.entry_q[79]_reg/D``
+   * - ``bank_yard``
+     - 135,962
+     - 56
+     - 134,434
+     - +5
+     - ``g_subbank[0].u_subbank.core_count[0]_reg/QN`` to ``ep_tx_flit_o[22]``
+   * - ``mem_if``
+     - 55,937
+     - 24
+     - 9,474
+     - -420
+     - ``ep_tx_ready_i[2]`` to ``u_wb.g_store[0].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeregfile_32x46.u_macro/raddr_in[3]``
    * - ``hub_subbank``
-     - 232,707
+     - 241,055
      - 28
-     - 69,062
-     - -320 (RTL before the room check change)
-     - -662 (earlier sideband budgets)
-     - ``tx_ready_i`` to the read data register of a flop tag array
+     - 69,797
+     - -74
+     - ``rx_flit_i[338]`` to ``u_tag_path.g_way[4].u_tag.g_flop.rdata_q[19]_reg/D``
+   * - ``locator``
+     - 115,958
+     - 144
+     - 62,344
+     - -3536
+     - ``response_q[55]_reg/Q`` to ``parity_fatal_addr_o[13]_reg/D``
+   * - ``hub_switch``
+     - 399,424
+     - 0
+     - 49,344
+     - -816
+     - ``hub_tx_flit_i[2880]`` to ``hub_rx_flit_o[323]``
 
-Units that did not finish are listed below with the reason.
+Not every row is from the current RTL. ``router_edge`` and ``core_port`` contain none of the
+changed modules. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
+before the change to the flop RAMs, but its one-port RAMs are macros, so only the first change
+applies to it. The ``hub_subbank`` row is from the change to the tag address but before the change
+to the flop RAMs, and the ``locator`` row is from the first form of the parity selection, which still accumulated the tag in a chain of 144
+gates. The ``hub_switch`` row is a netlist mapped with the ABC command ``map`` in place of ``&nf``
+in the shorter script, which stopped with an error on the locator. The run with the current
+script was still being timed when the work stopped.
+
+Units that did not finish are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -184,71 +249,83 @@ Units that did not finish are listed below with the reason.
 
    * - Unit
      - State
-   * - ``hub_switch``
-     - Not finished. The flattened switch is about 496,000 gates before mapping, and ABC ran for
-       over 30 minutes on the loaded machine without finishing. It was stopped so that the other
-       units could run. The version before the timing changes was stopped the same way.
-   * - ``locator``, ``core_port``, ``mem_if``, ``migration``, ``maint``, ``router_edge``,
-       ``router_center``, ``router_corner``, ``bank_yard``
-     - Not run to the end in the time available. ``locator`` spent over 25 minutes in ABC. The
-       earlier measurements (``core_port`` +114 ps and ``router_edge`` +608 ps with the ABC speed
-       script) are older than the current RTL.
+   * - ``migration``, ``maint``, ``edge_node``, ``mesh_endpoint``, ``router_center``,
+       ``router_corner``
+     - Not run to the end on the current RTL. ``migration`` was in synthesis when the work
+       stopped and the others were waiting behind it.
 
-The ``hub_subbank`` row is the netlist from before the change to the room check, timed with the
-current constraints. Its 232,707 cells include the flop tag arrays of the hub configuration. The
-change takes the ready input off the path to the tag address, but the unit was not synthesized
-again after it, so its effect is not measured. The next paths of that netlist start at the tag
-being written in the data stage (``action_s3_q``). It bypasses the tag array output and so feeds
-the tag compare and the whole decision of the tag stage, with -288 ps at the coherence engine and
--266 ps at the transaction table. About 800 ps of that path is one inverter that drives 32 loads
-of the way compare, a net that ABC leaves unbuffered and placement would repair.
+The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
+(``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.
+The macro buffers of the timing step brought the same netlist to -39 ps, from ``rx_flit_i`` through
+the request decode and the issue choice to the read multiplexer of the flop tag arrays. The change
+to the tag address measured -74 ps on the same path. Its logic is shorter, so the difference is
+within the variation of ABC between runs. The change to the flop RAMs moves the whole read
+multiplexer behind the register, and paths that start at the tag read data had 960 ps of slack to
+absorb it, but it was not measured.
 
-Before the constraint change for the sidebands of a hub sub-bank, its worst path ran from
-``tx_ready_i`` to ``parity_valid_o`` (-662 ps), because both ports had a share of the cycle that
-assumed another unit on the far side. Inside a hub bank both ports meet only a few gates, so the
-path does not exist at the top.
+The locator took -3,334 ps before the change, and -3,536 ps with the first form of the parity
+selection, through a chain of 139 ``AO21`` gates that is the accumulated OR of the erring tag. The
+second form, with one OR reduction per tag bit, was not measured.
 
-Every failing path of the measured units is in ``hub_subbank``. The table gives the worst path
-of each of its ten worst groups of endpoints, read with OpenSTA from the same netlist and
-constraints. Register names are those of the netlist.
+The hub switch fails by -816 ps from a hub port's request input to another hub port's output in
+the same cycle. The switch logic on that path takes about 1,840 ps of the 1,020 ps left between
+the two client budgets. No change was made to it.
+
+The memory interface fails by -420 ps from the endpoint's ready input (``ep_tx_ready_i``) to the
+read address of the write-back buffer's register files. The ready input arrives with two thirds of
+the cycle gone and passes about twenty gates of the write-back choice before the address. No change
+was made to it.
+
+The ten worst setup paths of the measured netlists, each the worst path to its endpoint:
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 44 44
+   :widths: 10 14 38 38
 
    * - Slack (ps)
+     - Unit
      - Start
      - End
-   * - -320
-     - ``tx_ready_i``
-     - ``u_tag_path.g_way[*].u_tag.g_flop.rdata_q`` (416 endpoints)
-   * - -308
-     - ``tx_ready_i``
-     - ``u_tag_path.g_way[*].u_tag.g_flop.memory_q`` (26,618)
-   * - -288
-     - ``action_s3_q``
-     - ``u_engine.remaining_q`` (40)
-   * - -266
-     - ``action_s3_q``
-     - ``u_txn_table.entry_q`` (944)
-   * - -249
-     - ``action_s3_q``
-     - ``u_plru.tree_q`` (960)
-   * - -186
-     - ``action_s3_q``
-     - ``action_s3_q`` (22)
-   * - -164
-     - ``action_s3_q``
-     - ``u_engine.addr_q`` (272)
-   * - -147
-     - ``action_s3_q``
-     - ``u_engine.keep_q`` (64)
-   * - -145
-     - ``action_s3_q``
-     - ``u_engine.fence_q`` (64)
-   * - -145
-     - ``action_s3_q``
-     - ``u_engine.snoop_q`` (64)
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[13]_reg/D``
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[15]_reg/D``
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[17]_reg/D``
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[25]_reg/D``
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[29]_reg/D``
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[31]_reg/D``
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[32]_reg/D``
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[11]_reg/D``
+   * - -3536
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[23]_reg/D``
+   * - -3535
+     - ``locator``
+     - ``response_q[55]_reg/Q``
+     - ``parity_fatal_addr_o[21]_reg/D``
 
 Layout
 ------
