@@ -46,13 +46,13 @@ module cm_bank_issue
   logic         near_valid;
   cm_bank_req_t near_head;
   logic         near_stored;
-  cm_bank_req_t near_entry;
+  cm_laddr_t    near_stored_addr;
   logic         near_commit;
   logic         near_rewind;
   logic         cmd_valid;
   cm_bank_req_t cmd_head;
   logic         cmd_stored;
-  cm_bank_req_t cmd_entry;
+  cm_laddr_t    cmd_stored_addr;
   logic         cmd_commit;
   logic         cmd_rewind;
   logic         take_table;
@@ -69,7 +69,7 @@ module cm_bank_issue
       .head_valid_o (near_valid),
       .head_data_o  (near_head),
       .stored_o     (near_stored),
-      .stored_data_o(near_entry),
+      .stored_addr_o(near_stored_addr),
       .issue_i      (take_near),
       .commit_i     (near_commit),
       .rewind_i     (near_rewind)
@@ -85,7 +85,7 @@ module cm_bank_issue
       .head_valid_o (cmd_valid),
       .head_data_o  (cmd_head),
       .stored_o     (cmd_stored),
-      .stored_data_o(cmd_entry),
+      .stored_addr_o(cmd_stored_addr),
       .issue_i      (take_cmd),
       .commit_i     (cmd_commit),
       .rewind_i     (cmd_rewind)
@@ -207,7 +207,7 @@ module cm_bank_issue
   assign stored_cmd = cmd_stored && !cmd_blocked_q &&
       (prefer_cmd_q || !near_stored || near_blocked_q);
   assign stored_addr = table_ok ? table_ready_req_i.addr :
-      (stored_cmd ? cmd_entry.addr : near_entry.addr);
+      (stored_cmd ? cmd_stored_addr : near_stored_addr);
   assign use_push = !table_ok && (pick_cmd ? !cmd_stored : !near_stored);
 
   assign read_o = pass_s1.valid;

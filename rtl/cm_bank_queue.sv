@@ -13,7 +13,7 @@ module cm_bank_queue
     output logic         head_valid_o,
     output cm_bank_req_t head_data_o,
     output logic         stored_o,
-    output cm_bank_req_t stored_data_o,
+    output cm_laddr_t    stored_addr_o,
     input  logic         issue_i,
     input  logic         commit_i,
     input  logic         rewind_i
@@ -37,7 +37,7 @@ module cm_bank_queue
   assign head_valid_o = stored || push_i;
   assign head_data_o = stored ? entry_q[issue_index] : push_data_i;
   assign stored_o = stored;
-  assign stored_data_o = entry_q[issue_index];
+  assign stored_addr_o = entry_q[issue_index].addr;
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
