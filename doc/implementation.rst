@@ -174,7 +174,8 @@ Results
 The table lists the units that ``make synth`` took to the end, with the netlist of the latest
 run of each. The units were run at most two Yosys jobs at a time on a shared machine whose load
 stayed between 20 and 35 on its eight cores. Synthesis and timing together took 4 minutes for
-``router_edge`` and ``core_port``, 18 minutes for ``locator``, 19 minutes for ``mem_if``, 23 minutes for ``bank_yard`` and
+``router_edge``, ``core_port``, ``migration`` and ``maint``, 18 minutes for ``locator``,
+19 minutes for ``mem_if``, 23 minutes for ``bank_yard`` and
 32 minutes for ``hub_subbank``. The ``hub_switch`` netlist took 17 minutes to synthesize and
 58 minutes to time. Cells count standard cells, area includes the macros, and slack is the worst
 setup slack at the slow corner.
@@ -213,6 +214,18 @@ setup slack at the slow corner.
      - 9,474
      - -420
      - ``ep_tx_ready_i[2]`` to ``u_wb.g_store[0].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeregfile_32x46.u_macro/raddr_in[3]``
+   * - ``migration``
+     - 26,023
+     - 0
+     - 3,601
+     - -752
+     - ``ep_rx_flit_i[341]`` to ``drop_o``
+   * - ``maint``
+     - 26,971
+     - 0
+     - 3,732
+     - -638
+     - ``bank_ecc_uncorrectable_i[1]`` to ``error_logged[0]_reg/D``
    * - ``hub_subbank``
      - 241,055
      - 28
@@ -249,9 +262,8 @@ Units that did not finish are listed below.
 
    * - Unit
      - State
-   * - ``migration``, ``maint``, ``edge_node``, ``mesh_endpoint``, ``router_center``,
-       ``router_corner``
-     - Not run to the end on the current RTL. ``migration`` was in synthesis when the work
+   * - ``edge_node``, ``mesh_endpoint``, ``router_center``, ``router_corner``
+     - Not run to the end on the current RTL. ``mesh_endpoint`` was in synthesis when the work
        stopped and the others were waiting behind it.
 
 The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
@@ -275,6 +287,13 @@ The memory interface fails by -420 ps from the endpoint's ready input (``ep_tx_r
 read address of the write-back buffer's register files. The ready input arrives with two thirds of
 the cycle gone and passes about twenty gates of the write-back choice before the address. No change
 was made to it.
+
+The migration engine fails by -752 ps on a path from its endpoint input (``ep_rx_flit_i``) to the
+``drop_o`` sideband without a register between them. The two budgets (2010 ps in and 1500 ps out)
+already exceed the cycle, so either the output must come from a register or the budgets of the two
+sides must be agreed again. The maintenance unit fails by -638 ps from the error sideband of a bank
+(``bank_ecc_uncorrectable_i``) through about forty gates to the error log register. No change was
+made to either.
 
 The ten worst setup paths of the measured netlists, each the worst path to its endpoint:
 
