@@ -173,8 +173,8 @@ Results
 
 The table lists the units that ``make synth`` took to the end, with the netlist of the latest
 run of each. The units were run at most two Yosys jobs at a time on a shared machine whose load
-stayed between 20 and 35 on its eight cores. Synthesis and timing together took 4 minutes for
-``router_edge``, ``core_port``, ``migration`` and ``maint``, 18 minutes for ``locator``,
+stayed between 20 and 35 on its eight cores. Synthesis and timing together took 1 to 4 minutes for
+``router_edge``, ``core_port``, ``edge_node``, ``mesh_endpoint``, ``migration`` and ``maint``, 18 minutes for ``locator``,
 19 minutes for ``mem_if``, 23 minutes for ``bank_yard`` and
 32 minutes for ``hub_subbank``. The ``hub_switch`` netlist took 17 minutes to synthesize and
 58 minutes to time. Cells count standard cells, area includes the macros, and slack is the worst
@@ -202,6 +202,18 @@ setup slack at the slow corner.
      - 8,640
      - +138
      - ``ep_rx_flit_i[359]`` to ``u_snoop.u_contexts.entry_q[79]_reg/D``
+   * - ``edge_node``
+     - 37,205
+     - 0
+     - 5,005
+     - +45
+     - ``core_tx_flit_i[714]`` to ``core_tx_ready_o[0]``
+   * - ``mesh_endpoint``
+     - 22,443
+     - 0
+     - 3,227
+     - +479
+     - ``tx_valid_i[2]`` to ``router_flit_o[358]``
    * - ``bank_yard``
      - 135,962
      - 56
@@ -246,7 +258,8 @@ setup slack at the slow corner.
      - ``hub_tx_flit_i[2880]`` to ``hub_rx_flit_o[323]``
 
 Not every row is from the current RTL. ``router_edge`` and ``core_port`` contain none of the
-changed modules. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
+changed modules, and ``edge_node``, ``mesh_endpoint``, ``mem_if``, ``migration`` and ``maint``
+were run on it. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
 before the change to the flop RAMs, but its one-port RAMs are macros, so only the first change
 applies to it. The ``hub_subbank`` row is from the change to the tag address but before the change
 to the flop RAMs, and the ``locator`` row is from the first form of the parity selection, which still accumulated the tag in a chain of 144
@@ -262,9 +275,9 @@ Units that did not finish are listed below.
 
    * - Unit
      - State
-   * - ``edge_node``, ``mesh_endpoint``, ``router_center``, ``router_corner``
-     - Not run to the end on the current RTL. ``mesh_endpoint`` was in synthesis when the work
-       stopped and the others were waiting behind it.
+   * - ``router_center``, ``router_corner``
+     - Not run to the end on the current RTL. ``router_center`` was in synthesis when the work
+       stopped and ``router_corner`` was waiting behind it.
 
 The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
 (``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.
