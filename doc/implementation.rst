@@ -259,7 +259,7 @@ setup slack at the slow corner.
 
 Not every row is from the current RTL. ``router_edge`` and ``core_port`` contain none of the
 changed modules, and ``edge_node``, ``mesh_endpoint``, ``mem_if``, ``migration`` and ``maint``
-were run on it. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
+were run on the current RTL. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
 before the change to the flop RAMs, but its one-port RAMs are macros, so only the first change
 applies to it. The ``hub_subbank`` row is from the change to the tag address but before the change
 to the flop RAMs, and the ``locator`` row is from the first form of the parity selection, which still accumulated the tag in a chain of 144
