@@ -426,23 +426,32 @@ module cm_locator_lookup
     end
   end
 
-  // parity of the whole set
+  // Parity of the whole set. The lowest erring copy is isolated as a one-hot mask and each bit of
+  // its tag is an OR reduction across the copies, because a priority chain or an accumulated OR
+  // over every copy is far too long for the cycle.
+  localparam int unsigned COPIES = BANKS * WAYS;
+
+  logic [COPIES-1:0] copy_error;
+  logic [COPIES-1:0] first_error;
+  logic [COPIES-1:0] tag_bit     [TAG_W];
+  logic [ TAG_W-1:0] error_tag;
+
   always_comb begin
-    s1_copy_error = 1'b0;
-    s1_copy_error_line = '0;
-    for (int unsigned bank = BANKS; bank > 0; bank--) begin
-      for (int unsigned way = WAYS; way > 0; way--) begin
-        if (table_parity_error_i[bank-1][way-1]) begin
-          s1_copy_error = 1'b1;
-          s1_copy_error_line = addr_join(
-            MAX_TAG_W'(table_tag_i[bank-1][way-1]),
-            MAX_SET_W'(s1_set),
-            bankset_i,
-            NUM_BANKSETS,
-            BANK_KB
-          );
+    copy_error  = table_parity_error_i;
+    first_error = copy_error & (~copy_error + COPIES'(1));
+    for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned way = 0; way < WAYS; way++) begin
+          tag_bit[bit_index][bank*WAYS+way] = table_tag_i[bank][way][bit_index];
         end
       end
+      error_tag[bit_index] = |(first_error & tag_bit[bit_index]);
+    end
+    s1_copy_error = (copy_error != '0);
+    s1_copy_error_line = '0;
+    if (s1_copy_error) begin
+      s1_copy_error_line =
+          addr_join(MAX_TAG_W'(error_tag), MAX_SET_W'(s1_set), bankset_i, NUM_BANKSETS, BANK_KB);
     end
   end
 
