@@ -18,44 +18,42 @@ Features not complete
    * - Migration
      - The engine, the locator's slots and the banks' migration commands are built and wired.
        Private lines move between yards and into their user's yard from the hub, shared lines
-       move to the hub, and the hub spills its least recently used line. Three cancellation
-       cases have no top-level test that reaches them: a Nack from the source bank, a Nack from
-       the destination bank, and a victim report naming a migrating line. The bank answers a
-       LockVictim that finds no way with OP_NACK, but making a bank run out of ways needs tag
-       parity errors on at least four ways of one set, and no test does it.
+       move to the hub, and the hub spills its least recently used line. Every cancellation of
+       the Protocol chapter is reached at the top level (``migration_cancel_cases``,
+       ``migration_source_nack``, ``migration_victim_race``) except a victim report naming the
+       swap victim of another slot, which cannot arise because that way is locked from its
+       LockVictim on. The locator's check for it is kept as a guard and has no test.
    * - Migration undone by the mover's own Evict
      - An Evict or WriteBack that reaches the locator while its line migrates cancels the
        migration, as the Protocol chapter requires. A core that drops a line soon after the read
        that raised its candidate therefore undoes the move.
-   * - Maintenance completion
-     - MAINT_STATUS.DONE must be raised only after the AXI write response of every write-back the
-       operation caused. Test ``model_maint_wait`` finds memory without a cleaned victim line's
-       last value at DONE, so this is not yet the case for at least the clean of a line chosen
-       as a victim in the same cycle. The cause is not diagnosed.
    * - Maintenance and migration
      - An OP_MAINT_WAY waits while any migration of a line with the same set index is in flight,
-       which is wider than the rule (a LockVictim pending in that bank and set). The case has a
-       cover point and a model run but no directed top-level test.
+       which is wider than the rule (a LockVictim pending in that bank and set). Test
+       ``maint_migration`` runs operations by way and flushes beside a migration of the same set.
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``
-     - Three units are measured to the end (Implementation chapter). ``hub_switch`` did not
-       finish in over 30 minutes of ABC. ``locator``, ``core_port``, ``mem_if``, ``migration``,
-       ``maint``, ``bank_yard`` and the three router shapes were not run to the end at the
-       current RTL.
+     - Eleven of the thirteen units are measured (Implementation chapter), and six of them miss
+       333 MHz (see Targets not met). ``router_center`` and ``router_corner`` were not run to the
+       end on the current RTL. Not every measured row is from the current RTL, as the
+       Implementation chapter states per unit. Timing has no wire load and no repair step other
+       than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
+       and ``locator`` leaves long chains unbalanced.
    * - ``make pnr``
      - The run of ``mesh_endpoint`` passed synthesis, floorplan, global placement and resizing
        (+286 ps worst setup slack from estimated parasitics) and was stopped in detailed
        placement. No clock tree, routing, hold or DRC result exists.
    * - ``make model``
-     - All 14 runs pass, but the target takes about 90 minutes on a loaded machine, so it runs
-       outside CI. The ``counterexamples`` target has not been run as a whole. Nine of its runs
-       were made with the present rules and fail as they must.
+     - All runs passed when last run as a whole, which takes about 90 minutes on a loaded
+       machine, so the target runs outside CI. The maintenance runs (``maint``,
+       ``maint_victim``, ``cancel``) and the counterexample runs ``maint_drain`` and
+       ``maint_wait`` were run again after the drain rule was added; the whole target was not.
    * - ``make regress``
-     - Not run as a whole since the snoop ordering fix. ``regress_random_small_conflict`` passes
-       (seeds 15 and 16, 100,000 cycles each). ``regress_random_small`` seed 11 passes every
-       check but misses two cover points, and the runs of the default, three-bankset and quad
-       builds have not been run.
+     - Not run as a whole. Runs made and their results are in the Verification chapter (section
+       Long random runs) and under Failing tests below. No build has a long random run that
+       passes with every required cover point, because ``full.axi_writes`` is not reached (see
+       Weaknesses), and the long runs of the default and three-bankset builds were not made.
 
 Targets not met
 ---------------
@@ -73,15 +71,14 @@ Targets not met
      - at least 85%
      - 49.9% (port 0), 49.7% (port 1)
      - ``make run.bandwidth.1``
-   * - Worst setup slack of the hub sub-bank at 333 MHz, ASAP7 slow corner
+   * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - -320 ps, ``tx_ready_i`` to the read data register of a flop tag array, measured before
-       the change to the room check
+     - ``hub_subbank`` -74, ``locator`` -3,536, ``hub_switch`` -816, ``mem_if`` -420,
+       ``migration`` -752, ``maint`` -638
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
-     - 50.9 minutes on 8 cores with a warm compiler cache, 297 minutes of user CPU time, so two
-       cores would need well over 100 minutes (not measured)
+     - CI_FIGURE
      - ``.ci/run``
 
 The miss registers no longer limit the bandwidth. In the bandwidth test each locator has 7.8 of
@@ -92,10 +89,13 @@ figure. About 185 of those cycles lie outside the miss register and are not yet 
 near probe, the far trip, the fill delivery, the install and the in-order response. Reaching 85%
 needs that latency near 150 cycles. Two attempts were made at this target.
 
-The hub sub-bank's next paths start at the data-stage tag write, which is fed back into the tag
-read data and runs through the tag compare and the decision logic (-288 ps at the coherence
-engine). About 800 ps of that path is one small inverter that drives 32 loads of the way compare
-and was left unbuffered by synthesis.
+Of the units that miss 333 MHz, ``hub_subbank`` and ``locator`` had one RTL change each measured
+and a second change in the RTL that was not synthesized again (registered read address of the
+flop RAMs, and a per-bit OR reduction of the parity select). No RTL change was tried for
+``hub_switch`` (a hub port input to another hub port output in the same cycle), ``mem_if``
+(``ep_tx_ready_i`` to the read address of the write-back register file), ``migration``
+(``ep_rx_flit_i`` to ``drop_o``, a combinational path whose two port budgets already exceed the
+cycle) and ``maint`` (an uncorrectable-error input to the error log register).
 
 Failing tests
 -------------
@@ -108,37 +108,70 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
-   * - ``model_maint_wait``
-     - Memory does not hold the cleaned victim line's last value at DONE (see Maintenance
-       completion above).
-   * - ``regress_random_small``
-     - Seed 11 passes every check but misses the cover points
-       ``transient.read_from_writeback_buffer`` and ``full.axi_writes``.
-   * - ``regress_random_default``, ``regress_random_default_conflict``,
-       ``regress_random_three``, ``regress_random_quad``, ``regress_random_quad_conflict``,
-       ``reset_traffic_quad``, ``set_conflict_quad``
-     - Not run since the snoop ordering fix (see ``make regress`` above).
+   * - ``regress_random_small``, ``regress_migration_small``
+     - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
+   * - ``regress_random_quad``
+     - Seed 11 with the earlier options passed every check and missed
+       ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Not run with the
+       conflict sets and write stalls.
+   * - ``regress_random_default``, ``regress_migration_default``
+     - The 60,000-cycle runs were not made. Trials cut to 8,000 cycles pass every data check and
+       reach 22 to 24 of 31 cover points, and the migration trial cancelled no migration after
+       its last reset, which that test requires.
+   * - ``regress_random_default_conflict``, ``regress_random_three``, ``regress_migration_three``,
+       ``regress_migration_quad``
+     - Not run.
 
 Weaknesses
 ----------
 
-- The same-cycle race between a snoop decision and an arriving answer (design review row P8) has
-  no directed test. Only the adapter assertion ``rob_snoop_between_beats`` guards it.
-- The cover point ``full.axi_writes`` is not reached by the random stalls, because stalls that
-  hold AW and W keep writes inside the block and stalls of B last at most 600 cycles.
-- With migration enabled, a random tag parity flip allows poison on every line of its bankset in
-  the reference model, because the model places a line only by its static bank.
-- The testbench's copy check cannot see locked ways, so during a swap it enforces at most two
-  bank copies of a line. Exactly one copy is enforced in the locator table every cycle, and in
-  the banks only when no migration is in flight.
-- The delayed-probe test and the hub-answer counter read adapter and locator ports by
-  hierarchical reference.
+- The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
+  victims and WriteBacks, because each locator keeps one of its write-back credits for parity
+  evictions. At most 15 writes of a port wait for B in the small build, 14 where two locators
+  share a port. The 16th needs a tag parity eviction while B is held, and the random stimulus
+  does not arrange it.
+- The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
+  No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
+  delays and the small random runs never did, and the one route found by reading, an answer from
+  a bank that the line has since left by migration, is not tested. That unit test reads the
+  adapter's cover signal and reorder-buffer valid bits by hierarchical reference.
+- The copy check does not see locks. It allows a second bank copy of a line only in the two ways
+  of a committed migration, until two cycles after the slot ends, and then requires both ways to
+  match the locator table. Outside migrations, a bank copy that the locator table does not name
+  (a victim being evicted, a fill) is compared with the table only at the idle points of the
+  migration tests. The sharer check skips the lines of migrations in flight and for two cycles
+  after their end.
+- After each tag parity fault is armed, the copy checker allows poison on the next four valid
+  lines written in that bank, which relaxes the poison check on a few lines in the tests that
+  arm faults.
+- The migration event counters and the hub-answer counter read locator and adapter ports by
+  hierarchical reference, because the block reports neither migration events nor near-probe
+  answers on a port or register.
+- A tag parity error on an invalid way is never repaired. The locator drops a parity report for
+  a way that its table shows empty, and no victim choice takes a way in parity error, so the way
+  is lost until reset, and a set whose every way ended so would park every miss to it. Error
+  injection flips only valid tags, so no test reaches this; it was found by reading the RTL.
+- The write-back buffer pairs the two beats of a write-back by source and line, because the four
+  sub-banks of a hub bank share one endpoint and their write-backs can interleave. Only
+  ``maint_flush_small`` seed 2 has hit the interleave; no directed test drives it.
 - A correctable error is logged on every read of the flipped beat, because reads do not write
   the corrected data back. A line read and then moved logs the error twice.
-- The locator table's same-cycle write bypass is checked against the locator testbench's copy of
-  the table, but no directed case times a victim report into the compare cycle of a lookup.
 - The payoff tests run one seed in CI, and Equation 1 leaves out queueing, the in-order response
   wait and the locator trip of far hits, so it lies at about half the measured mean.
+- The Registers chapter is compared with ``cm_reg_pkg`` by hand. The C header is generated and
+  checked by ``make lint``, the chapter is not.
+- Each mutant of the locator recompiles the whole locator testbench (about 9.5 CPU-minutes),
+  because that testbench inlines the locator into the model's root class, whose header the fault
+  changes. Building unit testbenches without inlining made the locator testbench fail its reset
+  check at time 0, so it was not adopted.
+- Yosys elaboration of the default build (``make elab``) needs about 8.5 GB, so a CI machine
+  with less memory cannot run it.
+- The overall cycle watchdog of 2,000,000 cycles takes longer than the 7,200-second wall-clock
+  backstop at the default build's speed on a slow machine, so a hang that escapes every
+  per-request and per-operation bound would be ended by the backstop first.
+- With random initial values, a flop whose asynchronous reset is already asserted at time zero
+  sees no reset edge in simulation and keeps its random value until the first clock edge. The
+  port monitors therefore start checking at the second clock edge.
 
 Mutants
 -------

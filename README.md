@@ -76,6 +76,7 @@ installed, so a mutant recompiles only its own module.
 | `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
 | `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
 | `make regress` | the long random runs of `dv/regress.list`, outside CI |
+| `make flush-time` | the full-length flush time measurement of the default build (`maint_flush_time_long`), outside CI |
 | `make format` | Verible formatting of `rtl/` and `dv/` |
 | `make synth` | Yosys synthesis and OpenSTA timing of every distinct unit of the default build, ASAP7 slow corner, 333 MHz |
 | `make pnr` | the OpenROAD flow for one unit of the small build (`PNR_UNIT`, default `mesh_endpoint`) |
@@ -83,7 +84,10 @@ installed, so a mutant recompiles only its own module.
 | build | NUM_CORES | NUM_BANKSETS | BANK_KB | NUM_MSHRS |
 |---|---|---|---|---|
 | default | 8 | 4 | 256 | 16 |
-| small (`make pnr`) | 4 | 2 | 32 | 16 |
+| small tests (names ending in `_small`) | 4 | 2 | 32 | 4 |
+| three banksets (names ending in `_three`) | 8 | 3 | 32 | 16 |
+| four banksets, four miss registers (names ending in `_quad`) | 4 | 4 | 64 | 4 |
+| small lint, elaboration and `make pnr` | 4 | 2 | 32 | 16 |
 
 `make synth` and `make pnr` run outside CI and need `FLOW_HOME` set to an OpenROAD flow
 installation with the ASAP7 platform. The default build holds over two million cells in its
