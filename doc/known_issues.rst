@@ -78,7 +78,10 @@ Targets not met
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
-     - CI_FIGURE
+     - 60.1 minutes on 6 cores with an empty compiler cache, beside a 2-core run that shared its
+       front-end slots (249 minutes of user CPU time).
+       A 2-core run started with it had finished 108 of its 150 test runs after 82 minutes and
+       was not measured to the end.
      - ``.ci/run``
 
 The miss registers no longer limit the bandwidth. In the bandwidth test each locator has 7.8 of
@@ -108,6 +111,25 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
+   * - ``migration_victim_race``, ``migration_victim_race_small``
+     - Design bug. A LockVictim report that names a line and a migration start of the same line
+       pass each other in the locator when the report arrives in the cycle in which the start is
+       decided. The start was checked one cycle earlier, before the report, and the report sees
+       no slot moving that line yet, so neither slot is cancelled. The other slot then commits
+       and installs the line elsewhere while this slot is still live, and the source bank answers
+       this slot's Lock with OP_NACK although its tag is sound. The copy check reports the line
+       valid outside its source way. The stage-2 decision of the lookup does not check the
+       migrating state again, the same-cycle victim bypass is off for LockVictim reports, and
+       the cancel logic reads only slots that were moving in the previous cycle.
+   * - ``random_small_conflict`` (seed 3)
+     - The copy check is too strict. A fill's victim way stays locked with the old tag after the
+       line's VictimDone until the fill installs, and a new miss on that line may fill it into
+       another way of the same bank in that time, as the Protocol chapter (section Fill and
+       eviction) allows. The check counts the locked way as a second copy.
+   * - ``maint_migration``, ``maint_migration_small``
+     - The copy check is too strict. A maintenance invalidation by way that follows a swap's
+       Install empties the way before the locator clears its table entry at OP_CMD_DONE, and a
+       slot ending in that window fails the check that both of its ways match the table.
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
@@ -158,6 +180,11 @@ Weaknesses
   the corrected data back. A line read and then moved logs the error twice.
 - The payoff tests run one seed in CI, and Equation 1 leaves out queueing, the in-order response
   wait and the locator trip of far hits, so it lies at about half the measured mean.
+- The Protocol chapter says in its migration fields section that a migration way receives no
+  other command while its slot waits for OP_CMD_DONE, but its maintenance section lets an
+  operation by way follow the Install, and the RTL sends that operation before the bank answers
+  the Install. The answers match anyway, because the first OP_CMD_DONE of that bank, set and way
+  goes to the slot. One of the two sentences needs rewording.
 - The Registers chapter is compared with ``cm_reg_pkg`` by hand. The C header is generated and
   checked by ``make lint``, the chapter is not.
 - Each mutant of the locator recompiles the whole locator testbench (about 9.5 CPU-minutes),

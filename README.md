@@ -106,12 +106,12 @@ Results are listed with the target that measured them.
 |---|---|---|---|
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
-| eight cores sending ReadUnique to one line, worst completion (default build) | 292 cycles | at most 600 | `make test`, test `bounded_wait` |
-| the same with the migration registers at their reset values (default build) | 292 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
-| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.7 and 24.9 cycles, 54.4% lower | at least 20% lower | `make test`, test `payoff_apache` |
-| Equation 1 of the reference document for the same two runs | 25.8 and 12.2 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
-| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.1 and 18.1 cycles, 69.8% lower | reported without a threshold | `make test`, test `payoff_ocean` |
-| Equation 1 for the ocean-shaped runs | 25.6 and 8.3 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
+| eight cores sending ReadUnique to one line, worst completion (default build) | 285 cycles | at most 600 | `make test`, test `bounded_wait` |
+| the same with the migration registers at their reset values (default build) | 299 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.7 and 24.8 cycles, 54.6% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 26.0 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.4 and 18.1 cycles, 70.0% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 25.9 and 8.3 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
 | AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 49.9% and 49.7% | at least 85% (missed) | `make run.bandwidth.1` |
 | miss register lifetime from allocation to reuse in that run | 117.7 cycles, of which 62.6 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
 | miss registers in use per locator in that run, and misses waiting for one | 7.8 of 16, none | | `make run.bandwidth.1` |
@@ -119,36 +119,39 @@ Results are listed with the target that measured them.
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
-| full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,806 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
-| full flush of the empty cache (default build) | 36,888 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| full flush with 2,048 resident lines, a quarter of them dirty (default build) | 37,400 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| `.ci/run` on 8 cores, compiler cache warm from an earlier run | 50.9 minutes (297 minutes of user CPU time), missed | under 30 | `.ci/run` |
+| full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
+| full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
+| full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
+| `.ci/run` on 6 cores (`taskset -c 2-7`), empty compiler cache, beside a 2-core run that shared its front-end slots | 60.1 minutes (249 minutes of user and 16 of system CPU time), missed | under 30 on 8 cores | `.ci/run` |
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
 Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
 includes the wait for earlier responses of the same core, which are returned in order, so it lies
 well above Equation 1, which counts only bank access and hops.
 
-The time of `.ci/run` on two cores and with a cold compiler cache is not measured. Its CPU time
-means that two cores would need well over 100 minutes.
+The flush figures were taken after the change that makes DONE wait for the write responses of
+the write-backs an operation caused. The flush with 2,048 resident lines (`make flush-time`) was
+not run again after that change. A run of `.ci/run` on 2 cores (`taskset -c 0,1`, empty compiler cache), started with the 6-core run, had finished 108 of its 150 test runs after 82 minutes and had not ended when this was written, so its time is not measured to the end.
 
 ## Build and simulation speed
 
-The figures below were taken on an 8-core machine that other work kept at a load average of about
-20, so wall times are several times those of an idle machine. CPU times are less affected.
+The figures below come from the `.ci/run` on 6 cores above, with an empty compiler cache, so its
+C++ compile times are those of a clean machine. Rates divide the cycles that the testbench counts
+(reset and drain included) by the CPU time of the simulator, as `scripts/sim.sh run` prints them.
 
 | result | measured | measured by |
 |---|---|---|
-| Verilator front end of `tb_top`, default build | 459 s wall | `.ci/run` on two cores (`taskset -c 0,1`), build of `smoke` |
-| Verilator front end of `tb_top`, build of `alias_three` | 310 s wall | `.ci/run` on two cores, build of `alias_three` |
-| Verilator front end of `tb_top`, build of `regs_small` | 94 s CPU, 1.5 GiB | the front end of `scripts/sim.sh build` alone |
-| C++ compile of one model file, fixed cost of loading the 115 MB precompiled header | 1.1 to 1.3 s CPU | single files of the build of `regs_small`, at `-O0`, `-O1`, `-Os` and `-O2` |
-| simulation speed, default build, `-Os` | 237 cycles per CPU second | test binary run as `scripts/sim.sh run` runs it, `+TEST=random +cycles=3000 +shared=8 +private=16 +conflict=0`, seed 1 (20,288 cycles) |
-| simulation speed, build of `regs_small`, `-Os` | 804 cycles per CPU second | the same run in that build (20,981 cycles) |
+| Verilator front end and C++ compile of `tb_top`, default build | 328 s and 937 s wall | `.ci/run` |
+| the same, build of the small tests | 123 s and 738 s wall | `.ci/run` |
+| simulation speed, default build, all 57 of its runs | 445 cycles per CPU second (812,673 cycles) | `.ci/run`, `make test` |
+| simulation speed, build of the small tests, all its runs | 1,850 cycles per CPU second (702,048 cycles) | `.ci/run`, `make test` |
+| simulation speed, three-bankset build | 395 cycles per CPU second (104,009 cycles) | `.ci/run`, `make test` |
 
-A profile of the `random` run in the build of `regs_small` puts 46% of the time in the design's
-sequential logic, 21% in its combinational logic, 10% in Verilator's assertion enable checks and 8%
-in sampling for concurrent assertions. The testbench classes take under 2%.
+The builds inline the modules into one model class (no `-fno-inline`) and compile it at `-O2`,
+which about doubled the speed of the default build against the earlier `-fno-inline` build at
+`-O1` (Verification chapter, section Simulation speed). The rest of the time is spread thinly over
+the design's logic. About 12% goes to sampling values for concurrent assertions and 4% to
+Verilator's assertion enable checks.
 
 ## Status
 
