@@ -162,7 +162,6 @@ module cm_locator_lookup
   logic                                 s1_migrating;
   cm_mig_slot_t                         s1_migrating_slot;
   logic                                 s1_copy_error;
-  cm_laddr_t                            s1_copy_error_line;
 
   // action stage
   logic                                 s2_valid_q;
@@ -279,19 +278,38 @@ module cm_locator_lookup
   assign s1_set = set_t'(addr_set(s1_op_q.addr, NUM_BANKSETS, BANK_KB));
   assign s1_tag = tag_t'(addr_tag(s1_op_q.addr, NUM_BANKSETS, BANK_KB));
 
+  // The table holds a line in one way at most, so the hit is encoded by OR reductions, as a
+  // priority chain over every copy is far too long for the cycle.
+  logic [BANKS-1:0]            s1_bank_hit;
+  logic [ WAYS-1:0][BANKS-1:0] s1_hit_by_way;
+  logic [ WAYS-1:0]            s1_way_hit;
+  logic [BANKS-1:0]            s1_bank_code  [$bits(cm_bank_t)];
+  logic [ WAYS-1:0]            s1_way_code   [ $bits(cm_way_t)];
+
   always_comb begin
-    s1_hit_any  = 1'b0;
-    s1_hit_bank = '0;
-    s1_hit_way  = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       for (int unsigned way = 0; way < WAYS; way++) begin
         s1_hit[bank][way] = table_valid_i[bank][way] && (table_tag_i[bank][way] == s1_tag);
-        if (s1_hit[bank][way]) begin
-          s1_hit_any  = 1'b1;
-          s1_hit_bank = cm_bank_t'(bank);
-          s1_hit_way  = cm_way_t'(way);
-        end
+        s1_hit_by_way[way][bank] = s1_hit[bank][way];
       end
+      s1_bank_hit[bank] = |s1_hit[bank];
+    end
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      s1_way_hit[way] = |s1_hit_by_way[way];
+    end
+    s1_hit_any = |s1_bank_hit;
+
+    for (int unsigned index_bit = 0; index_bit < $bits(cm_bank_t); index_bit++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        s1_bank_code[index_bit][bank] = s1_bank_hit[bank] && 1'(bank >> index_bit);
+      end
+      s1_hit_bank[index_bit] = |s1_bank_code[index_bit];
+    end
+    for (int unsigned index_bit = 0; index_bit < $bits(cm_way_t); index_bit++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        s1_way_code[index_bit][way] = s1_way_hit[way] && 1'(way >> index_bit);
+      end
+      s1_hit_way[index_bit] = |s1_way_code[index_bit];
     end
   end
 
@@ -319,49 +337,82 @@ module cm_locator_lookup
     s1_resolved.by_way = s1_op_q.by_way && !s1_entry_valid;
   end
 
-  // transient check
+  // Transient check. Each source is matched in parallel, and the wait names the last match in
+  // the order below, found per source by a highest-match encoder. A match loop that overrides
+  // its wait in place builds a priority chain over every entry, which is too long for the cycle.
+  localparam int unsigned MATCH_W = 1 << $bits(cm_mshr_t);
+
+  typedef logic [MATCH_W-1:0] match_t;
+
+  function automatic cm_mshr_t last_match(input match_t match);
+    match_t   last;
+    match_t   code  [$bits(cm_mshr_t)];
+    cm_mshr_t index;
+    for (int unsigned entry = 0; entry < MATCH_W; entry++) begin
+      last[entry] = match[entry] && !(|(match >> (entry + 1)));
+    end
+    for (int unsigned index_bit = 0; index_bit < $bits(cm_mshr_t); index_bit++) begin
+      for (int unsigned entry = 0; entry < MATCH_W; entry++) begin
+        code[index_bit][entry] = last[entry] && 1'(entry >> index_bit);
+      end
+      index[index_bit] = |code[index_bit];
+    end
+    return index;
+  endfunction
+
+  match_t parity_match;
+  match_t victim_match;
+  match_t line_match;
+  match_t maint_match;
+  logic   victim_event_match;
+  logic   slot_start_match;
+  logic   maint_start_match;
+  logic   alloc_match;
+
   always_comb begin
-    s1_transient = 1'b0;
-    s1_wait = '{kind: WAIT_MSHR_LINE, index: '0};
+    parity_match = '0;
+    victim_match = '0;
+    line_match   = '0;
+    maint_match  = '0;
     for (int unsigned slot = 0; slot < PARITY_SLOTS; slot++) begin
-      if (slot_valid_i[slot] && slot_line_i[slot] == s1_line) begin
-        s1_transient = 1'b1;
-        s1_wait = '{kind: WAIT_PARITY, index: cm_mshr_t'(slot)};
-      end
+      parity_match[slot] = slot_valid_i[slot] && slot_line_i[slot] == s1_line;
     end
     for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
-      if (mshr_victim_active_i[entry] && mshr_victim_i[entry] == s1_line) begin
-        s1_transient = 1'b1;
-        s1_wait = '{kind: WAIT_MSHR_VICTIM, index: cm_mshr_t'(entry)};
-      end
-    end
-    for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
-      if (mshr_valid_i[entry] && mshr_line_i[entry] == s1_line) begin
-        s1_transient = 1'b1;
-        s1_wait = '{kind: WAIT_MSHR_LINE, index: cm_mshr_t'(entry)};
-      end
-    end
-    if (victim_event_i && victim_event_addr_i == s1_line) begin
-      s1_transient = 1'b1;
-      s1_wait = '{kind: WAIT_MSHR_VICTIM, index: victim_event_mshr_i};
-    end
-    if (slot_start_o && slot_start_line_o == s1_line) begin
-      s1_transient = 1'b1;
-      s1_wait = '{kind: WAIT_PARITY, index: cm_mshr_t'(slot_index_i)};
+      victim_match[entry] = mshr_victim_active_i[entry] && mshr_victim_i[entry] == s1_line;
+      line_match[entry]   = mshr_valid_i[entry] && mshr_line_i[entry] == s1_line;
     end
     for (int unsigned slot = 0; slot < MAINT_SLOTS; slot++) begin
-      if (maint_slot_valid_i[slot] && maint_slot_line_i[slot] == s1_line) begin
-        s1_transient = 1'b1;
-        s1_wait = '{kind: WAIT_MAINT, index: cm_mshr_t'(slot)};
-      end
+      maint_match[slot] = maint_slot_valid_i[slot] && maint_slot_line_i[slot] == s1_line;
     end
-    if (maint_start_o && s2_op_q.addr == s1_line) begin
-      s1_transient = 1'b1;
-      s1_wait = '{kind: WAIT_MAINT, index: cm_mshr_t'(maint_slot_index_i)};
-    end
-    if (s2_alloc && s2_op_q.addr == s1_line) begin
-      s1_transient = 1'b1;
+    victim_event_match = victim_event_i && victim_event_addr_i == s1_line;
+    slot_start_match = slot_start_o && slot_start_line_o == s1_line;
+    maint_start_match = maint_start_o && s2_op_q.addr == s1_line;
+    alloc_match = s2_alloc && s2_op_q.addr == s1_line;
+  end
+
+  // last match wins
+  always_comb begin
+    s1_transient = (parity_match != '0) || (victim_match != '0) || (line_match != '0) ||
+                   victim_event_match || slot_start_match || (maint_match != '0) ||
+                   maint_start_match || alloc_match;
+    if (alloc_match) begin
       s1_wait = '{kind: WAIT_MSHR_LINE, index: mshr_free_index_i};
+    end else if (maint_start_match) begin
+      s1_wait = '{kind: WAIT_MAINT, index: cm_mshr_t'(maint_slot_index_i)};
+    end else if (maint_match != '0) begin
+      s1_wait = '{kind: WAIT_MAINT, index: last_match(maint_match)};
+    end else if (slot_start_match) begin
+      s1_wait = '{kind: WAIT_PARITY, index: cm_mshr_t'(slot_index_i)};
+    end else if (victim_event_match) begin
+      s1_wait = '{kind: WAIT_MSHR_VICTIM, index: victim_event_mshr_i};
+    end else if (line_match != '0) begin
+      s1_wait = '{kind: WAIT_MSHR_LINE, index: last_match(line_match)};
+    end else if (victim_match != '0) begin
+      s1_wait = '{kind: WAIT_MSHR_VICTIM, index: last_match(victim_match)};
+    end else if (parity_match != '0) begin
+      s1_wait = '{kind: WAIT_PARITY, index: last_match(parity_match)};
+    end else begin
+      s1_wait = '{kind: WAIT_MSHR_LINE, index: '0};
     end
   end
 
@@ -426,33 +477,71 @@ module cm_locator_lookup
     end
   end
 
-  // Parity of the whole set. The lowest erring copy is isolated as a one-hot mask and each bit of
-  // its tag is an OR reduction across the copies, because a priority chain or an accumulated OR
-  // over every copy is far too long for the cycle.
-  localparam int unsigned COPIES = BANKS * WAYS;
+  // An error in the table copy itself is only logged, so its address is found in two stages
+  // after the compare. The first takes the lowest erring way of each bank and its tag, the second
+  // the lowest erring bank. Each stage isolates a one-hot mask and takes the tag by AND-OR,
+  // because a priority chain over all 144 copies is far too long for the cycle.
+  typedef logic [WAYS-1:0] way_mask_t;
+  typedef logic [BANKS-1:0] bank_mask_t;
 
-  logic [COPIES-1:0] copy_error;
-  logic [COPIES-1:0] first_error;
-  logic [COPIES-1:0] tag_bit     [TAG_W];
-  logic [ TAG_W-1:0] error_tag;
+  bank_mask_t bank_error;
+  way_mask_t  first_way     [BANKS];
+  way_mask_t  way_tag_bit   [BANKS] [TAG_W];
+  tag_t       bank_error_tag[BANKS];
 
   always_comb begin
-    copy_error  = table_parity_error_i;
-    first_error = copy_error & (~copy_error + COPIES'(1));
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      first_way[bank] = table_parity_error_i[bank] & (~table_parity_error_i[bank] + way_mask_t'(1));
+      bank_error[bank] = |table_parity_error_i[bank];
+      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+        for (int unsigned way = 0; way < WAYS; way++) begin
+          way_tag_bit[bank][bit_index][way] = first_way[bank][way] &&
+                                              table_tag_i[bank][way][bit_index];
+        end
+        bank_error_tag[bank][bit_index] = |way_tag_bit[bank][bit_index];
+      end
+    end
+  end
+
+  assign s1_copy_error = (bank_error != '0);
+
+  // copy error stage
+  logic       error_valid_q;
+  bank_mask_t error_bank_q;
+  tag_t       error_tag_q   [BANKS];
+  set_t       error_set_q;
+  bank_mask_t first_bank;
+  tag_t       error_tag;
+  cm_laddr_t  error_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+    end else begin
+      error_valid_q <= s1_advance && s1_copy_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q && s1_data_q) begin
+      error_bank_q <= bank_error;
+      error_tag_q  <= bank_error_tag;
+      error_set_q  <= s1_set;
+    end
+  end
+
+  bank_mask_t bank_tag_bit[TAG_W];
+
+  always_comb begin
+    first_bank = error_bank_q & (~error_bank_q + bank_mask_t'(1));
     for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        for (int unsigned way = 0; way < WAYS; way++) begin
-          tag_bit[bit_index][bank*WAYS+way] = table_tag_i[bank][way][bit_index];
-        end
+        bank_tag_bit[bit_index][bank] = first_bank[bank] && error_tag_q[bank][bit_index];
       end
-      error_tag[bit_index] = |(first_error & tag_bit[bit_index]);
+      error_tag[bit_index] = |bank_tag_bit[bit_index];
     end
-    s1_copy_error = (copy_error != '0);
-    s1_copy_error_line = '0;
-    if (s1_copy_error) begin
-      s1_copy_error_line =
-          addr_join(MAX_TAG_W'(error_tag), MAX_SET_W'(s1_set), bankset_i, NUM_BANKSETS, BANK_KB);
-    end
+    error_line =
+        addr_join(MAX_TAG_W'(error_tag), MAX_SET_W'(error_set_q), bankset_i, NUM_BANKSETS, BANK_KB);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -460,9 +549,9 @@ module cm_locator_lookup
       fatal_valid_q <= 1'b0;
       fatal_addr_q  <= '0;
     end else begin
-      fatal_valid_q <= s1_advance && s1_copy_error;
-      if (s1_advance && s1_copy_error) begin
-        fatal_addr_q <= s1_copy_error_line;
+      fatal_valid_q <= error_valid_q;
+      if (error_valid_q) begin
+        fatal_addr_q <= error_line;
       end
     end
   end
@@ -668,9 +757,12 @@ module cm_locator_lookup
   assign slot_start_bank_o = s2_bank_q;
   assign slot_start_way_o = s2_way_q;
 
+  `CM_ASSERT_INIT(lookup_match_width,
+                  NUM_MSHRS <= MATCH_W && MAINT_SLOTS <= MATCH_W && PARITY_SLOTS <= MATCH_W)
   `CM_ASSERT_KNOWN(lookup_control_known, {s1_valid_q, s2_valid_q, s0_issue, table_read_o})
   `CM_ASSERT(lookup_single_location, (s1_advance && !s1_copy_error) |-> $onehot0(s1_hit))
   `CM_ASSERT_NEVER(lookup_read_while_write, table_read_o && table_write_i)
+  `CM_ASSERT(lookup_copy_error_logged, (s1_advance && s1_copy_error) |-> ##2 parity_fatal_valid_o)
   `CM_ASSERT(lookup_replay_is_request, (s2_valid_q && s2_replay_q) |-> queued_kind(s2_op_q.kind))
   `CM_ASSERT(lookup_maint_start_has_slot, maint_start_o |-> maint_slot_free_i)
   `CM_ASSERT_NEVER(lookup_maint_behind_choice,
