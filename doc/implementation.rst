@@ -163,10 +163,17 @@ leaves the output unchanged until the next read, exactly as before. The unit tes
 wrappers checks the held word as well.
 
 The locator's lookup took the address of the first copy with a parity error in a set through a
-priority chain over all 144 copies of the bankset. It now isolates the lowest erring copy as a
-one-hot mask and takes its tag by AND-OR.
+priority chain over all 144 copies of the bankset, and it encoded the hit and the wait of a
+transient line through chains as well, each over every copy or entry. An error in the table copy
+is only logged, so its address is now found in two stages of its own after the compare. The first
+takes the lowest erring way of each bank and its tag, and the second the lowest erring bank and
+the line address. Each isolates the lowest erring copy as a one-hot mask and takes its tag by
+AND-OR. The hit bank and way are OR reductions of the hit mask, which has one bit set at most. The
+wait names the highest matching entry of each source, found by an encoder, and the last matching
+source in a fixed order, which is the choice the former loop made.
 
-None of these changes adds a cycle.
+None of these changes adds a cycle to a request. The fatal report of an error in the locator
+table leaves the locator one cycle later than before.
 
 Results
 -------
@@ -174,7 +181,7 @@ Results
 The table lists the units that ``make synth`` took to the end, with the netlist of the latest
 run of each. The units were run at most two Yosys jobs at a time on a shared machine whose load
 stayed between 20 and 35 on its eight cores. Synthesis and timing together took 1 to 4 minutes for
-``router_edge``, ``core_port``, ``edge_node``, ``mesh_endpoint``, ``migration`` and ``maint``, 18 minutes for ``locator``,
+``router_edge``, ``core_port``, ``edge_node``, ``mesh_endpoint``, ``migration``, ``maint`` and ``locator``,
 19 minutes for ``mem_if``, 23 minutes for ``bank_yard`` and
 32 minutes for ``hub_subbank``. The ``hub_switch`` netlist took 17 minutes to synthesize and
 58 minutes to time. Cells count standard cells, area includes the macros, and slack is the worst
@@ -245,11 +252,11 @@ setup slack at the slow corner.
      - -74
      - ``rx_flit_i[338]`` to ``u_tag_path.g_way[4].u_tag.g_flop.rdata_q[19]_reg/D``
    * - ``locator``
-     - 115,958
+     - 117,022
      - 144
-     - 62,344
-     - -3536
-     - ``response_q[55]_reg/Q`` to ``parity_fatal_addr_o[13]_reg/D``
+     - 62,706
+     - +132
+     - ``ep_rx_flit_i[337]`` to ``u_table.g_bank[8].g_way[15].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]``
    * - ``hub_switch``
      - 399,424
      - 0
@@ -258,12 +265,11 @@ setup slack at the slow corner.
      - ``hub_tx_flit_i[2880]`` to ``hub_rx_flit_o[323]``
 
 Not every row is from the current RTL. ``router_edge`` and ``core_port`` contain none of the
-changed modules, and ``edge_node``, ``mesh_endpoint``, ``mem_if``, ``migration`` and ``maint``
-were run on the current RTL. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
+changed modules, and ``edge_node``, ``mesh_endpoint``, ``mem_if``, ``migration``, ``maint`` and
+``locator`` were run on the current RTL. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
 before the change to the flop RAMs, but its one-port RAMs are macros, so only the first change
 applies to it. The ``hub_subbank`` row is from the change to the tag address but before the change
-to the flop RAMs, and the ``locator`` row is from the first form of the parity selection, which still accumulated the tag in a chain of 144
-gates. The ``hub_switch`` row is a netlist mapped with the ABC command ``map`` in place of ``&nf``
+to the flop RAMs. The ``hub_switch`` row is a netlist mapped with the ABC command ``map`` in place of ``&nf``
 in the shorter script, which stopped with an error on the locator. The run with the current
 script was still being timed when the work stopped.
 
@@ -288,9 +294,17 @@ within the variation of ABC between runs. The change to the flop RAMs moves the 
 multiplexer behind the register, and paths that start at the tag read data had 960 ps of slack to
 absorb it, but it was not measured.
 
-The locator took -3,334 ps before the change, and -3,536 ps with the first form of the parity
-selection, through a chain of 139 ``AO21`` gates that is the accumulated OR of the erring tag. The
-second form, with one OR reduction per tag bit, was not measured.
+The locator took -3,334 ps before the change to the parity selection, and -3,536 ps with its first
+form, through a chain of 139 ``AO21`` gates that accumulated the erring tag. With one OR reduction
+per tag bit it took -1,495 ps (114,681 cells), and the path to the fatal address register
+-474 ps. The worst path then ran from a registered response (``response_q``) through the victim
+write of the table and its bypass into the compare, the tag compare and the hit chain to
+``u_lookup.s2_result_q``. With the copy error stages and the hit encoded by OR reductions the
+locator took -110 ps (117,491 cells), from the same register through the transient check to
+``u_lookup.s2_wait_q``, whose wait was still a chain over the 16 miss registers. With the wait
+encoded as well it meets the target. The compare stage then has +195 ps of slack and the first
+copy error stage +311 ps, and the worst path runs from the endpoint input through the request
+decode and the issue choice to the read address of the table RAMs.
 
 The hub switch fails by -816 ps from a hub port's request input to another hub port's output in
 the same cycle. The switch logic on that path takes about 1,840 ps of the 1,020 ps left between
@@ -308,56 +322,8 @@ sides must be agreed again. The maintenance unit fails by -638 ps from the error
 (``bank_ecc_uncorrectable_i``) through about forty gates to the error log register. No change was
 made to either.
 
-The ten worst setup paths of the measured netlists, each the worst path to its endpoint:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 14 38 38
-
-   * - Slack (ps)
-     - Unit
-     - Start
-     - End
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[13]_reg/D``
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[15]_reg/D``
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[17]_reg/D``
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[25]_reg/D``
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[29]_reg/D``
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[31]_reg/D``
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[32]_reg/D``
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[11]_reg/D``
-   * - -3536
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[23]_reg/D``
-   * - -3535
-     - ``locator``
-     - ``response_q[55]_reg/Q``
-     - ``parity_fatal_addr_o[21]_reg/D``
+The ten worst endpoints of each unit, each with its worst path, are listed in
+``synth/<unit>.summary`` in the build folder.
 
 Layout
 ------

@@ -34,7 +34,7 @@ Features not complete
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``
-     - Eleven of the thirteen units are measured (Implementation chapter), and six of them miss
+     - Eleven of the thirteen units are measured (Implementation chapter), and five of them miss
        333 MHz (see Targets not met). ``router_center`` and ``router_corner`` were not run to the
        end on the current RTL. Not every measured row is from the current RTL, as the
        Implementation chapter states per unit. Timing has no wire load and no repair step other
@@ -73,8 +73,8 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_subbank`` -74, ``locator`` -3,536, ``hub_switch`` -816, ``mem_if`` -420,
-       ``migration`` -752, ``maint`` -638
+     - ``hub_subbank`` -74, ``hub_switch`` -816, ``mem_if`` -420, ``migration`` -752,
+       ``maint`` -638
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -92,13 +92,14 @@ figure. About 185 of those cycles lie outside the miss register and are not yet 
 near probe, the far trip, the fill delivery, the install and the in-order response. Reaching 85%
 needs that latency near 150 cycles. Two attempts were made at this target.
 
-Of the units that miss 333 MHz, ``hub_subbank`` and ``locator`` had one RTL change each measured
-and a second change in the RTL that was not synthesized again (registered read address of the
-flop RAMs, and a per-bit OR reduction of the parity select). No RTL change was tried for
-``hub_switch`` (a hub port input to another hub port output in the same cycle), ``mem_if``
-(``ep_tx_ready_i`` to the read address of the write-back register file), ``migration``
-(``ep_rx_flit_i`` to ``drop_o``, a combinational path whose two port budgets already exceed the
-cycle) and ``maint`` (an uncorrectable-error input to the error log register).
+Of the units that miss 333 MHz, ``hub_subbank`` had one RTL change measured and a second change
+in the RTL that was not synthesized again (registered read address of the flop RAMs). The
+``locator`` meets 333 MHz with +132 ps on the current RTL, after its copy error selection was
+given two stages of its own and its hit and wait encodes were written as OR reductions. No RTL
+change was tried for ``hub_switch`` (a hub port input to another hub port output in the same
+cycle), ``mem_if`` (``ep_tx_ready_i`` to the read address of the write-back register file),
+``migration`` (``ep_rx_flit_i`` to ``drop_o``, a combinational path whose two port budgets
+already exceed the cycle) and ``maint`` (an uncorrectable-error input to the error log register).
 
 Failing tests
 -------------
