@@ -433,6 +433,20 @@ Migration
      - minor
      - A Nack from X cancels the slot as a Nack from Z does.
      - top-level test ``migration_source_nack``
+   * - MG7
+     - The victim report of a LockVictim names line B in the cycle in which the act stage takes
+       the start of B for another slot. The report is checked only against slots that were
+       migrating before that cycle, and the start checks only the state before it, so neither
+       slot is cancelled. The first slot commits B into its source way while the second still
+       moves B.
+     - critical
+     - The compare and act stages refuse a migration start whose line a victim report of the
+       same cycle names, for a fill victim and for a LockVictim alike (model rule
+       ``FIX_START_VICTIM``). Assertions ``migration_victim_meets_take`` and
+       ``migration_victim_cancels`` check that no start meets such a report and that a line
+       held by two slots cancels both.
+     - pipeline model runs ``locator`` and ``start_victim``, top-level test
+       ``migration_victim_race``
 
 Fill storage is stressed when many Allocates target one bank, which the fill-buffer credits now
 bound. This suspect remains open.

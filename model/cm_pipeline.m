@@ -8,12 +8,14 @@ const
   VERSIONS : 3;
   LOOKUPS : 3;
   LOC_LINES : 3;
+  STARTS : 1;
 
   -- false removes one bypass or check
   FIX_DIR_BYPASS : true;
   FIX_DROP_BEHIND : true;
   FIX_MSHR_AHEAD : true;
   FIX_VICTIM_EVENT : true;
+  FIX_START_VICTIM : true;
 
 type
   Line : 0..LINES-1;
@@ -31,7 +33,7 @@ type
   Step : enum { STEP_REQUEST, STEP_CLOSE };
   EntryState : enum { ENTRY_WAIT, ENTRY_READY, ENTRY_ISSUED, ENTRY_OPEN };
   Place : enum { PLACE_FREE, PLACE_QUEUE, PLACE_TABLE, PLACE_DONE };
-  Decision : enum { DECIDE_FORWARD, DECIDE_MISS, DECIDE_QUEUE };
+  Decision : enum { DECIDE_FORWARD, DECIDE_MISS, DECIDE_QUEUE, DECIDE_START, DECIDE_REFUSE };
 
   Op : record
     id : Id;
@@ -79,6 +81,7 @@ type
   Lookup : record
     valid : boolean;
     replay : boolean;
+    start : boolean;
     line : LocLine;
     read : Table;
     fresh : boolean;
@@ -122,6 +125,8 @@ var
   waiting : array [LocLine] of 0..LOOKUPS;
   golden_mshr : array [LocLine] of boolean;
   mshr_count : array [LocLine] of 0..MSHRS;
+  migrating : array [LocLine] of boolean;
+  start_budget : 0..STARTS;
 
 -- bank tag path
 
@@ -216,7 +221,7 @@ end;
 function replay_line() : 0..LOC_LINES;
 begin
   for l : LocLine do
-    if waiting[l] > 0 & !mshr_file(l) & !victim_file(l) & !miss_ahead(l) then
+    if waiting[l] > 0 & !mshr_file(l) & !victim_file(l) & !miss_ahead(l) & !migrating[l] then
       return l;
     end;
   end;
@@ -268,7 +273,9 @@ begin
     waiting[l] := 0;
     golden_mshr[l] := false;
     mshr_count[l] := 0;
+    migrating[l] := false;
   end;
+  start_budget := STARTS;
   for e : EntryId do
     undefine txn[e];
     txn[e].valid := false;
@@ -444,21 +451,26 @@ ruleset arrive : 0..2; arrive_line : Line; arrive_open : boolean; close : 0..ENT
   end;
 end;
 
--- one clock of the locator lookup; arrivals, victim reports, VictimDone, MSHR releases and a held
--- command port are inputs
-ruleset arrive : 0..LOC_LINES; event : 0..3; which : MshrId; stall : boolean do
+-- one clock of the locator lookup; arrivals, migration starts, victim reports of fills and of
+-- LockVictims, VictimDone, MSHR releases, migration ends and a held command port are inputs
+ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..5; which : MshrId; stall : boolean do
   rule "locator clock"
     !UNIT_BANK &
     (arrive = LOC_LINES | (replay_line() = LOC_LINES & lookups() < LOOKUPS)) &
-    (event != 0 | which = 0) &
+    (!start | (arrive != LOC_LINES & start_budget > 0)) &
+    ((event != 0 & event != 5) | which = 0) &
     (event != 1 | (mshr[which].valid & !mshr[which].reported)) &
     (event != 2 | (mshr[which].valid & mshr[which].victim_active)) &
     (event != 3 | (mshr[which].valid & mshr[which].reported & !mshr[which].victim_active)) &
+    (event != 4 | (entry[which].valid & !migrating[entry[which].line] &
+                   !victim_file(entry[which].line))) &
+    (event != 5 | exists l : LocLine do migrating[l] end) &
     (!stall | (stage_act.valid & stage_act.decision = DECIDE_FORWARD))
   ==>
   var written : TableWrite; after : Table; compare : Lookup; advance : boolean;
       found : boolean; l : LocLine; r : 0..LOC_LINES; fetch : Lookup; victim_now : boolean;
-      victim_line : LocLine; b : BankId; act_done : boolean;
+      victim_line : LocLine; b : BankId; act_done : boolean; lock_now : boolean;
+      lock_line : LocLine; start_taken : boolean; start_line : LocLine;
   begin
     -- the victim report writes the new line into its way, hidden behind its MSHR
     undefine written;
@@ -478,7 +490,36 @@ ruleset arrive : 0..LOC_LINES; event : 0..3; which : MshrId; stall : boolean do
     after := entry;
     apply_write(after, written);
 
+    -- a LockVictim report names a resident line, which is migrating from the next cycle
+    lock_now := false;
+    if event = 4 then
+      b := which;
+      lock_now := true;
+      lock_line := entry[b].line;
+    end;
+
     act_done := !stall;
+
+    -- act stage of a migration start: queued requests and a victim report of this cycle refuse it
+    start_taken := false;
+    if stage_act.valid & stage_act.decision = DECIDE_START then
+      start_line := stage_act.line;
+      start_taken := waiting[start_line] = 0 &
+                     !(FIX_START_VICTIM & victim_now & victim_line = start_line) &
+                     !(FIX_START_VICTIM & lock_now & lock_line = start_line);
+      if start_taken then
+        assert !migrating[start_line] & !(lock_now & lock_line = start_line)
+               "migration start taken for a migrating line";
+        assert !mshr_file(start_line) & !victim_file(start_line) &
+               !(victim_now & victim_line = start_line)
+               "migration start taken for a transient line";
+        assert exists k : BankId do resident_in(after, start_line, k) end
+               "migration start taken for a line that is not resident";
+      end;
+      cover "locator: a migration start is taken" start_taken;
+      cover "locator: a start meets a LockVictim report in the act stage" lock_now & lock_line = start_line;
+      cover "locator: a start meets a fill victim report in the act stage" victim_now & victim_line = start_line;
+    end;
 
     -- compare stage: table data read last cycle and this cycle's write, MSHRs, requests ahead
     compare := stage_compare;
@@ -486,21 +527,33 @@ ruleset arrive : 0..LOC_LINES; event : 0..3; which : MshrId; stall : boolean do
     if advance then
       l := compare.line;
       apply_write(compare.read, written);
-      if mshr_file(l) | victim_file(l) | (waiting[l] > 0 & !compare.replay) |
-         (FIX_VICTIM_EVENT & victim_now & victim_line = l) |
-         (FIX_MSHR_AHEAD & miss_ahead(l)) then
-        compare.decision := DECIDE_QUEUE;
-      else
-        found := false;
-        for k : BankId do
-          if !found & compare.read[k].valid then
-            if compare.read[k].line = l then
-              found := true;
-              compare.bank := k;
-            end;
+      found := false;
+      for k : BankId do
+        if !found & compare.read[k].valid then
+          if compare.read[k].line = l then
+            found := true;
+            compare.bank := k;
           end;
         end;
-        if found then compare.decision := DECIDE_FORWARD; else compare.decision := DECIDE_MISS; end;
+      end;
+      if compare.start then
+        if !found | mshr_file(l) | victim_file(l) | migrating[l] |
+           (victim_now & victim_line = l) | (FIX_START_VICTIM & lock_now & lock_line = l) |
+           miss_ahead(l) | (start_taken & start_line = l) then
+          compare.decision := DECIDE_REFUSE;
+        else
+          compare.decision := DECIDE_START;
+        end;
+        cover "locator: a start meets a LockVictim report in the compare stage" lock_now & lock_line = l;
+      elsif mshr_file(l) | victim_file(l) | (waiting[l] > 0 & !compare.replay) |
+            migrating[l] | (start_taken & start_line = l) |
+            (FIX_VICTIM_EVENT & victim_now & victim_line = l) |
+            (FIX_MSHR_AHEAD & miss_ahead(l)) then
+        compare.decision := DECIDE_QUEUE;
+      elsif found then
+        compare.decision := DECIDE_FORWARD;
+      else
+        compare.decision := DECIDE_MISS;
       end;
 
       -- reference: the same lookup made at once on the architectural state
@@ -508,14 +561,17 @@ ruleset arrive : 0..LOC_LINES; event : 0..3; which : MshrId; stall : boolean do
         assert resident_in(after, l, compare.bank) & !mshr_file(l) & !golden_mshr[l]
                "lookup forwarded to a stale or hidden table entry";
         assert !victim_file(l) & !(victim_now & victim_line = l) "lookup forwarded to a victim";
+        assert !migrating[l] & !(start_taken & start_line = l) "lookup forwarded a migrating line";
       elsif compare.decision = DECIDE_MISS then
         assert !golden_mshr[l] "lookup missed an MSHR or a miss ahead of it";
         assert !(exists k : BankId do resident_in(after, l, k) end) "lookup missed a table write";
         assert !victim_file(l) & !(victim_now & victim_line = l) "lookup missed a victim eviction";
         golden_mshr[l] := true;
       end;
-      cover "locator: a lookup meets the victim report of its line" victim_now & victim_line = l;
-      cover "locator: a lookup meets a miss one stage ahead" miss_ahead(l);
+      if !compare.start then
+        cover "locator: a lookup meets the victim report of its line" victim_now & victim_line = l;
+        cover "locator: a lookup meets a miss one stage ahead" miss_ahead(l);
+      end;
     end;
 
     -- act stage: allocate the MSHR, park the request or send the forward
@@ -553,11 +609,14 @@ ruleset arrive : 0..LOC_LINES; event : 0..3; which : MshrId; stall : boolean do
         waiting[r] := waiting[r] - 1;
         fetch.valid := true;
         fetch.replay := true;
+        fetch.start := false;
         fetch.line := r;
       elsif arrive != LOC_LINES then
         fetch.valid := true;
         fetch.replay := false;
+        fetch.start := start;
         fetch.line := arrive;
+        if start then start_budget := start_budget - 1; end;
       end;
       if fetch.valid then
         -- the RAM returns its contents from before this cycle's write
@@ -587,6 +646,13 @@ ruleset arrive : 0..LOC_LINES; event : 0..3; which : MshrId; stall : boolean do
       mshr_count[mshr[which].line] := mshr_count[mshr[which].line] - 1;
       undefine mshr[which];
       mshr[which].valid := false;
+    elsif event = 4 then
+      migrating[lock_line] := true;
+    elsif event = 5 then
+      for k : LocLine do migrating[k] := false; end;
+    end;
+    if start_taken then
+      migrating[start_line] := true;
     end;
     entry := after;
     if !stage_act.valid | act_done then

@@ -469,6 +469,8 @@ module cm_locator
       .victim_event_i            (victim_alloc && response_q.valid_line),
       .victim_event_addr_i       (response_q.addr),
       .victim_event_mshr_i       (response_q.mshr),
+      .victim_report_i           (victim && response_q.valid_line),
+      .victim_report_addr_i      (response_q.addr),
       .moving_active_i           (mig_moving_active),
       .moving_line_i             (mig_moving_line),
       .mig_victim_active_i       (mig_victim_active),

@@ -62,6 +62,8 @@ module cm_locator_lookup
     input logic                            victim_event_i,
     input cm_laddr_t                       victim_event_addr_i,
     input cm_mshr_t                        victim_event_mshr_i,
+    input logic                            victim_report_i,
+    input cm_laddr_t                       victim_report_addr_i,
     input cm_mig_mask_t                    moving_active_i,
     input cm_laddr_t                       moving_line_i        [MIGRATION_SLOTS],
     input cm_mig_mask_t                    mig_victim_active_i,
@@ -382,10 +384,18 @@ module cm_locator_lookup
     end
   end
 
+  // A victim report of this cycle, for a fill or a LockVictim, is not yet in the transient or
+  // migrating state of its line, so a start of that line is refused by name in both stages.
+  logic s1_victim_named;
+  logic s2_victim_named;
+
+  assign s1_victim_named = victim_report_i && victim_report_addr_i == s1_line;
+  assign s2_victim_named = victim_report_i && victim_report_addr_i == s2_op_q.addr;
+
   always_comb begin
     if (s1_op_q.kind == LOC_OP_MIGRATE) begin
       if (s1_hit[s1_op_q.bank][s1_op_q.way] && !s1_transient && !s1_migrating &&
-          !migrate_refuse_i) begin
+          !s1_victim_named && !migrate_refuse_i) begin
         s1_result = RESULT_MIGRATE;
       end else begin
         s1_result = RESULT_REFUSE;
@@ -495,7 +505,8 @@ module cm_locator_lookup
   end
 
   // A start is refused when requests for its line are queued, so that none is overtaken.
-  assign s2_migrate_taken = s2_valid_q && s2_result_q == RESULT_MIGRATE && !conflict_has_line_i;
+  assign s2_migrate_taken = s2_valid_q && s2_result_q == RESULT_MIGRATE && !conflict_has_line_i &&
+      !s2_victim_named;
   assign decide_valid_o = s2_valid_q && s2_op_q.kind == LOC_OP_MIGRATE;
   assign decide_slot_o = cm_mig_slot_t'(s2_op_q.txn);
   assign decide_taken_o = s2_migrate_taken;
@@ -683,6 +694,10 @@ module cm_locator_lookup
   `CM_ASSERT(lookup_parity_not_queued, (conflict_enqueue_o || conflict_stay_o) |-> queued_kind(
                                        s2_op_q.kind))
   `CM_ASSERT(lookup_no_refused_start, decide_taken_o |-> !$past(migrate_refuse_i))
+  `CM_COVER(lookup_start_refused_compare,
+            s1_advance && s1_op_q.kind == LOC_OP_MIGRATE && s1_victim_named)
+  `CM_COVER(lookup_start_refused_act,
+            s2_valid_q && s2_result_q == RESULT_MIGRATE && s2_victim_named)
   `CM_COVER(lookup_maint_queued, conflict_enqueue_o && s2_maint)
   `CM_COVER(
       lookup_maint_behind_migration,

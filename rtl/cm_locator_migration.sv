@@ -532,7 +532,7 @@ module cm_locator_migration
         cancelled_d[locked_slot_i] = 1'b1;
       end
       if (!locked_victim_i) begin
-        choice_d[locked_slot_i] = 1'b0;
+        choice_d[locked_slot_i]   = 1'b0;
         reported_d[locked_slot_i] = 1'b1;
       end
     end
@@ -661,6 +661,9 @@ module cm_locator_migration
   `CM_ASSERT_ONEHOT0(migration_one_done_event, done_event)
   `CM_ASSERT(migration_source_differs,
              (decide_valid_i && decide_taken_i) |-> (decide_bank_i != destination_q[decide_slot_i]))
+  `CM_ASSERT_NEVER(
+      migration_victim_meets_take,
+      victim_i && answer_valid_line_i && decide_valid_i && decide_taken_i && decide_line_i == answer_addr_i)
   `CM_ASSERT_HANDSHAKE(migration_cmd, cmd_valid_o, cmd_ready_i, cmd_flit_o)
   `CM_COVER(migration_commit, commit_o)
   `CM_COVER(migration_commit_move, commit_o && !commit_victim_valid_o)
@@ -678,6 +681,17 @@ module cm_locator_migration
       `CM_ASSERT_NEVER(
           migration_line_unique,
           moving_active_q[index] && moving_active_q[other] && moving_q[index] == moving_q[other])
+    end
+    // a line live in two slots cancels both before either can commit
+    for (genvar other = 0; other < MIGRATION_SLOTS; other++) begin : g_victim_pair
+      if (other != index) begin : g_other
+        `CM_ASSERT(migration_victim_cancels,
+                   ((moving_active_q[index] && victim_active_q[other] &&
+                     moving_q[index] == victim_q[other]) ||
+                    (victim_active_q[index] && victim_active_q[other] &&
+                     victim_q[index] == victim_q[other])) |->
+                   (cancelled_q[index] && cancelled_q[other]))
+      end
     end
   end
 
