@@ -180,11 +180,6 @@ Weaknesses
   the corrected data back. A line read and then moved logs the error twice.
 - The payoff tests run one seed in CI, and Equation 1 leaves out queueing, the in-order response
   wait and the locator trip of far hits, so it lies at about half the measured mean.
-- The Protocol chapter says in its migration fields section that a migration way receives no
-  other command while its slot waits for OP_CMD_DONE, but its maintenance section lets an
-  operation by way follow the Install, and the RTL sends that operation before the bank answers
-  the Install. The answers match anyway, because the first OP_CMD_DONE of that bank, set and way
-  goes to the slot. One of the two sentences needs rewording.
 - The Registers chapter is compared with ``cm_reg_pkg`` by hand. The C header is generated and
   checked by ``make lint``, the chapter is not.
 - Each mutant of the locator recompiles the whole locator testbench (about 9.5 CPU-minutes),

@@ -269,6 +269,16 @@ the run and by the cover listed below. A cover that a run keeps fails the run if
    * - cancellation by a maintenance operation
      - cancel
      - ``cancel: maintenance cancels a migration``
+   * - operation by way sent to a way whose Install, Release or Unlock is not yet answered
+     - cancel
+     - ``cancel: maintenance follows an unanswered migration command``
+
+The bank's answers reach the locator at once in the message model. The model therefore checks the
+matching rule of OP_CMD_DONE by assertion at the bank: a maintenance operation or a parity
+eviction never answers from a way for which a migration slot still waits for its own answer. The
+cancel run was made again with this check and cover through its own Makefile target (285,222
+states, 59 s). No run allows both a migration and a parity error, so the check at the end of a
+parity eviction is not reached.
 
 Pipeline model
 --------------
@@ -306,6 +316,16 @@ lookup on the architectural state after this cycle's write: a forward must name 
 the line, with no MSHR for it and not as a victim, and a miss must find neither an MSHR, nor a
 miss ahead, nor the line in the table, nor a victim eviction of the line.
 
+One migration start enters the lookup like a request. A LockVictim report names a resident line
+that is not migrating, and that line, like the line of a taken start, stays migrating until a
+migration end, which is an input. A request for a migrating line waits in the conflict queue. The
+compare stage refuses the start when the line is not in the table, is transient or migrating, is
+named by a victim report of this cycle, or is the line of a miss or a taken start one stage ahead.
+The act stage refuses it when requests for the line are queued or when a victim report of this
+cycle, of a fill or of a LockVictim, names the line. A taken start is checked against the
+architectural state after this cycle: the line must be resident, without an MSHR, not a victim,
+not migrating and not named by a report of this cycle.
+
 .. list-table:: Pipeline model runs
    :header-rows: 1
 
@@ -320,13 +340,16 @@ miss ahead, nor the line in the table, nor a victim eviction of the line.
      - 131,697
      - 77 s
    * - locator
-     - three lines, two banks, two MSHRs, at most three lookups in flight or queued
-     - decision safe against the reference, at most one MSHR per line, every lookup completes
-     - 26,312
-     - 8 s
+     - three lines, two banks, two MSHRs, one migration start, at most three lookups in flight or
+       queued
+     - decision and start safe against the reference, at most one MSHR per line, every lookup
+       completes
+     - 432,181
+     - 240 s
 
 Both rows come from ``make -C model model`` under the same load as the message model runs, with
-every cover of the unit hit.
+every cover of the unit hit. The locator row was measured again through its own Makefile target
+after migration starts were added, at a load average of about 16.
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -534,6 +557,11 @@ replaced rule in the configuration named and fails unless the checker reports th
    * - no check of the victim report of this cycle (FIX_VICTIM_EVENT)
      - victim_event
      - a lookup of the victim line misses while its eviction is still running (assertion)
+   * - a migration start checks only the state before this cycle's victim report
+       (FIX_START_VICTIM)
+     - start_victim
+     - the act stage takes the start of a line that a LockVictim report of the same cycle names
+       (assertion)
 
 The counterexamples target was not run as a whole with the present rules. Nine of its runs were
 made through the Makefile with the present rules, each failing as listed: victim_nack (deadlock
@@ -541,7 +569,9 @@ after 15 steps), maint_lock (deadlock after 11 steps), maint_fence (assertion "u
 response" after 20 steps), maint_owner (assertion "maintenance leaves memory without the last
 write" after 8 steps), maint_wait (assertion "maintenance completes without reaching its line"
 after 8 steps), and the pipeline runs drop_behind (4 steps), victim_event (6 steps), dir_bypass
-(3 steps) and mshr_ahead (3 steps). The eleven older message model counterexamples, sharer_unique
+(3 steps) and mshr_ahead (3 steps). After migration starts were added to the pipeline model, the
+runs start_victim (7 steps), victim_event (6 steps) and mshr_ahead (3 steps) were made again and
+failed as listed. The eleven older message model counterexamples, sharer_unique
 and the unchecked run were not run again with the present rules.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
@@ -583,6 +613,11 @@ of its counterexample as far as the ports allow and sweeps the timing of the rac
      - ``model_victim_event``
      - a miss to a full set and reads and a store of its pseudo-LRU victim from other cores 0 to
        8 cycles later; the new line must be read from memory once
+   * - FIX_START_VICTIM
+     - ``migration_victim_race``
+     - a set whose only choosable way holds a line of core 0's yard, a read of that line by
+       core 1 and a read by core 0 that starts a LockVictim in the set, at offsets swept from
+       -18 to 15 cycles
 
 The keep flag in snoop answers has no counterexample run. Without it, a Downgrade on a buffered
 grant leaves a stale sharer bit, which hangs the line only when the same core asks again and a third

@@ -614,6 +614,10 @@ decision equal to a lookup of the table as it stands after the writes of the com
 * The compare stage treats a line as transient when a miss-status register names it or its victim,
   when a victim report of the same cycle names it as the victim, and when the act stage is
   allocating a register for it.
+* A migration start is refused in the compare stage and again in the act stage when a victim
+  report of that cycle names its line, whether the report answers an Allocate or a LockVictim.
+  The report makes the line transient or migrating only from the next cycle, and the start is
+  taken in the act stage.
 * A miss in the act stage that finds no free register parks in the conflict queue, and a lookup of
   the same line behind it joins that queue. A freed register goes to a parked miss before a new
   one.
@@ -716,8 +720,9 @@ start, commit and cancellation on direct ports.
    it when a slot is free (see the Architecture chapter, section Migration policy, for when it is
    dropped), takes the slot and two line buffers, and asks the locator to start.
 #. The locator looks A up in order with other requests. It refuses the start when A is not
-   resident in the named bank and way, is transient or has queued requests, when MIGRATION.ENABLE
-   is 0 and while a full flush is in progress, and the engine then frees the slot.
+   resident in the named bank and way, is transient or migrating, is named by a victim report in
+   the cycle of the lookup, or has queued requests, when MIGRATION.ENABLE is 0 and while a full
+   flush is in progress, and the engine then frees the slot.
    Otherwise it marks A migrating and sends OP_LOCK (A, way) to X and OP_LOCK_VICTIM to Z. A
    LockVictim is a victim choice in Z's set.
 #. X waits until A has no open transaction. If the named way holds A valid and unlocked, X locks
@@ -787,8 +792,16 @@ that answers a LockVictim and the OP_CMD_DONE that answers an Install, Release o
 ``mshr`` from the command and carries the answering bank's own number in ``bank``. The locator tells
 these answers from those of fills, parity evictions and maintenance by its own state. At most one
 victim choice is pending per bank and set, so an OP_VICTIM belongs to the LockVictim or the Allocate
-pending in its bank and set. A migration way receives no other command while its slot waits for
-its OP_CMD_DONE, so the first OP_CMD_DONE from that bank, set and way belongs to the slot.
+pending in its bank and set.
+
+Once the locator has sent an Install, Release or Unlock, later commands to the same way (an
+OP_MAINT_WAY, an OP_PARITY_EVICT or a forwarded request) may follow it before the bank answers.
+The slot's lock keeps every transaction of the bank off that way, so the bank decides the Install,
+Release or Unlock when it reaches the decision stage, ahead of every later command to the way. A
+bank sends the answers for one set to the locator in the order of its decisions, so the first
+OP_CMD_DONE from that bank, set and way after the command belongs to the slot. The locator
+therefore offers every OP_CMD_DONE to the migration slots before the maintenance and parity
+eviction slots.
 
 .. list-table::
    :header-rows: 1

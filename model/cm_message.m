@@ -1020,6 +1020,17 @@ begin
   return bank[b].way[w].lock = LOCK_MIGRATION & bank[b].way[w].slot = s;
 end;
 
+-- The locator gives an OP_CMD_DONE from a bank and way to a slot that waits for one there before
+-- any other command's answer, so no other answer may come from that way while a slot waits.
+function answer_pending(b : Bank; w : Way) : boolean;
+begin
+  return exists s : SlotId do
+    migration[s].phase = MIG_CLOSING &
+    ((migration[s].pending_x & migration[s].bank_x = b & migration[s].way_x = w) |
+     (migration[s].pending_z & other(migration[s].bank_x) = b & migration[s].way_z = w))
+  end;
+end;
+
 -- the lock data reaches the engine in the step that locks the way
 function z_answered(s : SlotId) : boolean;
 begin
@@ -1297,6 +1308,7 @@ end;
 procedure maint_done(l : Line; b : Bank; w : Way; wrote : boolean; removed : boolean);
 begin
   assert maint.phase = MAINT_BANK & maint.line = l & locator.maint[l] "unexpected OP_CMD_DONE";
+  assert !answer_pending(b, w) "maintenance OP_CMD_DONE ahead of a migration slot's answer";
   locator.maint[l] := false;
   if removed then
     undefine locator.table[b][w];
@@ -1742,6 +1754,7 @@ ruleset b : Bank do
       alias way : bank[b].way[w] do
         l := way.line;
         if way.job = JOB_PARITY then
+          assert !answer_pending(b, w) "parity OP_CMD_DONE ahead of a migration slot's answer";
           -- the write-back and its acknowledgment are one step
           memory_write(l, way.dir.data);
           locator.parity[l] := false;
@@ -1871,6 +1884,7 @@ begin
         m.line := l;
         m.way := w;
         m.maint := maint.kind;
+        cover "cancel: maintenance follows an unanswered migration command" answer_pending(b, w);
         push_command(b, m);
         maint.phase := MAINT_BANK;
         return;

@@ -19,6 +19,9 @@ interface tb_ctrl_if (
   int unsigned migration_fill_victim_cancels;
   int unsigned migration_lock_victim_cancels;
 
+  // operations by way sent to a migration way whose Install, Release or Unlock is not answered
+  int unsigned migration_commands_behind;
+
   // first answers to the hub near probes of each core, counted at its credit return
   int unsigned hub_answers[cm_pkg::MAX_CORES];
 

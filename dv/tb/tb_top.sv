@@ -227,6 +227,7 @@ module tb_top;
   int unsigned destination_nacks_seen[NUM_BANKSETS];
   int unsigned fill_victim_cancels_seen[NUM_BANKSETS];
   int unsigned lock_victim_cancels_seen[NUM_BANKSETS];
+  int unsigned commands_behind_seen[NUM_BANKSETS];
 
   for (genvar bankset = 0; bankset < NUM_BANKSETS; bankset++) begin : g_migration_probe
     logic source_nack;
@@ -244,6 +245,42 @@ module tb_top;
          ~dut.g_bankset[bankset].g_present.u_locator.u_migration.cancelled_q) != '0;
     assign lock_victim = dut.g_bankset[bankset].g_present.u_locator.u_migration.victim_own_o;
 
+    // an OP_MAINT_WAY that leaves the lookup for a way whose slot still waits for OP_CMD_DONE
+    logic command_behind;
+    logic [MAX_SET_W-1:0] command_set;
+    logic [MAX_SET_W-1:0] slot_set;
+    always_comb begin
+      command_behind = 1'b0;
+      command_set = addr_set(dut.g_bankset[bankset].g_present.u_locator.u_lookup.cmd_hdr_o.addr,
+                             NUM_BANKSETS, BANK_KB);
+      for (int slot = 0; slot < int'(MIGRATION_SLOTS); slot++) begin
+        slot_set = addr_set(
+          dut.g_bankset[bankset].g_present.u_locator.u_migration.moving_q[slot],
+          NUM_BANKSETS,
+          BANK_KB
+        );
+        if (dut.g_bankset[bankset].g_present.u_locator.u_lookup.cmd_valid_o &&
+            dut.g_bankset[bankset].g_present.u_locator.u_lookup.cmd_ready_i &&
+            dut.g_bankset[bankset].g_present.u_locator.u_lookup.cmd_hdr_o.op == OP_MAINT_WAY &&
+            command_set == slot_set) begin
+          if (dut.g_bankset[bankset].g_present.u_locator.u_migration.source_wait_q[slot] &&
+              dut.g_bankset[bankset].g_present.u_locator.u_migration.source_q[slot] ==
+              dut.g_bankset[bankset].g_present.u_locator.u_lookup.cmd_hdr_o.bank &&
+              dut.g_bankset[bankset].g_present.u_locator.u_migration.source_way_q[slot] ==
+              dut.g_bankset[bankset].g_present.u_locator.u_lookup.cmd_hdr_o.way) begin
+            command_behind = 1'b1;
+          end
+          if (dut.g_bankset[bankset].g_present.u_locator.u_migration.destination_wait_q[slot] &&
+              dut.g_bankset[bankset].g_present.u_locator.u_migration.destination_q[slot] ==
+              dut.g_bankset[bankset].g_present.u_locator.u_lookup.cmd_hdr_o.bank &&
+              dut.g_bankset[bankset].g_present.u_locator.u_migration.destination_way_q[slot] ==
+              dut.g_bankset[bankset].g_present.u_locator.u_lookup.cmd_hdr_o.way) begin
+            command_behind = 1'b1;
+          end
+        end
+      end
+    end
+
     always @(posedge clk) begin
       if (!ctrl.rst_n) begin
         starts_seen[bankset]  <= 0;
@@ -254,7 +291,9 @@ module tb_top;
         destination_nacks_seen[bankset] <= 0;
         fill_victim_cancels_seen[bankset] <= 0;
         lock_victim_cancels_seen[bankset] <= 0;
+        commands_behind_seen[bankset] <= 0;
       end else begin
+        if (command_behind) commands_behind_seen[bankset] <= commands_behind_seen[bankset] + 1;
         if (dut.g_bankset[bankset].g_present.u_locator.u_migration.decide_valid_i &&
             dut.g_bankset[bankset].g_present.u_locator.u_migration.decide_taken_i) begin
           starts_seen[bankset] <= starts_seen[bankset] + 1;
@@ -307,6 +346,7 @@ module tb_top;
     ctrl.migration_destination_nacks = 0;
     ctrl.migration_fill_victim_cancels = 0;
     ctrl.migration_lock_victim_cancels = 0;
+    ctrl.migration_commands_behind = 0;
     for (int bankset = 0; bankset < int'(NUM_BANKSETS); bankset++) begin
       ctrl.migration_starts += starts_seen[bankset];
       ctrl.migration_commits += commits_seen[bankset];
@@ -316,6 +356,7 @@ module tb_top;
       ctrl.migration_destination_nacks += destination_nacks_seen[bankset];
       ctrl.migration_fill_victim_cancels += fill_victim_cancels_seen[bankset];
       ctrl.migration_lock_victim_cancels += lock_victim_cancels_seen[bankset];
+      ctrl.migration_commands_behind += commands_behind_seen[bankset];
     end
   end
 

@@ -62,6 +62,7 @@ class tb_test_maint_migration extends tb_test_migration_top_base;
     window("maint_way.waits_for_migration");
     window("maint_way.cancels_migration");
     window("flush.waits_for_migration");
+    window("maint_way.follows_install");
     for (int unsigned round = 0; round < rounds; round++) begin
       tb_addr_t line;
       tb_addr_t yard_lines[$];
@@ -80,6 +81,7 @@ class tb_test_maint_migration extends tb_test_migration_top_base;
       int unsigned cancels;
       int unsigned done_commits;
       int unsigned done_cancels;
+      int unsigned behind;
       bit started_before;
       bit in_flight_at_issue;
       bit ended_before_done;
@@ -110,6 +112,7 @@ class tb_test_maint_migration extends tb_test_migration_top_base;
       starts  = env.ctrl.migration_starts;
       commits = env.ctrl.migration_commits;
       cancels = env.ctrl.migration_cancels;
+      behind  = env.ctrl.migration_commands_behind;
       reader  = agent(1).load(line);
       env.wait_op(reader);
       env.wait_cycles(delay);
@@ -155,8 +158,9 @@ class tb_test_maint_migration extends tb_test_migration_top_base;
       if (in_flight_at_issue && kind == KIND_OTHER_WAY) reach("maint_way.waits_for_migration");
       if (kind == KIND_MOVING_WAY && done_cancels != cancels) reach("maint_way.cancels_migration");
       if (in_flight_at_issue && kind == KIND_FLUSH) reach("flush.waits_for_migration");
+      if (env.ctrl.migration_commands_behind != behind) reach("maint_way.follows_install");
       tb_note($sformatf(
-              "maint migration round %0d: kind %0d op %0d delay %0d, in flight at issue %0d, %0d committed, %0d cancelled, line in bank %0d",
+              "maint migration round %0d: kind %0d op %0d delay %0d, in flight at issue %0d, %0d committed, %0d cancelled, %0d behind an unanswered Install, Release or Unlock, line in bank %0d",
               round,
               kind,
               maint_op,
@@ -164,6 +168,7 @@ class tb_test_maint_migration extends tb_test_migration_top_base;
               in_flight_at_issue,
               env.ctrl.migration_commits - commits,
               env.ctrl.migration_cancels - cancels,
+              env.ctrl.migration_commands_behind - behind,
               bank_of(
                   line
               )
