@@ -158,7 +158,7 @@ a line.
      - 9
      - req
      - locator to bank
-     - addr (from the locator table), way
+     - addr (from the locator table), way, valid_line
      - 1
    * - OP_MAINT_WAY
      - 10
@@ -580,6 +580,9 @@ is valid is in progress. Requests to a transient line wait in the line's conflic
    * - parity eviction
      - OP_PARITY_ERR for the way holding the line
      - OP_CMD_DONE
+   * - parity repair
+     - OP_PARITY_ERR for a way that the table shows empty
+     - OP_CMD_DONE
    * - maintenance
      - OP_MAINT_WAY sent
      - OP_CMD_DONE
@@ -983,20 +986,40 @@ way and bank to the locator with OP_PARITY_ERR. A victim way whose tag fails par
 the same way, with the address from the locator table.
 
 The locator reads the line address of that way from its own table, makes the line transient and
-sends OP_PARITY_EVICT with the address and way. The eviction takes a write-back credit, and one
+sends OP_PARITY_EVICT with the address, the way and ``valid_line`` = 1. The eviction takes a write-back credit, and one
 credit of the locator's share is kept for parity evictions alone, so that misses holding every
 other credit can never stop one. A report whose line is transient (being filled into that way, or
 still a victim there) is held until that transient state ends, and is then looked up again. A
 report whose line is migrating cancels the migration, as a demand request does, and is held and
 looked up again until the line has left the migrating state. No commit starts while a parity report
 is in the lookup, because the report must cancel the migration before the Install rewrites the
-way. A report for a way that the table shows empty, or for a line whose parity eviction has already
-started, is dropped. The bank fences the line as for a victim. It
-cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every
-answer. It then writes the line back
-poisoned, or writes the dirty data that an L1 returned with that data's own poison, waits for
-OP_WB_ACK, invalidates the way and sends OP_CMD_DONE. The locator invalidates its entry and
-replays the line's queue.
+way. A report for a line whose parity eviction has already started is dropped. The bank fences the
+line as for a victim. It cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every
+core and collects every answer. It then writes the line back poisoned, or writes the dirty data
+that an L1 returned with that data's own poison, waits for OP_WB_ACK, invalidates the way and
+sends OP_CMD_DONE. The locator invalidates its entry and replays the line's queue.
+
+A report for a way that the table shows empty starts a parity repair, because no victim choice
+takes a way in parity error and the way would otherwise stay out of use until reset. The report
+goes through the lookup like any other, under a repair address that has the set of the report and
+the reporting bank and way in place of the tag. The repair address is transient from the start of
+the repair to its OP_CMD_DONE, so a second report of the same way is dropped, and a request for
+that address waits as for any transient line. The locator takes a parity eviction slot and sends
+OP_PARITY_EVICT with the repair address, the way and ``valid_line`` = 0. The repair takes no
+write-back credit. A bank that takes OP_PARITY_EVICT with ``valid_line`` = 0 rewrites the way as
+empty with correct parity and clears its directory fields when the way's tag still fails parity,
+and leaves the way alone otherwise. It sends nothing to the cores, answers OP_CMD_DONE with
+``dirty`` = 0 and lets every victim choice that it had set aside choose again. The locator leaves
+its table entry empty at OP_CMD_DONE. A fill victim report for the repaired way is sent after that
+OP_CMD_DONE, and both travel in order in the response class, so no lookup or fill of the set sees
+the repair half done.
+
+A bank logs a tag parity error when it sends OP_PARITY_ERR, and the eviction or repair logs
+nothing. The bank holds one report at a time and does not report the last reported way again until
+that way's parity eviction or repair has ended. A victim choice or near probe that finds several
+ways of a set in error reports the lowest of them. Each way in error is therefore reported and
+logged once, unless the bank reports a way of another set before the first way's eviction or
+repair ends and then finds the first way again.
 
 The Invalidate of a parity eviction travels in the response class, behind the bank's earlier
 answers to that core. The request that found the error waits at the locator behind the eviction,

@@ -27,8 +27,8 @@ error. Reserved bits read as 0. ``pprot_i`` is not used.
 * a write to MAINT_CMD with START set while an operation is in progress, with a reserved OP or
   TARGET, or with TARGET 1 while MAINT_WAY names a BANKSET, BANK or SET that the build does not
   have,
-* a write to INJECT with ARM set that names a reserved KIND, a bank above NUM_CORES or a bankset
-  the build does not have.
+* a write to INJECT with ARM set that names a bank above NUM_CORES or a bankset the build does
+  not have.
 
 Register map
 ------------
@@ -387,10 +387,20 @@ Error injection
 ---------------
 
 INJECT arms a one-shot fault in one bank. A write with ARM set sends the request to the bank named
-by BANKSET and BANK, which applies the flip to the next data write (KIND 0 or 1) or the next write
-of a valid tag (KIND 2) of any of its sub-banks, so an invalidation never takes a tag flip. The
-armed fault stays in that bank until it is used, and arming the same bank again before then
-replaces it.
+by BANKSET and BANK, which applies the flip to the next write of the kind that KIND selects in any
+of its sub-banks. The armed fault stays in that bank until it is used, and arming the same bank
+again before then replaces it.
+
+A data flip (KIND 0 or 1) is applied to the next data write. A tag parity flip on a valid tag
+(KIND 2) is applied to the next tag write that installs a line. A tag parity flip on an empty way
+(KIND 3) is applied to the next tag write that removes a line from its way, which is the
+invalidation of a maintenance operation (MAINT_CMD.OP 1 or 2), the end of a parity eviction or a
+migration Release. The write of a parity repair, which only rewrites an empty way, never takes
+it. A tag flip inverts the parity bit of the written word, so the way fails parity at its next
+read. To leave a chosen way empty and in parity error, a test arms KIND 3 on the bank that holds a
+line and then invalidates that line with a maintenance operation by address. The way that held
+the line is empty and in error once MAINT_STATUS reports the operation done, and the error is
+found and logged at the next victim choice or near probe in its set.
 
 .. list-table::
    :header-rows: 1
@@ -401,7 +411,8 @@ replaces it.
      - Meaning
    * - KIND
      - [1:0]
-     - 0 single-bit data flip, 1 double-bit data flip, 2 tag parity flip, 3 reserved
+     - 0 single-bit data flip, 1 double-bit data flip, 2 tag parity flip on a valid tag, 3 tag
+       parity flip on an empty way
    * - BIT
      - [12:4]
      - bit of the line to flip, 0 to 511 over both beats. The double-bit flip also flips bit

@@ -254,8 +254,7 @@ module cm_maint
                       (command_target == 2'(MAINT_TARGET_WAY) && !way_in_build);
     end
     if (paddr_i == REG_INJECT && pstrb_i[INJECT_ARM/8] && pwdata_i[INJECT_ARM]) begin
-      write_refused = (inject_kind > 2'(INJECT_TAG_PARITY)) ||
-                      (32'(inject_bank) >= BANKS) || (32'(inject_bankset) >= NUM_BANKSETS);
+      write_refused = (32'(inject_bank) >= BANKS) || (32'(inject_bankset) >= NUM_BANKSETS);
     end
   end
 

@@ -275,12 +275,14 @@ package cm_pkg;
   typedef enum logic [1:0] {
     INJECT_DATA_SINGLE = 2'd0,
     INJECT_DATA_DOUBLE = 2'd1,
-    INJECT_TAG_PARITY  = 2'd2
+    INJECT_TAG_PARITY  = 2'd2,
+    INJECT_TAG_EMPTY   = 2'd3
   } cm_inject_e;
 
   localparam int unsigned INJECT_BIT_W = 9;
 
-  // one-shot flip on the next data write or tag install of the bank, bit_index over both beats
+  // one-shot flip on the next data write, tag install or line removal of the bank, bit_index over
+  // both beats
   typedef struct packed {
     logic valid;
     cm_inject_e kind;

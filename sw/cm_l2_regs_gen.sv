@@ -135,6 +135,7 @@ module cm_l2_regs_gen;
     number("INJECT_DATA_SINGLE", INJECT_DATA_SINGLE);
     number("INJECT_DATA_DOUBLE", INJECT_DATA_DOUBLE);
     number("INJECT_TAG_PARITY", INJECT_TAG_PARITY);
+    number("INJECT_TAG_EMPTY", INJECT_TAG_EMPTY);
     line();
 
     line("/* error log, one record per kind */");

@@ -63,7 +63,6 @@ class tb_test_regs extends tb_test;
       env.apb.read(REG_COUNTER_BASE + 12'(4 * COUNTER_CORE_STRIDE), data, 1'b1);
     env.apb.write(REG_MAINT_CMD, 32'h8000_0003, 1'b1);
     env.apb.write(REG_MAINT_CMD, 32'h8000_0030, 1'b1);
-    env.apb.write(REG_INJECT, 32'h8000_0003, 1'b1);
     env.apb.write(REG_INJECT, 32'h8000_0000 | (32'(cfg.num_cores + 1) << INJECT_BANK_LSB), 1'b1);
     if (cfg.num_banksets < 4) begin
       env.apb.write(REG_INJECT, 32'h8000_0000 | (32'(cfg.num_banksets) << INJECT_BANKSET_LSB),

@@ -95,6 +95,7 @@
 #define CM_L2_INJECT_DATA_SINGLE 0u
 #define CM_L2_INJECT_DATA_DOUBLE 1u
 #define CM_L2_INJECT_TAG_PARITY 2u
+#define CM_L2_INJECT_TAG_EMPTY 3u
 
 /* error log, one record per kind */
 #define CM_L2_ERROR_CORRECTABLE 0u

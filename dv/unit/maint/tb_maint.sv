@@ -773,11 +773,10 @@ module tb_maint;
       bank = $urandom_range(0, 15);
       bankset = $urandom_range(0, 3);
       if (round < 30) begin
-        kind = $urandom_range(0, 2);
         bank = $urandom_range(0, BANKS - 1);
         bankset = $urandom_range(0, NUM_BANKSETS - 1);
       end
-      legal = (kind <= 2) && (bank < BANKS) && (bankset < NUM_BANKSETS);
+      legal = (bank < BANKS) && (bankset < NUM_BANKSETS);
       data = word_t'(kind) | (word_t'($urandom_range(0, 511)) << 4) | (word_t'(bank) << 16) |
           (word_t'(bankset) << 20) | 32'h8000_0000;
       inject_expect_bankset = bankset;
