@@ -490,7 +490,7 @@ module cm_locator_lookup
   // An error in the table copy itself is only logged, so its address is found in two stages
   // after the compare. The first takes the lowest erring way of each bank and its tag, the second
   // the lowest erring bank. Each stage isolates a one-hot mask and takes the tag by AND-OR,
-  // because a priority chain over all 144 copies is far too long for the cycle.
+  // because a priority chain over every copy of the set is far too long for the cycle.
   typedef logic [WAYS-1:0] way_mask_t;
   typedef logic [BANKS-1:0] bank_mask_t;
 
