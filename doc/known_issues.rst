@@ -111,16 +111,6 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
-   * - ``migration_victim_race``, ``migration_victim_race_small``
-     - Design bug. A LockVictim report that names a line and a migration start of the same line
-       pass each other in the locator when the report arrives in the cycle in which the start is
-       decided. The start was checked one cycle earlier, before the report, and the report sees
-       no slot moving that line yet, so neither slot is cancelled. The other slot then commits
-       and installs the line elsewhere while this slot is still live, and the source bank answers
-       this slot's Lock with OP_NACK although its tag is sound. The copy check reports the line
-       valid outside its source way. The stage-2 decision of the lookup does not check the
-       migrating state again, the same-cycle victim bypass is off for LockVictim reports, and
-       the cancel logic reads only slots that were moving in the previous cycle.
    * - ``random_small_conflict`` (seed 3)
      - The copy check is too strict. A fill's victim way stays locked with the old tag after the
        line's VictimDone until the fill installs, and a new miss on that line may fill it into

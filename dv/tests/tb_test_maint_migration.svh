@@ -3,7 +3,8 @@
 // full yard set. The operation names a way of core 1's yard that the swap does not take, the way
 // of the moving line, or every line (a flush). An operation by way that reaches the locator after
 // the migration started must complete only after the commit or cancellation, an operation that
-// names the moving line cancels it before the commit, and neither other kind cancels it.
+// names the moving line cancels it before the commit, and neither other kind cancels it. At least
+// one operation by way must reach a way whose Install, Release or Unlock is not yet answered.
 class tb_test_maint_migration extends tb_test_migration_top_base;
   localparam int unsigned ROUNDS = 18;
   localparam int unsigned LINE_LIMIT = 6000;
@@ -62,7 +63,7 @@ class tb_test_maint_migration extends tb_test_migration_top_base;
     window("maint_way.waits_for_migration");
     window("maint_way.cancels_migration");
     window("flush.waits_for_migration");
-    window("maint_way.follows_install");
+    window("maint_way.follows_migration_command");
     for (int unsigned round = 0; round < rounds; round++) begin
       tb_addr_t line;
       tb_addr_t yard_lines[$];
@@ -158,7 +159,8 @@ class tb_test_maint_migration extends tb_test_migration_top_base;
       if (in_flight_at_issue && kind == KIND_OTHER_WAY) reach("maint_way.waits_for_migration");
       if (kind == KIND_MOVING_WAY && done_cancels != cancels) reach("maint_way.cancels_migration");
       if (in_flight_at_issue && kind == KIND_FLUSH) reach("flush.waits_for_migration");
-      if (env.ctrl.migration_commands_behind != behind) reach("maint_way.follows_install");
+      if (env.ctrl.migration_commands_behind != behind)
+        reach("maint_way.follows_migration_command");
       tb_note($sformatf(
               "maint migration round %0d: kind %0d op %0d delay %0d, in flight at issue %0d, %0d committed, %0d cancelled, %0d behind an unanswered Install, Release or Unlock, line in bank %0d",
               round,
