@@ -218,6 +218,18 @@ Unit protocol
        to reach the window. The bank that sends a sharer Invalidate serves the core's request only
        after the core has answered it, and an OP_INV_ORDERED follows that bank's earlier answers
        to the core on the response class. The assertion of P7 also covers the window in every run
+   * - P9
+     - A tag parity error strikes a way that holds no line. The locator drops the report because
+       its table shows the way empty, and no victim choice takes a way in parity error, so the way
+       stays out of use until reset. A set whose every way ends so parks every miss to it.
+     - major
+     - A report for a way that the table shows empty starts a parity repair through a parity
+       eviction slot. The bank rewrites the way as empty with correct parity and lets its parked
+       victim choices choose again. A report that meets a maintenance operation on its line is
+       held until the operation ends.
+     - protocol model run ``repair`` and counterexample ``parity_repair``, locator unit test
+       (report of an empty way), bank unit test (an empty way in error refilled with the whole
+       set)
 
 Protocol models
 ---------------

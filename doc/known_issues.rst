@@ -169,10 +169,18 @@ Weaknesses
 - The migration event counters and the hub-answer counter read locator and adapter ports by
   hierarchical reference, because the block reports neither migration events nor near-probe
   answers on a port or register.
-- A tag parity error on an invalid way is never repaired. The locator drops a parity report for
-  a way that its table shows empty, and no victim choice takes a way in parity error, so the way
-  is lost until reset, and a set whose every way ended so would park every miss to it. Error
-  injection flips only valid tags, so no test reaches this; it was found by reading the RTL.
+- A bank remembers only the last way it reported in tag parity error. When it reports a way of
+  another set before the first way's parity eviction or repair has ended and then finds the first
+  way again, it reports and logs that error a second time, and the locator drops the second
+  report. Found by reading the RTL, and no test reaches it.
+- A bank's tag parity report is arbitrated round robin against its earlier locator messages, so
+  under long response-class backpressure it could overtake an OP_VICTIM or OP_CMD_DONE that
+  changes the way it names. Overtaking the OP_CMD_DONE of a parity eviction drops the report, and
+  overtaking the OP_VICTIM of a fill into the way would evict or repair the way against a stale
+  table entry. Only the memory latency between a victim report and the install that could take a
+  fault keeps the second case apart. Found by reading the RTL, and no test reaches it.
+- The random tests arm only data flips and tag flips on valid tags. A tag flip on an empty way is
+  armed only by directed tests.
 - The write-back buffer pairs the two beats of a write-back by source and line, because the four
   sub-banks of a hub bank share one endpoint and their write-backs can interleave. Only
   ``maint_flush_small`` seed 2 has hit the interleave; no directed test drives it.

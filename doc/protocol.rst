@@ -988,8 +988,9 @@ the same way, with the address from the locator table.
 The locator reads the line address of that way from its own table, makes the line transient and
 sends OP_PARITY_EVICT with the address, the way and ``valid_line`` = 1. The eviction takes a write-back credit, and one
 credit of the locator's share is kept for parity evictions alone, so that misses holding every
-other credit can never stop one. A report whose line is transient (being filled into that way, or
-still a victim there) is held until that transient state ends, and is then looked up again. A
+other credit can never stop one. A report whose line is transient (being filled into that way,
+still a victim there, or under a maintenance operation) is held until that transient state ends,
+and is then looked up again. A
 report whose line is migrating cancels the migration, as a demand request does, and is held and
 looked up again until the line has left the migrating state. No commit starts while a parity report
 is in the lookup, because the report must cancel the migration before the Install rewrites the

@@ -18,7 +18,7 @@ COMPILE_LOCK = flock $(BUILD_DIR)/.compile.lock
 CHECK_LOCK = flock $(BUILD_DIR)/.check.lock
 
 COVER_TAGS := miss lines departure buffer parity migration nack move victim spill slots maint cancel \
-  unlock busy drain
+  unlock busy drain repair
 
 # message model runs: constant settings and the cover tags that the run must reach
 coherence_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=0
@@ -47,8 +47,14 @@ cancel_SET := LINES=1 LINE1_IN_YARD=false PARITY_ERRORS=0 MAINTS=1 REQUESTS=2 LA
 cancel_COVER := migration cancel
 maint_victim_SET := PRELOAD=true LINE1_IN_YARD=false PARITY_ERRORS=0 MIGRATIONS=0 MAINTS=1 REQUESTS=2
 maint_victim_COVER := miss maint drain
+repair_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 REQUESTS=3 EMPTY_FAULTS=true \
+  LAST_CORE_READS=true
+repair_COVER := miss repair
+repair_move_SET := LINES=1 LINE1_IN_YARD=false REQUESTS=2 VALID_FAULTS=false EMPTY_FAULTS=true \
+  LAST_CORE_READS=true
+repair_move_COVER := migration repair
 MESSAGE_RUNS := coherence lines evictions displaced parity migration swap victim slots maint cancel \
-  maint_victim
+  maint_victim repair repair_move
 
 # the locator checks of a reported victim are removed; the bank rules alone must still hold
 unchecked_SET := $(victim_SET) FIX_VICTIM_CHECK=false
@@ -74,10 +80,11 @@ maint_owner_SET := $(maint_SET) FIX_MAINT_OWNER=false
 maint_wait_SET := $(maint_victim_SET) FIX_MAINT_WAIT=false
 maint_drain_SET := $(maint_victim_SET) FIX_MAINT_DRAIN=false
 sharer_unique_SET := $(coherence_SET) FIX_SHARER_UNIQUE=false
+parity_repair_SET := $(repair_SET) FIX_PARITY_REPAIR=false
 
 COUNTEREXAMPLES := fill_id victim_fence parity_fence inv_ordered wb_credit migration_fence \
   release park pulled_data parity_wait wb_reserve victim_nack maint_lock maint_fence \
-  maint_owner maint_wait maint_drain sharer_unique
+  maint_owner maint_wait maint_drain sharer_unique parity_repair
 
 # pipeline model runs
 PIPELINE_COVER_TAGS := bank locator

@@ -16,6 +16,9 @@ const
 
   MIGRATIONS : 1;
   PARITY_ERRORS : 1;
+  -- a tag fault may strike a valid line as a bank reads it, or an empty way
+  VALID_FAULTS : true;
+  EMPTY_FAULTS : false;
   MAINTS : 0;
   LINE1_IN_YARD : true;
   PRELOAD : false;
@@ -34,6 +37,7 @@ const
   FIX_PARK : true;
   FIX_PULLED_DATA : true;
   FIX_PARITY_WAIT : true;
+  FIX_PARITY_REPAIR : true;
   FIX_WB_RESERVE : true;
   FIX_VICTIM_NACK : true;
   FIX_MAINT_LOCK : true;
@@ -62,7 +66,7 @@ type
   RspOp : enum { OP_RSP_DATA, OP_RSP_ACK, OP_RSP_RETRY, OP_RSP_PULL, OP_INV_ORDERED };
   SnpOp : enum { OP_SNP_INVALIDATE, OP_SNP_DOWNGRADE };
   CmdOp : enum { OP_REQ_FWD, OP_ALLOCATE, OP_LOCK, OP_LOCK_VICTIM, OP_INSTALL, OP_RELEASE,
-                 OP_UNLOCK, OP_PARITY_EVICT, OP_MAINT_WAY };
+                 OP_UNLOCK, OP_PARITY_EVICT, OP_MAINT_WAY, OP_PARITY_REPAIR };
   Lock : enum { LOCK_NONE, LOCK_VICTIM, LOCK_MIGRATION, LOCK_PARITY, LOCK_MAINT };
   Job : enum { JOB_NONE, JOB_SNOOP, JOB_PULL, JOB_EVICT, JOB_PARITY, JOB_MAINT };
   Maint : enum { MAINT_CLEAN, MAINT_INVALIDATE };
@@ -240,6 +244,7 @@ type
     parity : array [Line] of boolean;
     maint : array [Line] of boolean;
     parity_pending : array [Bank] of array [Way] of boolean;
+    repair_pending : array [Bank] of array [Way] of boolean;
     victim_pending : array [Bank] of boolean;
     fill_free : array [Bank] of array [FillId] of boolean;
     wb_credits : 0..WB_DEPTH;
@@ -1251,6 +1256,18 @@ begin
   end;
 end;
 
+-- OP_PARITY_EVICT with valid_line = 0 rewrites an empty way in error, and its OP_CMD_DONE needs
+-- nothing at the locator
+procedure bank_parity_repair(b : Bank; m : Command);
+begin
+  alias way : bank[b].way[m.way] do
+    assert way.lock = LOCK_PARITY & !way.valid & way.job = JOB_NONE
+           "parity repair of a way that is not empty and in error";
+    cover "repair: an empty way in tag parity error is repaired" true;
+    way.lock := LOCK_NONE;
+  end;
+end;
+
 procedure bank_parity_evict(b : Bank; m : Command);
 begin
   alias way : bank[b].way[m.way] do
@@ -1370,6 +1387,7 @@ begin
     for w : Way do
       parity_error[b][w] := false;
       locator.parity_pending[b][w] := false;
+      locator.repair_pending[b][w] := false;
       undefine locator.table[b][w];
       locator.table[b][w].valid := false;
       undefine bank[b].way[w];
@@ -1605,7 +1623,7 @@ ruleset b : Bank; c : Core; l : Line do
 
   ruleset fault : boolean do
     rule "bank takes a near probe"
-      adapter[c].slot[l].active & adapter[c].slot[l].probe[b] & (!fault | parity_budget > 0) &
+      adapter[c].slot[l].active & adapter[c].slot[l].probe[b] & (!fault | VALID_FAULTS & parity_budget > 0) &
       (forall w : Way do !(bank[b].way[w].valid & bank[b].way[w].line = l &
                           bank[b].way[w].lock = LOCK_NONE & bank[b].way[w].job != JOB_NONE) end)
     ==>
@@ -1667,7 +1685,7 @@ ruleset b : Bank do
 
   ruleset fault : boolean do
     rule "bank takes a command"
-      command[b].count > 0 & (!fault | parity_budget > 0) &
+      command[b].count > 0 & (!fault | VALID_FAULTS & parity_budget > 0) &
       (!fault | command[b].entry[0].op = OP_REQ_FWD) &
       ((command[b].entry[0].op != OP_LOCK & command[b].entry[0].op != OP_MAINT_WAY) |
        bank[b].way[command[b].entry[0].way].job = JOB_NONE) &
@@ -1709,6 +1727,8 @@ ruleset b : Bank do
         bank_release(b, m);
       elsif m.op = OP_UNLOCK then
         bank_unlock(b, m);
+      elsif m.op = OP_PARITY_REPAIR then
+        bank_parity_repair(b, m);
       else
         bank_parity_evict(b, m);
       end;
@@ -1982,16 +2002,43 @@ ruleset b : Bank do
     rule "locator takes a parity error"
       parity_error[b][w] & !victim_report[b].valid &
       !(exists m : Mshr do victim_done[m].valid & locator.mshr[m].valid & locator.mshr[m].bank = b end) &
-      (!FIX_PARITY_WAIT | locator.table[b][w].valid) &
+      (!FIX_PARITY_WAIT | locator.table[b][w].valid | EMPTY_FAULTS) &
       !(FIX_PARITY_WAIT & exists m : Mshr do locator.mshr[m].valid & locator.mshr[m].bank = b &
                            locator.mshr[m].victim_known & locator.mshr[m].way = w end)
     ==>
     begin
       parity_error[b][w] := false;
-      assert locator.table[b][w].valid "parity error on a way the locator holds empty";
-      locator.parity[locator.table[b][w].line] := true;
-      locator.parity_pending[b][w] := true;
-      cancel_migrations(locator.table[b][w].line);
+      if locator.table[b][w].valid then
+        locator.parity[locator.table[b][w].line] := true;
+        locator.parity_pending[b][w] := true;
+        cancel_migrations(locator.table[b][w].line);
+      else
+        assert EMPTY_FAULTS "parity error on a way the locator holds empty";
+        -- the rule that the repair replaced drops the report
+        locator.repair_pending[b][w] := FIX_PARITY_REPAIR;
+      end;
+    end;
+
+    rule "locator sends a parity repair"
+      locator.repair_pending[b][w] & command_space(b)
+    ==>
+    var m : Command;
+    begin
+      locator.repair_pending[b][w] := false;
+      undefine m;
+      m.op := OP_PARITY_REPAIR;
+      m.way := w;
+      push_command(b, m);
+    end;
+
+    rule "a tag fault strikes an empty way"
+      EMPTY_FAULTS & parity_budget > 0 & !bank[b].way[w].valid &
+      bank[b].way[w].lock = LOCK_NONE & bank[b].way[w].job = JOB_NONE
+    ==>
+    begin
+      parity_budget := parity_budget - 1;
+      bank[b].way[w].lock := LOCK_PARITY;
+      parity_error[b][w] := true;
     end;
 
     rule "locator sends a parity eviction"

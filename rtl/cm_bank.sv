@@ -47,6 +47,7 @@ module cm_bank
   logic       sub_parity_valid     [SUBBANKS];
   cm_laddr_t  sub_parity_addr      [SUBBANKS];
   logic       sub_tag_write        [SUBBANKS];
+  logic       sub_tag_remove       [SUBBANKS];
   logic       sub_data_write       [SUBBANKS];
   logic       sub_tag_flip         [SUBBANKS];
   logic       sub_data_flip        [SUBBANKS];
@@ -54,17 +55,20 @@ module cm_bank
   // injection, spent on the first matching write of any sub-bank
   cm_inject_t armed_q;
   logic       armed_tag;
+  logic       armed_empty;
   logic       armed_data;
   logic       spent;
 
-  assign armed_tag  = armed_q.valid && armed_q.kind == INJECT_TAG_PARITY;
-  assign armed_data = armed_q.valid && armed_q.kind != INJECT_TAG_PARITY;
+  assign armed_tag = armed_q.valid && armed_q.kind == INJECT_TAG_PARITY;
+  assign armed_empty = armed_q.valid && armed_q.kind == INJECT_TAG_EMPTY;
+  assign armed_data = armed_q.valid && armed_q.kind inside {INJECT_DATA_SINGLE, INJECT_DATA_DOUBLE};
 
   always_comb begin
     logic taken;
     taken = 1'b0;
     for (int unsigned subbank = 0; subbank < SUBBANKS; subbank++) begin
-      sub_tag_flip[subbank] = armed_tag && sub_tag_write[subbank] && !taken;
+      sub_tag_flip[subbank] = ((armed_tag && sub_tag_write[subbank]) ||
+                               (armed_empty && sub_tag_remove[subbank])) && !taken;
       sub_data_flip[subbank] = armed_data && sub_data_write[subbank] && !taken;
       taken = taken || sub_tag_flip[subbank] || sub_data_flip[subbank];
     end
@@ -109,6 +113,7 @@ module cm_bank
         .parity_valid_o     (sub_parity_valid[subbank]),
         .parity_addr_o      (sub_parity_addr[subbank]),
         .tag_write_o        (sub_tag_write[subbank]),
+        .tag_remove_o       (sub_tag_remove[subbank]),
         .data_write_o       (sub_data_write[subbank]),
         .tag_flip_i         (sub_tag_flip[subbank]),
         .data_flip_i        (sub_data_flip[subbank]),

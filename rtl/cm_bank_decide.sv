@@ -60,6 +60,7 @@ module cm_bank_decide
     output logic    parity_detect_o,
     output cm_way_t parity_way_o,
     output logic    parity_clear_o,
+    output cm_way_t parity_clear_way_o,
     output logic    fill_release_o,
 
     output logic    lock_o,
@@ -436,6 +437,20 @@ module cm_bank_decide
               entry.wait_on = line_tail_i;
               open_entry = 1'b1;
               attach_o = 1'b1;
+            end else if (!request.valid_line) begin
+              // repair of an empty way, rewritten only while its tag still fails parity
+              action_o.way = request.way;
+              if (way_parity_error_i[request.way]) begin
+                action_o.tag_write = 1'b1;
+                action_o.tag_repair = 1'b1;
+                action_o.dir_row[request.way] = '0;
+                action_o.dir_write = 1'b1;
+              end
+              action_o.loc_push = 1'b1;
+              action_o.loc_msg.op = OP_CMD_DONE;
+              action_o.loc_msg.way = request.way;
+              parity_clear_o = 1'b1;
+              release_o = !from_queue;
             end else begin
               // fence the near probers, then invalidate every core in order because the sharer
               // vector cannot be trusted
@@ -820,6 +835,8 @@ module cm_bank_decide
   logic        migration_release;
   logic        refusing_victim;
   logic        departure;
+
+  assign parity_clear_way_o = way;
 
   assign departure = job_start_o && pass_i.step == STEP_REQUEST &&
       (request.op == OP_ALLOCATE || request.op == OP_PARITY_EVICT);

@@ -43,6 +43,7 @@ package cm_bank_pkg;
     cm_mshr_t mshr;
     cm_fill_t fill;
     cm_maint_e maint;
+    logic valid_line;
   } cm_bank_req_t;
 
   typedef enum logic [1:0] {
@@ -183,6 +184,7 @@ package cm_bank_pkg;
     cm_dir_row_t dir_row;
     logic tag_write;
     logic tag_valid;
+    logic tag_repair;
     cm_tag_t tag;
     cm_data_op_e data_op;
     cm_payload_e payload;

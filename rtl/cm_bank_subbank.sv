@@ -36,6 +36,7 @@ module cm_bank_subbank
     output cm_laddr_t parity_addr_o,
 
     output logic                    tag_write_o,
+    output logic                    tag_remove_o,
     output logic                    data_write_o,
     input  logic                    tag_flip_i,
     input  logic                    data_flip_i,
@@ -80,6 +81,7 @@ module cm_bank_subbank
     rx_fields.mshr = rx_flit_i.hdr.mshr;
     rx_fields.fill = rx_flit_i.hdr.fill;
     rx_fields.maint = rx_flit_i.hdr.maint;
+    rx_fields.valid_line = rx_flit_i.hdr.valid_line;
   end
 
   assign rx_request = rx_valid_i && rx_flit_i.hdr.cls == CLASS_REQ;
@@ -125,6 +127,7 @@ module cm_bank_subbank
   logic                                             parity_detect;
   cm_way_t                                          parity_way;
   logic                                             parity_clear;
+  cm_way_t                                          parity_clear_way;
   logic                                             fill_release;
 
   // issue
@@ -284,7 +287,7 @@ module cm_bank_subbank
       .ack_i             (ack_valid),
       .ack_addr_i        (rx_flit_i.hdr.addr),
       .fill_ready_i      (fill_ready),
-      .wake_i            (unlock)
+      .wake_i            (unlock || parity_clear)
   );
 
   assign locked = table_locked | migration_locked;
@@ -383,6 +386,7 @@ module cm_bank_subbank
       .parity_detect_o   (parity_detect),
       .parity_way_o      (parity_way),
       .parity_clear_o    (parity_clear),
+      .parity_clear_way_o(parity_clear_way),
       .fill_release_o    (fill_release),
       .lock_o            (lock),
       .unlock_o          (unlock),
@@ -529,6 +533,7 @@ module cm_bank_subbank
   );
 
   assign tag_write_o  = tag_write && action_s3_q.tag_valid;
+  assign tag_remove_o = tag_write && !action_s3_q.tag_valid && !action_s3_q.tag_repair;
   assign data_write_o = data_write;
 
   always_ff @(posedge clk_i) begin
@@ -640,7 +645,7 @@ module cm_bank_subbank
       .parity_way_i       (parity_way),
       .parity_clear_i     (parity_clear),
       .parity_clear_set_i (cm_set_t'(local_set(pass_s2_q.req.addr))),
-      .parity_clear_way_i (self_entry.req.way),
+      .parity_clear_way_i (parity_clear_way),
       .parity_event_o     (parity_valid_o),
       .parity_event_addr_o(parity_addr_o),
       .req_valid_o        (tx_valid_o[CLASS_REQ]),

@@ -624,6 +624,8 @@ module cm_locator
       .victim_end_event_i   (victim_end_event),
       .migration_active_i   (mig_migrating),
       .migration_end_event_i(mig_end_event),
+      .maint_valid_i        (maint_slot_valid),
+      .maint_end_event_i    (maint_end_event),
       .slot_free_o          (slot_free),
       .slot_index_o         (slot_index),
       .start_i              (slot_start),

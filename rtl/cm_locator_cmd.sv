@@ -130,7 +130,8 @@ module cm_locator_cmd
   // one miss issues every other cycle, which is the rate that the read intake of the memory
   // interface takes from each of its two locators, and the lookup gets the next turn.
   // parity evictions and maintenance may write the line back, so they hold a write-back credit
-  assign lookup_evict = lookup_hdr_i.op inside {OP_PARITY_EVICT, OP_MAINT_WAY};
+  assign lookup_evict = lookup_hdr_i.op == OP_MAINT_WAY ||
+      (lookup_hdr_i.op == OP_PARITY_EVICT && lookup_hdr_i.valid_line);
   assign lookup_want = lookup_valid_i && cmd_available_i[target_index_t'(lookup_target_i)] &&
       (!lookup_evict || wb_available_i);
   // No miss issues while a maintenance command waits, so that no new victim choice can be

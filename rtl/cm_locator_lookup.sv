@@ -306,17 +306,31 @@ module cm_locator_lookup
       BANK_KB
   );
   // parity reports and maintenance by way name a way, which names the line
-  logic s1_by_way;
+  logic      s1_by_way;
+  cm_laddr_t s1_repair_line;
 
+  // An empty way in parity error is repaired under an address made of its bank and way, which
+  // keeps a second report of the way from starting a second repair.
+  assign s1_repair_line = addr_join(
+      MAX_TAG_W'({s1_op_q.bank, s1_op_q.way}), MAX_SET_W'(s1_set), bankset_i, NUM_BANKSETS, BANK_KB
+  );
   assign s1_by_way = (s1_op_q.kind == LOC_OP_PARITY) ||
                      (s1_op_q.kind == LOC_OP_MAINT && s1_op_q.by_way);
-  assign s1_line = (s1_by_way && s1_entry_valid) ? s1_entry_line : s1_op_q.addr;
+  always_comb begin
+    s1_line = s1_op_q.addr;
+    if (s1_by_way && s1_entry_valid) begin
+      s1_line = s1_entry_line;
+    end else if (s1_op_q.kind == LOC_OP_PARITY) begin
+      s1_line = s1_repair_line;
+    end
+  end
 
-  // A maintenance operation by way that waits follows its line from then on.
+  // A maintenance operation by way that waits follows its line from then on, and a parity report
+  // keeps by_way set for a repair.
   always_comb begin
     s1_resolved = s1_op_q;
     s1_resolved.addr = s1_line;
-    s1_resolved.by_way = s1_op_q.by_way && !s1_entry_valid;
+    s1_resolved.by_way = s1_by_way && !s1_entry_valid;
   end
 
   // transient check
@@ -395,8 +409,8 @@ module cm_locator_lookup
       s1_result = RESULT_WAIT;
     end else if (s1_op_q.kind == LOC_OP_PARITY) begin
       // A report for a line that is being filled waits for the end of that transient state,
-      // then evicts the way. A line already under parity eviction needs nothing more.
-      if (!s1_entry_valid || s1_entry_error || (s1_transient && s1_wait.kind == WAIT_PARITY)) begin
+      // then evicts the way. A line already under parity eviction or repair needs nothing more.
+      if (s1_entry_error || (s1_transient && s1_wait.kind == WAIT_PARITY)) begin
         s1_result = RESULT_DROP;
       end else if (s1_transient) begin
         s1_result = RESULT_WAIT;
@@ -519,6 +533,7 @@ module cm_locator_lookup
     cmd_hdr_o.src = ep_locator(bankset_i);
     if (s2_result_q == RESULT_EVICT) begin
       cmd_hdr_o.op = s2_maint ? OP_MAINT_WAY : OP_PARITY_EVICT;
+      cmd_hdr_o.valid_line = !s2_op_q.by_way;
     end else begin
       cmd_hdr_o.op = OP_REQ_FWD;
     end

@@ -26,16 +26,18 @@ module cm_locator_parity
     input  logic       op_take_i,
 
     // reports held until the transient state of their line ends
-    output logic                         hold_free_o,
-    input  logic                         hold_i,
-    input  cm_loc_op_t                   hold_op_i,
-    input  cm_loc_wait_t                 hold_wait_i,
-    input  logic         [NUM_MSHRS-1:0] mshr_valid_i,
-    input  logic         [NUM_MSHRS-1:0] mshr_victim_active_i,
-    input  logic         [NUM_MSHRS-1:0] mshr_free_event_i,
-    input  logic         [NUM_MSHRS-1:0] victim_end_event_i,
-    input  cm_mig_mask_t                 migration_active_i,
-    input  cm_mig_mask_t                 migration_end_event_i,
+    output logic                           hold_free_o,
+    input  logic                           hold_i,
+    input  cm_loc_op_t                     hold_op_i,
+    input  cm_loc_wait_t                   hold_wait_i,
+    input  logic         [  NUM_MSHRS-1:0] mshr_valid_i,
+    input  logic         [  NUM_MSHRS-1:0] mshr_victim_active_i,
+    input  logic         [  NUM_MSHRS-1:0] mshr_free_event_i,
+    input  logic         [  NUM_MSHRS-1:0] victim_end_event_i,
+    input  cm_mig_mask_t                   migration_active_i,
+    input  cm_mig_mask_t                   migration_end_event_i,
+    input  logic         [MAINT_SLOTS-1:0] maint_valid_i,
+    input  logic         [MAINT_SLOTS-1:0] maint_end_event_i,
 
     // eviction slots
     output logic                            slot_free_o,
@@ -127,6 +129,10 @@ module cm_locator_parity
           wait_over[hold] = !migration_active_i[cm_mig_slot_t'(held_wait_q[hold].index)] ||
                             migration_end_event_i[cm_mig_slot_t'(held_wait_q[hold].index)];
         end
+        WAIT_MAINT: begin
+          wait_over[hold] = !maint_valid_i[cm_loc_maint_slot_t'(held_wait_q[hold].index)] ||
+                            maint_end_event_i[cm_loc_maint_slot_t'(held_wait_q[hold].index)];
+        end
         default: begin
           wait_over[hold] = 1'b1;
         end
@@ -216,8 +222,9 @@ module cm_locator_parity
   `CM_ASSERT(parity_done_matches, done_i |-> (end_event_o != '0))
   `CM_COVER(parity_report_dropped, report_i && !report_ready)
   `CM_ASSERT_NEVER(parity_hold_without_room, hold_i && !hold_free_o)
-  `CM_ASSERT(parity_hold_waits_for_miss,
-             hold_i |-> hold_wait_i.kind inside {WAIT_MSHR_LINE, WAIT_MSHR_VICTIM, WAIT_MIGRATION})
+  `CM_ASSERT(
+      parity_hold_waits_for_miss,
+      hold_i |-> hold_wait_i.kind inside {WAIT_MSHR_LINE, WAIT_MSHR_VICTIM, WAIT_MIGRATION, WAIT_MAINT})
   `CM_COVER(parity_held_report_evicts, op_take_i && held_ready)
 
 endmodule

@@ -22,6 +22,7 @@ package tb_tests_pkg;
   `include "tb_test_maint_migration.svh"
   `include "tb_test_payoff.svh"
   `include "tb_test_models2.svh"
+  `include "tb_test_parity_repair.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -96,6 +97,10 @@ package tb_tests_pkg;
       end
       "tag_parity": begin
         tb_test_tag_parity selected = new(env);
+        test = selected;
+      end
+      "parity_repair": begin
+        tb_test_parity_repair selected = new(env);
         test = selected;
       end
       "axi_errors": begin

@@ -23,6 +23,8 @@ module tb_bank;
   localparam int unsigned MSHRS = 16;
   localparam int unsigned WATCHDOG = 100000;
   localparam int unsigned REQUEST_TIMEOUT = 5000;
+  localparam int unsigned PARITY_EMPTY_SET = 30;
+  localparam int unsigned REPAIR_TAG = 'h7000;
   localparam cm_ep_t YARD_EP = ep_bank(cm_bank_t'(0), cm_bankset_t'(BANKSET), NUM_CORES);
   localparam cm_ep_t HUB_EP = ep_bank(cm_bank_t'(HUB), cm_bankset_t'(BANKSET), NUM_CORES);
   localparam cm_ep_t LOCATOR_EP = ep_locator(cm_bankset_t'(BANKSET));
@@ -310,6 +312,9 @@ module tb_bank;
     bit                     way_used                 [       EPS] [        SETS] [  WAYS];
     cm_laddr_t              way_line                 [       EPS] [        SETS] [  WAYS];
     bit                     way_reserved             [       EPS] [        SETS] [  WAYS];
+    bit                     way_broken               [       EPS] [        SETS] [  WAYS];
+    int                     repair_way               [cm_laddr_t];
+    int                     parity_repairs;
     transient_e             transient                [cm_laddr_t];
     far_t                   conflicts                [         $];
     far_t                   far_queue                [         $];
@@ -1251,7 +1256,8 @@ module tb_bank;
       empty_way = 1'b0;
       for (int index = 0; index < WAYS; index++) begin
         allowed[index] = !way_locked[ep][set][index] && !way_reserved[ep][set][index];
-        empty_way = empty_way || (allowed[index] && !way_used[ep][set][index]);
+        empty_way = empty_way || (allowed[index] && !way_used[ep][set][index] &&
+                                  !way_broken[ep][set][index]);
       end
       if (empty_way != !flit.hdr.valid_line || (empty_way && way_used[ep][set][way])) begin
         fail("LockVictim did not take an empty way first");
@@ -1473,7 +1479,7 @@ module tb_bank;
       empty_way = 1'b0;
       for (int index = 0; index < WAYS; index++) begin
         if (!way_used[ep][set][index] && !way_reserved[ep][set][index] &&
-            !way_locked[ep][set][index]) begin
+            !way_locked[ep][set][index] && !way_broken[ep][set][index]) begin
           empty_way = 1'b1;
         end
       end
@@ -1579,6 +1585,17 @@ module tb_bank;
               transient[line] = TRANSIENT_PARITY;
               command = new_flit(CLASS_REQ, LOCATOR_EP, endpoint_id(ep), OP_PARITY_EVICT, line);
               command.hdr.way = flit.hdr.way;
+              command.hdr.valid_line = 1'b1;
+              send_command(ep, command, 0);
+            end
+          end else begin
+            // an empty way is repaired under an address that names its bank and way
+            line = make_addr(set, REPAIR_TAG + ep * WAYS + int'(flit.hdr.way));
+            if (!repair_way.exists(line)) begin
+              cm_flit_t command;
+              repair_way[line] = int'(flit.hdr.way);
+              command = new_flit(CLASS_REQ, LOCATOR_EP, endpoint_id(ep), OP_PARITY_EVICT, line);
+              command.hdr.way = flit.hdr.way;
               send_command(ep, command, 0);
             end
           end
@@ -1590,6 +1607,15 @@ module tb_bank;
           end
           line = flit.hdr.addr;
           set  = set_of(line);
+          if (repair_way.exists(line)) begin
+            if (int'(flit.hdr.way) != repair_way[line] || flit.hdr.dirty) begin
+              fail("parity repair answered for another way or with a write-back");
+            end
+            way_broken[ep][set][repair_way[line]] = 1'b0;
+            repair_way.delete(line);
+            parity_repairs++;
+            return;
+          end
           if (!transient.exists(
                   line
               ) ||
@@ -2369,6 +2395,51 @@ module tb_bank;
         fail("parity error on a victim candidate not reported");
       end
       expect_state("parity eviction invalidated the holder", 1, addr, MESI_I);
+    endtask
+
+    // an empty way in tag parity error is repaired, logged once and used again by fills
+    task directed_parity_empty();
+      cm_laddr_t addr;
+      int reports;
+      int events;
+      int repairs;
+      int way;
+      int saved;
+      addr = make_addr(PARITY_EMPTY_SET, 810);
+      saved = force_bank;
+      force_bank = 0;
+      run(1, REQ_READ_SHARED, addr);
+      force_bank = saved;
+      way = resident_way[addr];
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_TAG_EMPTY, bit_index: 9'd0};
+      wait_cycles(2);
+      maintain(addr, MAINT_INVALIDATE);
+      way_broken[0][PARITY_EMPTY_SET][way] = 1'b1;
+      reports = parity_reports;
+      events = parity_events;
+      repairs = parity_repairs;
+      fill_set(0, PARITY_EMPTY_SET, 811, WAYS, 1'b1);
+      wait_quiet();
+      if (parity_reports != reports + 1 || parity_events != events + 1) begin
+        fail($sformatf(
+             "empty way in error reported %0d and logged %0d times",
+             parity_reports - reports,
+             parity_events - events
+             ));
+      end
+      if (parity_repairs != repairs + 1) begin
+        fail("empty way in error not repaired");
+      end
+      for (int index = 0; index < WAYS; index++) begin
+        if (!way_used[0][PARITY_EMPTY_SET][index]) begin
+          fail($sformatf("way %0d unused after the set was filled", index));
+        end
+      end
+      for (int index = 0; index < WAYS; index++) begin
+        if (resident_ep.exists(make_addr(PARITY_EMPTY_SET, 811 + index)) == 0) begin
+          fail($sformatf("line %0d of the refilled set not resident", index));
+        end
+      end
     endtask
 
     // maintenance on a way
@@ -3219,6 +3290,7 @@ module tb_bank;
       directed_retry();
       directed_ecc();
       directed_parity();
+      directed_parity_empty();
       directed_maintenance();
       directed_migration();
       directed_migration_ecc();

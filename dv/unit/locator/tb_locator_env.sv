@@ -766,6 +766,7 @@ module tb_locator_env
     loc_request late;
     loc_request probe;
     int         evictions;
+    int         repairs;
     line = fresh_line(2);
     second_line = fresh_line(3);
     void'(env.send(0, REQ_READ_SHARED, line));
@@ -788,9 +789,21 @@ module tb_locator_env
     wait_quiet(3000);
     expect_outcome(probe, "allocate");
     if (env.scoreboard.parity_evictions != evictions + 2) fail("parity eviction count");
+    repairs = env.scoreboard.parity_repairs;
     env.report_empty_way(fresh_line(1));
+    begin
+      int waited;
+      waited = 0;
+      while (env.scoreboard.parity_repairs == repairs) begin
+        @(negedge clk_i);
+        waited++;
+        if (waited > 500) fail("report of an empty way started no repair");
+      end
+    end
     wait_quiet(3000);
     if (env.scoreboard.parity_evictions != evictions + 2) fail("report of an empty way evicted");
+    if (env.scoreboard.parity_repairs != repairs + 1) fail("empty way in error not repaired");
+    if (env.corrupt_ways != 0) fail("empty way still in error after its repair");
   endtask
 
   // a flipped bit in the locator's own copy is reported with the line it now names

@@ -266,15 +266,19 @@ class loc_env;
     end
   endfunction
 
-  // a parity report for a way the locator knows to be empty
+  // a flipped tag in an empty way, reported the way a bank reports it
   function void report_empty_way(cm_laddr_t line);
     int      bank;
     int      set;
     cm_hdr_t hdr;
+    loc_way  slot;
     bank = cfg.static_bank_of(line);
     set  = cfg.set_of(line);
     for (int way_number = 0; way_number < WAYS; way_number++) begin
-      if (way_at(way_index(bank, set, way_number)).state == WAY_INVALID) begin
+      slot = way_at(way_index(bank, set, way_number));
+      if (slot.state == WAY_INVALID && !slot.corrupt) begin
+        slot.corrupt = 1'b1;
+        corrupt_ways++;
         hdr = response(OP_PARITY_ERR, bank, line);
         hdr.way = cm_way_t'(way_number);
         void'(push_response(cfg.target_of(bank, line), hdr, 1));
@@ -354,10 +358,14 @@ class loc_env;
           message = new(hdr, now);
           commands[target].push_back(message);
         end
-        scoreboard.parity_evictions++;
-        // the bank writes the evicted line back, poisoned, on the credit the eviction holds
-        scoreboard.wb_outstanding++;
-        if (scoreboard.wb_outstanding > int'(cfg.wb_share)) fail("write-back share overrun");
+        if (!hdr.valid_line) begin
+          scoreboard.parity_repairs++;
+        end else begin
+          scoreboard.parity_evictions++;
+          // the bank writes the evicted line back, poisoned, on the credit the eviction holds
+          scoreboard.wb_outstanding++;
+          if (scoreboard.wb_outstanding > int'(cfg.wb_share)) fail("write-back share overrun");
+        end
       end
       OP_LOCK, OP_LOCK_VICTIM, OP_INSTALL, OP_RELEASE, OP_UNLOCK: begin
         mig_seen.push_back(hdr);
@@ -486,7 +494,7 @@ class loc_env;
     key = alloc.bank * int'(cfg.sets) + alloc.set;
     for (int way_number = 0; way_number < WAYS; way_number++) begin
       slot = way_at(way_index(alloc.bank, alloc.set, way_number));
-      if (slot.state == WAY_INVALID) invalid.push_back(way_number);
+      if (slot.state == WAY_INVALID && !slot.corrupt) invalid.push_back(way_number);
       else if (slot.state == WAY_VALID && !slot.corrupt) valid.push_back(way_number);
     end
     chosen = -1;
@@ -578,6 +586,10 @@ class loc_env;
     int       index;
     index = way_index(int'(hdr.bank), cfg.set_of(hdr.addr), int'(hdr.way));
     slot  = way_at(index);
+    if (!hdr.valid_line) begin
+      bank_parity_repair(hdr, index);
+      return;
+    end
     if (slot.state != WAY_VALID || slot.line != hdr.addr || !slot.corrupt) begin
       fail($sformatf(
            "parity eviction of line %h in bank %0d way %0d, which holds no flipped tag",
@@ -590,6 +602,26 @@ class loc_env;
     timer = new(now + longint'(random(parity_delay_min, parity_delay_max)), TIMER_PARITY_DONE);
     timer.location = index;
     add_timer(timer);
+  endfunction
+
+  // the way is rewritten empty at once, and the answer carries no write-back
+  function void bank_parity_repair(cm_hdr_t hdr, int index);
+    loc_way  slot;
+    cm_hdr_t answer;
+    int      bank;
+    slot = way_at(index);
+    bank = index / (int'(cfg.sets) * WAYS);
+    if (slot.state != WAY_INVALID || !slot.corrupt) begin
+      fail(
+          $sformatf(
+          "parity repair in bank %0d way %0d, which is not an empty way in error", hdr.bank, hdr.way
+          ));
+    end
+    slot.corrupt = 1'b0;
+    corrupt_ways--;
+    answer = response(OP_CMD_DONE, bank, hdr.addr);
+    answer.way = hdr.way;
+    void'(push_response(cfg.target_of(bank, hdr.addr), answer, random(1, 3)));
   endfunction
 
   function void install(loc_alloc alloc);

@@ -17,6 +17,7 @@ class loc_scoreboard;
   int         acks;
   int         retries;
   int         parity_evictions;
+  int         parity_repairs;
   int         ordered_behind;
   longint     forward_latency;
   longint     read_latency;
