@@ -1274,6 +1274,7 @@ begin
   alias way : bank[b].way[m.way] do
     assert way.lock = LOCK_PARITY & !way.valid & way.job = JOB_NONE
            "parity repair of a way that is not empty and in error";
+    assert !answer_pending(b, m.way) "parity repair OP_CMD_DONE ahead of a migration slot's answer";
     cover "repair: an empty way in tag parity error is repaired" true;
     way.lock := LOCK_NONE;
   end;

@@ -326,24 +326,11 @@ module cm_locator_lookup
       BANK_KB
   );
   // parity reports and maintenance by way name a way, which names the line
-  logic      s1_by_way;
-  cm_laddr_t s1_repair_line;
+  logic s1_by_way;
 
-  // An empty way in parity error is repaired under an address made of its bank and way, which
-  // keeps a second report of the way from starting a second repair.
-  assign s1_repair_line = addr_join(
-      MAX_TAG_W'({s1_op_q.bank, s1_op_q.way}), MAX_SET_W'(s1_set), bankset_i, NUM_BANKSETS, BANK_KB
-  );
   assign s1_by_way = (s1_op_q.kind == LOC_OP_PARITY) ||
                      (s1_op_q.kind == LOC_OP_MAINT && s1_op_q.by_way);
-  always_comb begin
-    s1_line = s1_op_q.addr;
-    if (s1_by_way && s1_entry_valid) begin
-      s1_line = s1_entry_line;
-    end else if (s1_op_q.kind == LOC_OP_PARITY) begin
-      s1_line = s1_repair_line;
-    end
-  end
+  assign s1_line = (s1_by_way && s1_entry_valid) ? s1_entry_line : s1_op_q.addr;
 
   // A maintenance operation by way that waits follows its line from then on, and a parity report
   // keeps by_way set for a repair.

@@ -68,10 +68,43 @@ module cm_locator_parity
   // report dropped on a full queue is lost only in that pattern.
   localparam int unsigned REPORT_DEPTH = loc_targets(NUM_CORES);
 
+  // An empty way in error is repaired under an address made of its bank and way in place of the
+  // tag, so that a second report of the way finds the repair transient. The low bits of the
+  // address keep it in this bankset when three banksets select by the address modulo 3.
+  function automatic cm_laddr_t repair_line(input cm_laddr_t report, input cm_bank_t bank,
+                                            input cm_way_t way);
+    cm_laddr_t line;
+    cm_bankset_t bankset;
+    logic [1:0] residue;
+    bankset = addr_bankset(report, NUM_BANKSETS);
+    line = addr_join(
+        MAX_TAG_W'({
+          bank, way, 2'b00
+        }),
+        addr_set(
+            report, NUM_BANKSETS, BANK_KB
+        ),
+        bankset,
+        NUM_BANKSETS,
+        BANK_KB
+    );
+    if (NUM_BANKSETS == 3) begin
+      residue = mod3(line);
+      case ({
+        bankset[1:0], residue
+      })
+        4'b00_01, 4'b01_10, 4'b10_00: line[1:0] = 2'd2;
+        4'b00_10, 4'b01_00, 4'b10_01: line[1:0] = 2'd1;
+        default: line[1:0] = 2'd0;
+      endcase
+    end
+    return line;
+  endfunction
+
   always_comb begin
     report_op = '0;
     report_op.kind = LOC_OP_PARITY;
-    report_op.addr = report_addr_i;
+    report_op.addr = repair_line(report_addr_i, report_bank_i, report_way_i);
     report_op.bank = report_bank_i;
     report_op.way = report_way_i;
   end
@@ -219,6 +252,8 @@ module cm_locator_parity
   );
 
   `CM_ASSERT_KNOWN(parity_control_known, {report_i, op_take_i, start_i, done_i})
+  `CM_ASSERT(parity_repair_in_bankset, report_i |-> addr_bankset(report_op.addr, NUM_BANKSETS
+                                       ) == addr_bankset(report_addr_i, NUM_BANKSETS))
   `CM_ASSERT(parity_done_matches, done_i |-> (end_event_o != '0))
   `CM_COVER(parity_report_dropped, report_i && !report_ready)
   `CM_ASSERT_NEVER(parity_hold_without_room, hold_i && !hold_free_o)

@@ -832,7 +832,7 @@ module tb_bank;
           end else begin
             cm_flit_t head;
             if (!l1_writeback[core][flit.hdr.addr] || state_of(core, flit.hdr.addr) != MESI_M) begin
-              fail("Pull after the L1 gave the line away");
+              fail($sformatf("Pull for %h after the L1 gave the line away", flit.hdr.addr));
             end
             head = new_flit(CLASS_RSP, ep_core(cm_core_t'(core)), flit.hdr.src, OP_WB_DATA,
                             flit.hdr.addr);
@@ -2861,7 +2861,8 @@ module tb_bank;
       if (!((last_served_ep[0] == hub_ep(line)) && (last_served_ep[2] == hub_ep(line)))) begin
         fail("requests held by the migration were not served at the new location");
       end
-      run(0, REQ_WRITEBACK, line);
+      // the two held requests are served in either order, so core 0 may be left with S
+      run(0, (state_of(0, line) == MESI_M) ? REQ_WRITEBACK : REQ_EVICT, line);
     endtask
 
     // accesses by one core, each read followed by its Evict or WriteBack
