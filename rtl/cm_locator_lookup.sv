@@ -332,11 +332,12 @@ module cm_locator_lookup
                      (s1_op_q.kind == LOC_OP_MAINT && s1_op_q.by_way);
   assign s1_line = (s1_by_way && s1_entry_valid) ? s1_entry_line : s1_op_q.addr;
 
-  // A maintenance operation by way that waits follows its line from then on.
+  // A maintenance operation by way that waits follows its line from then on, and a parity report
+  // keeps by_way set for a repair.
   always_comb begin
     s1_resolved = s1_op_q;
     s1_resolved.addr = s1_line;
-    s1_resolved.by_way = s1_op_q.by_way && !s1_entry_valid;
+    s1_resolved.by_way = s1_by_way && !s1_entry_valid;
   end
 
   // Transient check. Each source is matched in parallel, and the wait names the last match in
@@ -456,8 +457,8 @@ module cm_locator_lookup
       s1_result = RESULT_WAIT;
     end else if (s1_op_q.kind == LOC_OP_PARITY) begin
       // A report for a line that is being filled waits for the end of that transient state,
-      // then evicts the way. A line already under parity eviction needs nothing more.
-      if (!s1_entry_valid || s1_entry_error || (s1_transient && s1_wait.kind == WAIT_PARITY)) begin
+      // then evicts the way. A line already under parity eviction or repair needs nothing more.
+      if (s1_entry_error || (s1_transient && s1_wait.kind == WAIT_PARITY)) begin
         s1_result = RESULT_DROP;
       end else if (s1_transient) begin
         s1_result = RESULT_WAIT;
@@ -619,6 +620,7 @@ module cm_locator_lookup
     cmd_hdr_o.src = ep_locator(bankset_i);
     if (s2_result_q == RESULT_EVICT) begin
       cmd_hdr_o.op = s2_maint ? OP_MAINT_WAY : OP_PARITY_EVICT;
+      cmd_hdr_o.valid_line = !s2_op_q.by_way;
     end else begin
       cmd_hdr_o.op = OP_REQ_FWD;
     end

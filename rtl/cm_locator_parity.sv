@@ -26,16 +26,18 @@ module cm_locator_parity
     input  logic       op_take_i,
 
     // reports held until the transient state of their line ends
-    output logic                         hold_free_o,
-    input  logic                         hold_i,
-    input  cm_loc_op_t                   hold_op_i,
-    input  cm_loc_wait_t                 hold_wait_i,
-    input  logic         [NUM_MSHRS-1:0] mshr_valid_i,
-    input  logic         [NUM_MSHRS-1:0] mshr_victim_active_i,
-    input  logic         [NUM_MSHRS-1:0] mshr_free_event_i,
-    input  logic         [NUM_MSHRS-1:0] victim_end_event_i,
-    input  cm_mig_mask_t                 migration_active_i,
-    input  cm_mig_mask_t                 migration_end_event_i,
+    output logic                           hold_free_o,
+    input  logic                           hold_i,
+    input  cm_loc_op_t                     hold_op_i,
+    input  cm_loc_wait_t                   hold_wait_i,
+    input  logic         [  NUM_MSHRS-1:0] mshr_valid_i,
+    input  logic         [  NUM_MSHRS-1:0] mshr_victim_active_i,
+    input  logic         [  NUM_MSHRS-1:0] mshr_free_event_i,
+    input  logic         [  NUM_MSHRS-1:0] victim_end_event_i,
+    input  cm_mig_mask_t                   migration_active_i,
+    input  cm_mig_mask_t                   migration_end_event_i,
+    input  logic         [MAINT_SLOTS-1:0] maint_valid_i,
+    input  logic         [MAINT_SLOTS-1:0] maint_end_event_i,
 
     // eviction slots
     output logic                            slot_free_o,
@@ -66,10 +68,43 @@ module cm_locator_parity
   // report dropped on a full queue is lost only in that pattern.
   localparam int unsigned REPORT_DEPTH = loc_targets(NUM_CORES);
 
+  // An empty way in error is repaired under an address made of its bank and way in place of the
+  // tag, so that a second report of the way finds the repair transient. The low bits of the
+  // address keep it in this bankset when three banksets select by the address modulo 3.
+  function automatic cm_laddr_t repair_line(input cm_laddr_t report, input cm_bank_t bank,
+                                            input cm_way_t way);
+    cm_laddr_t line;
+    cm_bankset_t bankset;
+    logic [1:0] residue;
+    bankset = addr_bankset(report, NUM_BANKSETS);
+    line = addr_join(
+        MAX_TAG_W'({
+          bank, way, 2'b00
+        }),
+        addr_set(
+            report, NUM_BANKSETS, BANK_KB
+        ),
+        bankset,
+        NUM_BANKSETS,
+        BANK_KB
+    );
+    if (NUM_BANKSETS == 3) begin
+      residue = mod3(line);
+      case ({
+        bankset[1:0], residue
+      })
+        4'b00_01, 4'b01_10, 4'b10_00: line[1:0] = 2'd2;
+        4'b00_10, 4'b01_00, 4'b10_01: line[1:0] = 2'd1;
+        default: line[1:0] = 2'd0;
+      endcase
+    end
+    return line;
+  endfunction
+
   always_comb begin
     report_op = '0;
     report_op.kind = LOC_OP_PARITY;
-    report_op.addr = report_addr_i;
+    report_op.addr = repair_line(report_addr_i, report_bank_i, report_way_i);
     report_op.bank = report_bank_i;
     report_op.way = report_way_i;
   end
@@ -126,6 +161,10 @@ module cm_locator_parity
         WAIT_MIGRATION: begin
           wait_over[hold] = !migration_active_i[cm_mig_slot_t'(held_wait_q[hold].index)] ||
                             migration_end_event_i[cm_mig_slot_t'(held_wait_q[hold].index)];
+        end
+        WAIT_MAINT: begin
+          wait_over[hold] = !maint_valid_i[cm_loc_maint_slot_t'(held_wait_q[hold].index)] ||
+                            maint_end_event_i[cm_loc_maint_slot_t'(held_wait_q[hold].index)];
         end
         default: begin
           wait_over[hold] = 1'b1;
@@ -213,11 +252,14 @@ module cm_locator_parity
   );
 
   `CM_ASSERT_KNOWN(parity_control_known, {report_i, op_take_i, start_i, done_i})
+  `CM_ASSERT(parity_repair_in_bankset, report_i |-> addr_bankset(report_op.addr, NUM_BANKSETS
+                                       ) == addr_bankset(report_addr_i, NUM_BANKSETS))
   `CM_ASSERT(parity_done_matches, done_i |-> (end_event_o != '0))
   `CM_COVER(parity_report_dropped, report_i && !report_ready)
   `CM_ASSERT_NEVER(parity_hold_without_room, hold_i && !hold_free_o)
-  `CM_ASSERT(parity_hold_waits_for_miss,
-             hold_i |-> hold_wait_i.kind inside {WAIT_MSHR_LINE, WAIT_MSHR_VICTIM, WAIT_MIGRATION})
+  `CM_ASSERT(
+      parity_hold_waits_for_miss,
+      hold_i |-> hold_wait_i.kind inside {WAIT_MSHR_LINE, WAIT_MSHR_VICTIM, WAIT_MIGRATION, WAIT_MAINT})
   `CM_COVER(parity_held_report_evicts, op_take_i && held_ready)
 
 endmodule
