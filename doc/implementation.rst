@@ -181,8 +181,8 @@ Results
 The table lists the units that ``make synth`` took to the end, with the netlist of the latest
 run of each. The units were run at most two Yosys jobs at a time on a shared machine whose load
 stayed between 20 and 35 on its eight cores. Synthesis and timing together took 1 to 4 minutes for
-``router_edge``, ``core_port``, ``edge_node``, ``mesh_endpoint``, ``migration``, ``maint`` and ``locator``,
-19 minutes for ``mem_if``, 23 minutes for ``bank_yard`` and
+``router_edge``, ``core_port``, ``edge_node``, ``mesh_endpoint``, ``migration``, ``maint`` and
+``locator``, 19 minutes for ``mem_if``, 23 minutes for ``bank_yard`` and
 32 minutes for ``hub_subbank``. The ``hub_switch`` netlist took 17 minutes to synthesize and
 58 minutes to time. Cells count standard cells, area includes the macros, and slack is the worst
 setup slack at the slow corner.
