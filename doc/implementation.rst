@@ -252,10 +252,10 @@ setup slack at the slow corner.
      - -74
      - ``rx_flit_i[338]`` to ``u_tag_path.g_way[4].u_tag.g_flop.rdata_q[19]_reg/D``
    * - ``locator``
-     - 117,058
+     - 116,739
      - 144
-     - 62,712
-     - +132
+     - 62,685
+     - +117
      - ``ep_rx_flit_i[337]`` to ``u_table.g_bank[8].g_way[15].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]``
    * - ``hub_switch``
      - 399,424
@@ -302,8 +302,8 @@ write of the table and its bypass into the compare, the tag compare and the hit 
 ``u_lookup.s2_result_q``. With the copy error stages and the hit encoded by OR reductions the
 locator took -110 ps (117,491 cells), from the same register through the transient check to
 ``u_lookup.s2_wait_q``, whose wait was still a chain over the 16 miss registers. With the wait
-encoded as well it meets the target. The compare stage then has +192 ps of slack and the first
-copy error stage +308 ps, and the worst path runs from the endpoint input through the request
+encoded as well it meets the target. The compare stage then has +173 ps of slack and the first
+copy error stage +326 ps, and the worst path runs from the endpoint input through the request
 decode and the issue choice to the read address of the table RAMs.
 
 The hub switch fails by -816 ps from a hub port's request input to another hub port's output in
