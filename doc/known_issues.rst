@@ -182,6 +182,12 @@ Weaknesses
   fault keeps the second case apart. Found by reading the RTL, and no test reaches it.
 - The random tests arm only data flips and tag flips on valid tags. A tag flip on an empty way is
   armed only by directed tests.
+- The message model breaks the invariant that every cached copy has its sharer bit set when a run
+  allows both a migration and a tag fault on a valid line. The hub's E grant to a core is still
+  queued when the line moves to the yard and is evicted there for a tag fault, and the
+  OP_INV_ORDERED from the yard reaches the core before the grant, so the core keeps a copy that no
+  sharer bit names. No existing run allows both, the repair_move run allows faults on empty ways
+  only, and whether the RTL can reach the sequence was not examined.
 - The write-back buffer pairs the two beats of a write-back by source and line, because the four
   sub-banks of a hub bank share one endpoint and their write-backs can interleave. Only
   ``maint_flush_small`` seed 2 has hit the interleave; no directed test drives it.

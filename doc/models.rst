@@ -128,7 +128,7 @@ Runs
 ~~~~
 
 The full state space of three cores with two lines does not finish within five minutes, so the
-message model runs in twelve configurations. Each bounds the total number of core requests
+message model runs in fourteen configurations. Each bounds the total number of core requests
 (retries of a Retry or a below-M grant are not counted), the migrations and the maintenance
 operations, or restricts the last core, and each keeps the covers that it must reach.
 
@@ -213,6 +213,19 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - miss, maint, drain
      - 334,015
      - 131 s
+   * - repair
+     - one line
+     - one tag fault on a valid line or an empty way, three requests, no migration, core 2 reads
+       only
+     - miss, repair
+     - 151,272
+     - 24 s
+   * - repair_move
+     - one line
+     - one tag fault on an empty way only, one migration, two requests, core 2 reads only
+     - migration, repair
+     - 155,819
+     - 46 s
 
 Every row was measured with the present rules by ``make -C model model``, which compiles with
 ``-O2 -mcx16``. The machine was shared with other builds at a load average of 15 to
@@ -229,6 +242,17 @@ The maint, cancel and maint_victim rows were measured again after the maintenanc
 wait for the write-back buffer before DONE, each through its own Makefile target at a load average
 of about 24. The other runs allow no maintenance operation, so that rule never fires in them, and
 they were not run again.
+
+The repair and repair_move rows were added with the parity repair, and were measured through their
+own Makefile targets at a load average of about 23, together with the parity and displaced runs
+and the parity_wait and parity_repair counterexamples. The other runs allow no tag fault and were
+not run again. A tag fault on an empty way (``EMPTY_FAULTS``) strikes any empty way that is
+neither locked nor busy, at any step, and the bank then reports it. The repair_move run allows no
+fault on a valid line (``VALID_FAULTS`` = false), because with one the run breaks the invariant
+that every cached copy has its sharer bit set. In that trace the hub's E grant to core 1 is still
+queued when the line moves to the yard and is evicted there for a tag fault, and the
+OP_INV_ORDERED from the yard reaches core 1 first. This was found while the run was set up and
+was not followed further (see the Known Issues chapter).
 
 Every migration step is reached at three cores and two banks (the yard of core 0 and the hub) in
 the run and by the cover listed below. A cover that a run keeps fails the run if it is never hit.
@@ -277,8 +301,9 @@ The bank's answers reach the locator at once in the message model. The model the
 matching rule of OP_CMD_DONE by assertion at the bank: a maintenance operation or a parity
 eviction never answers from a way for which a migration slot still waits for its own answer. The
 cancel run was made again with this check and cover through its own Makefile target (285,222
-states, 59 s). No run allows both a migration and a parity error, so the check at the end of a
-parity eviction is not reached.
+states, 59 s). No run allows both a migration and a parity error on a valid line, so the check at
+the end of a parity eviction is not reached. The same check at the end of a parity repair runs in
+every repair of the repair_move run, which allows a migration.
 
 Pipeline model
 --------------
@@ -562,6 +587,9 @@ replaced rule in the configuration named and fails unless the checker reports th
      - start_victim
      - the act stage takes the start of a line that a LockVictim report of the same cycle names
        (assertion)
+   * - a parity report for a way that the locator holds empty is dropped (FIX_PARITY_REPAIR)
+     - parity_repair
+     - the way stays in error, and a fill of its set waits for a victim way forever (deadlock)
 
 The counterexamples target was not run as a whole with the present rules. Nine of its runs were
 made through the Makefile with the present rules, each failing as listed: victim_nack (deadlock

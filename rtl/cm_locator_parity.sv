@@ -73,26 +73,18 @@ module cm_locator_parity
   // address keep it in this bankset when three banksets select by the address modulo 3.
   function automatic cm_laddr_t repair_line(input cm_laddr_t report, input cm_bank_t bank,
                                             input cm_way_t way);
-    cm_laddr_t line;
-    cm_bankset_t bankset;
-    logic [1:0] residue;
+    cm_laddr_t                   line;
+    cm_bankset_t                 bankset;
+    logic        [MAX_TAG_W-1:0] tag;
+    logic        [MAX_SET_W-1:0] set;
+    logic        [          3:0] residue;
     bankset = addr_bankset(report, NUM_BANKSETS);
-    line = addr_join(
-        MAX_TAG_W'({
-          bank, way, 2'b00
-        }),
-        addr_set(
-            report, NUM_BANKSETS, BANK_KB
-        ),
-        bankset,
-        NUM_BANKSETS,
-        BANK_KB
-    );
+    tag = MAX_TAG_W'({bank, way, 2'b00});
+    set = addr_set(report, NUM_BANKSETS, BANK_KB);
+    line = addr_join(tag, set, bankset, NUM_BANKSETS, BANK_KB);
     if (NUM_BANKSETS == 3) begin
-      residue = mod3(line);
-      case ({
-        bankset[1:0], residue
-      })
+      residue = {bankset[1:0], mod3(line)};
+      case (residue)
         4'b00_01, 4'b01_10, 4'b10_00: line[1:0] = 2'd2;
         4'b00_10, 4'b01_00, 4'b10_01: line[1:0] = 2'd1;
         default: line[1:0] = 2'd0;

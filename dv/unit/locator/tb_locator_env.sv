@@ -1258,6 +1258,8 @@ module tb_locator_env
     $display("[%s] forwards %0d allocations %0d stale acks %0d retries %0d parity evictions %0d",
              NAME, env.scoreboard.forwards, env.scoreboard.allocations, env.scoreboard.acks,
              env.scoreboard.retries, env.scoreboard.parity_evictions);
+    $display("[%s] parity repairs %0d, of them of a way already sound %0d", NAME,
+             env.scoreboard.parity_repairs, env.scoreboard.sound_repairs);
     $display(
         "[%s] requests behind another of their line %0d, peak live miss registers %0d, victims %0d valid %0d",
         NAME, env.scoreboard.ordered_behind, env.scoreboard.live_peak, env.victims,

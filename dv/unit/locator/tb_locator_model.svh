@@ -604,21 +604,29 @@ class loc_env;
     add_timer(timer);
   endfunction
 
-  // the way is rewritten empty at once, and the answer carries no write-back
+  // The way is rewritten empty at once if it is still in error, and the answer carries no
+  // write-back. A report held behind a transient line may find the way already evicted, so a
+  // repair of a sound empty way changes nothing.
   function void bank_parity_repair(cm_hdr_t hdr, int index);
     loc_way  slot;
     cm_hdr_t answer;
     int      bank;
     slot = way_at(index);
     bank = index / (int'(cfg.sets) * WAYS);
-    if (slot.state != WAY_INVALID || !slot.corrupt) begin
-      fail(
-          $sformatf(
-          "parity repair in bank %0d way %0d, which is not an empty way in error", hdr.bank, hdr.way
-          ));
+    if (slot.state != WAY_INVALID) begin
+      fail($sformatf(
+           "parity repair in bank %0d way %0d, which is in state %s",
+           hdr.bank,
+           hdr.way,
+           slot.state.name()
+           ));
     end
-    slot.corrupt = 1'b0;
-    corrupt_ways--;
+    if (slot.corrupt) begin
+      slot.corrupt = 1'b0;
+      corrupt_ways--;
+    end else begin
+      scoreboard.sound_repairs++;
+    end
     answer = response(OP_CMD_DONE, bank, hdr.addr);
     answer.way = hdr.way;
     void'(push_response(cfg.target_of(bank, hdr.addr), answer, random(1, 3)));

@@ -18,6 +18,7 @@ class loc_scoreboard;
   int         retries;
   int         parity_evictions;
   int         parity_repairs;
+  int         sound_repairs;
   int         ordered_behind;
   longint     forward_latency;
   longint     read_latency;
