@@ -1015,8 +1015,8 @@ sends OP_CMD_DONE. The locator invalidates its entry and replays the line's queu
 
 A report for a way that the table shows empty starts a parity repair, because no victim choice
 takes a way in parity error and the way would otherwise stay out of use until reset. The report
-goes through the lookup like any other, under a repair address that has the set of the report and
-the reporting bank and way in place of the tag. The repair address is transient from the start of
+goes through the lookup like any other, under a repair address in the set and bankset of the report
+whose tag is made of the reporting bank and way. The repair address is transient from the start of
 the repair to its OP_CMD_DONE, so a second report of the same way is dropped, and a request for
 that address waits as for any transient line. The locator takes a parity eviction slot and sends
 OP_PARITY_EVICT with the repair address, the way and ``valid_line`` = 0. The repair takes no
