@@ -605,17 +605,18 @@ class loc_env;
   endfunction
 
   // The way is rewritten empty at once if it is still in error, and the answer carries no
-  // write-back. A report held behind a transient line may find the way already evicted, so a
-  // repair of a sound empty way changes nothing.
+  // write-back. A report held or queued behind an eviction of its way may be looked up after the
+  // way was emptied or even filled again, and the bank leaves a sound way alone. A repair that
+  // reaches a line in error would remove that line, so it fails.
   function void bank_parity_repair(cm_hdr_t hdr, int index);
     loc_way  slot;
     cm_hdr_t answer;
     int      bank;
     slot = way_at(index);
     bank = index / (int'(cfg.sets) * WAYS);
-    if (slot.state != WAY_INVALID) begin
+    if (slot.corrupt && slot.state != WAY_INVALID) begin
       fail($sformatf(
-           "parity repair in bank %0d way %0d, which is in state %s",
+           "parity repair in bank %0d way %0d, which holds a line in error (state %s)",
            hdr.bank,
            hdr.way,
            slot.state.name()
