@@ -180,6 +180,13 @@ Weaknesses
   overtaking the OP_VICTIM of a fill into the way would evict or repair the way against a stale
   table entry. Only the memory latency between a victim report and the install that could take a
   fault keeps the second case apart. Found by reading the RTL, and no test reaches it.
+- A parity report that waits in the locator's report queue or hold behind the parity eviction of
+  its own way is looked up after the eviction has emptied the way, and starts a repair. The bank
+  leaves a sound way alone, but if the way was filled again in the meantime and that line took a
+  new tag fault, the repair removes the line while the locator table names it. This needs a second
+  report of the way, which a bank sends only after reporting another way, and a second fault in
+  the window. The locator testbench reaches the stale repair of a sound way (its bank model
+  reports every Retry), and no test reaches the second fault.
 - The random tests arm only data flips and tag flips on valid tags. A tag flip on an empty way is
   armed only by directed tests.
 - The message model breaks the invariant that every cached copy has its sharer bit set when a run
