@@ -166,6 +166,7 @@ module cm_locator
   cm_laddr_t slot_start_line;
   cm_bank_t slot_start_bank;
   cm_way_t slot_start_way;
+  logic slot_start_clear;
   logic [PARITY_SLOTS-1:0] slot_valid;
   cm_laddr_t slot_line[PARITY_SLOTS];
   logic [PARITY_SLOTS-1:0] parity_end_event;
@@ -506,6 +507,7 @@ module cm_locator
       .slot_start_line_o         (slot_start_line),
       .slot_start_bank_o         (slot_start_bank),
       .slot_start_way_o          (slot_start_way),
+      .slot_start_clear_o        (slot_start_clear),
       .maint_slot_free_i         (maint_slot_free),
       .maint_slot_index_i        (maint_slot_index),
       .maint_start_o             (maint_start),
@@ -634,6 +636,7 @@ module cm_locator
       .start_line_i         (slot_start_line),
       .start_bank_i         (slot_start_bank),
       .start_way_i          (slot_start_way),
+      .start_clear_i        (slot_start_clear),
       .slot_valid_o         (slot_valid),
       .slot_line_o          (slot_line),
       .done_i               (cmd_done && !mig_cmd_done_own && !maint_done_match),

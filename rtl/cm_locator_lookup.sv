@@ -107,6 +107,7 @@ module cm_locator_lookup
     output cm_laddr_t    slot_start_line_o,
     output cm_bank_t     slot_start_bank_o,
     output cm_way_t      slot_start_way_o,
+    output logic         slot_start_clear_o,
 
     // maintenance slots
     input  logic               maint_slot_free_i,
@@ -769,6 +770,7 @@ module cm_locator_lookup
   assign slot_start_line_o = s2_op_q.addr;
   assign slot_start_bank_o = s2_bank_q;
   assign slot_start_way_o = s2_way_q;
+  assign slot_start_clear_o = !s2_op_q.by_way;
 
   `CM_ASSERT_INIT(lookup_match_width,
                   NUM_MSHRS <= MATCH_W && MAINT_SLOTS <= MATCH_W && PARITY_SLOTS <= MATCH_W)

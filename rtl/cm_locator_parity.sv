@@ -46,8 +46,9 @@ module cm_locator_parity
     input  cm_laddr_t                       start_line_i,
     input  cm_bank_t                        start_bank_i,
     input  cm_way_t                         start_way_i,
+    input  logic                            start_clear_i,
     output logic         [PARITY_SLOTS-1:0] slot_valid_o,
-    output cm_laddr_t                       slot_line_o [PARITY_SLOTS],
+    output cm_laddr_t                       slot_line_o  [PARITY_SLOTS],
 
     // eviction done at the bank
     input  logic                         done_i,
@@ -230,7 +231,7 @@ module cm_locator_parity
       .start_line_i (start_line_i),
       .start_bank_i (start_bank_i),
       .start_way_i  (start_way_i),
-      .start_clear_i(1'b1),
+      .start_clear_i(start_clear_i),
       .valid_o      (slot_valid_o),
       .line_o       (slot_line_o),
       .done_i       (done_i),
