@@ -1024,9 +1024,10 @@ write-back credit. A bank that takes OP_PARITY_EVICT with ``valid_line`` = 0 rew
 empty with correct parity and clears its directory fields when the way's tag still fails parity,
 and leaves the way alone otherwise. It sends nothing to the cores, answers OP_CMD_DONE with
 ``dirty`` = 0 and lets every victim choice that it had set aside choose again. The locator leaves
-its table entry empty at OP_CMD_DONE. A fill victim report for the repaired way is sent after that
-OP_CMD_DONE, and both travel in order in the response class, so no lookup or fill of the set sees
-the repair half done.
+its table entry as it is at the OP_CMD_DONE of a repair, because a repair that finds its way sound
+may follow a fill that has since taken the way. A fill victim report for the repaired way is sent
+after that OP_CMD_DONE, and both travel in order in the response class, so no lookup or fill of the
+set sees the repair half done.
 
 A bank logs a tag parity error when it sends OP_PARITY_ERR, and the eviction or repair logs
 nothing. The bank holds one report at a time and does not report the last reported way again until
