@@ -227,9 +227,9 @@ Unit protocol
        eviction slot. The bank rewrites the way as empty with correct parity and lets its parked
        victim choices choose again. A report that meets a maintenance operation on its line is
        held until the operation ends.
-     - protocol model run ``repair`` and counterexample ``parity_repair``, locator unit test
-       (report of an empty way), bank unit test (an empty way in error refilled with the whole
-       set)
+     - protocol model runs ``repair`` and ``repair_move`` and counterexample ``parity_repair``,
+       locator unit test (report of an empty way), bank unit test (an empty way in error refilled
+       with the whole set, which kills mutant row 45), top-level test ``parity_repair_small``
 
 Protocol models
 ---------------
