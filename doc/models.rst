@@ -599,7 +599,9 @@ write" after 8 steps), maint_wait (assertion "maintenance completes without reac
 after 8 steps), and the pipeline runs drop_behind (4 steps), victim_event (6 steps), dir_bypass
 (3 steps) and mshr_ahead (3 steps). After migration starts were added to the pipeline model, the
 runs start_victim (7 steps), victim_event (6 steps) and mshr_ahead (3 steps) were made again and
-failed as listed. The eleven older message model counterexamples, sharer_unique
+failed as listed. With the parity repair, parity_repair (deadlock after 15 steps) and parity_wait
+(assertion "parity error on a way the locator holds empty" after 11 steps) were made through the
+Makefile and failed as listed. The ten other older message model counterexamples, sharer_unique
 and the unchecked run were not run again with the present rules.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
