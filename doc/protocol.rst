@@ -1015,8 +1015,8 @@ sends OP_CMD_DONE. The locator invalidates its entry and replays the line's queu
 
 A report for a way that the table shows empty starts a parity repair, because no victim choice
 takes a way in parity error and the way would otherwise stay out of use until reset. The report
-goes through the lookup like any other, under a repair address that has the set of the report and
-the reporting bank and way in place of the tag. The repair address is transient from the start of
+goes through the lookup like any other, under a repair address in the set and bankset of the report
+whose tag is made of the reporting bank and way. The repair address is transient from the start of
 the repair to its OP_CMD_DONE, so a second report of the same way is dropped, and a request for
 that address waits as for any transient line. The locator takes a parity eviction slot and sends
 OP_PARITY_EVICT with the repair address, the way and ``valid_line`` = 0. The repair takes no
@@ -1024,9 +1024,10 @@ write-back credit. A bank that takes OP_PARITY_EVICT with ``valid_line`` = 0 rew
 empty with correct parity and clears its directory fields when the way's tag still fails parity,
 and leaves the way alone otherwise. It sends nothing to the cores, answers OP_CMD_DONE with
 ``dirty`` = 0 and lets every victim choice that it had set aside choose again. The locator leaves
-its table entry empty at OP_CMD_DONE. A fill victim report for the repaired way is sent after that
-OP_CMD_DONE, and both travel in order in the response class, so no lookup or fill of the set sees
-the repair half done.
+its table entry as it is at the OP_CMD_DONE of a repair, because a repair that finds its way sound
+may follow a fill that has since taken the way. A fill victim report for the repaired way is sent
+after that OP_CMD_DONE, and both travel in order in the response class, so no lookup or fill of the
+set sees the repair half done.
 
 A bank logs a tag parity error when it sends OP_PARITY_ERR, and the eviction or repair logs
 nothing. The bank holds one report at a time and does not report the last reported way again until
