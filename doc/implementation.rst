@@ -252,10 +252,10 @@ setup slack at the slow corner.
      - -74
      - ``rx_flit_i[338]`` to ``u_tag_path.g_way[4].u_tag.g_flop.rdata_q[19]_reg/D``
    * - ``locator``
-     - 116,739
+     - 116,744
      - 144
-     - 62,685
-     - +117
+     - 62,686
+     - +115
      - ``ep_rx_flit_i[337]`` to ``u_table.g_bank[8].g_way[15].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]``
    * - ``hub_switch``
      - 399,424

@@ -94,7 +94,7 @@ needs that latency near 150 cycles. Two attempts were made at this target.
 
 Of the units that miss 333 MHz, ``hub_subbank`` had one RTL change measured and a second change
 in the RTL that was not synthesized again (registered read address of the flop RAMs). The
-``locator`` meets 333 MHz with +117 ps on the current RTL, after its copy error selection was
+``locator`` meets 333 MHz with +115 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions. No RTL
 change was tried for ``hub_switch`` (a hub port input to another hub port output in the same
 cycle), ``mem_if`` (``ep_tx_ready_i`` to the read address of the write-back register file),
