@@ -544,6 +544,15 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        accepted, in 24 rounds, and then a clean of the moving line is started at the same delays
        in 12 rounds.
      - cancellation by each of the three, requests accepted during a swap that still commits
+   * - ``migration_move_queued``
+     - Core 1 reads a line of a full set of core 0's yard, and the line moves into an empty way of
+       core 1's yard. Core 2 reads it and core 3 writes it 0 to 46 cycles after the start, in
+       steps of 2, in 24 rounds. A request that reaches the locator before the commit cancels the
+       move and is replayed after the Unlock, and the reference model checks every answer. When
+       the line has left core 0's yard, a fill to the set must take the way that it left and
+       keep the other fifteen lines.
+     - both requests accepted before a cancellation that no Nack or victim report explains, both
+       accepted before a commit as a move, a released way taken by a fill
    * - ``migration_delayed_probe``
      - Cores 4 to 7 hold lines of one hub sub-bank in M and their snoops for 400 cycles while
        cores 1 to 5 ask for them, so that the sub-bank's transaction table is full and a request

@@ -60,6 +60,10 @@ class tb_copy;
   static longint unsigned sharer_checks;
   static longint unsigned flips_seen;
 
+  // cycles in which every migration slot of one bankset holds a taken start, and the most seen
+  static longint unsigned all_slots_cycles;
+  static int unsigned most_slots_taken;
+
   // lines whose copies, sharers or holders changed in this cycle, checked once every write of
   // the cycle is in
   static bit touched_locator[longint unsigned];
@@ -473,7 +477,18 @@ class tb_copy;
   // Every cycle the locator table names at most one way for a line, also in the cycle of a
   // commit, and the banks hold at most one copy outside a committed swap.
   static function void end_cycle();
+    int unsigned taken[int unsigned];
     if (!enabled) return;
+    foreach (slots[key]) begin
+      if (slots[key].taken) begin
+        if (!taken.exists(key / MIGRATION_SLOTS)) taken[key / MIGRATION_SLOTS] = 0;
+        taken[key / MIGRATION_SLOTS]++;
+      end
+    end
+    foreach (taken[bankset]) begin
+      if (taken[bankset] > most_slots_taken) most_slots_taken = taken[bankset];
+      if (taken[bankset] == MIGRATION_SLOTS) all_slots_cycles++;
+    end
     while (ended.size() != 0 && ended[0].finish_cycle + END_CYCLES <= tb_cycle) begin
       slot_t entry;
       entry = ended.pop_front();
@@ -562,6 +577,9 @@ class tb_copy;
             "copy check: %0d bank and %0d locator tag writes, %0d migrations ended (%0d committed), %0d checks of a swap's two copies, %0d sharer checks, %0d parity faults taken",
             bank_writes, locator_writes, slots_ended, slots_committed, swaps_checked,
             sharer_checks, flips_seen));
+    tb_note($sformatf("cover migration.all_slots_taken %0d", all_slots_cycles));
+    tb_note($sformatf("copy check: at most %0d migration slots of one bankset taken at once",
+                      most_slots_taken));
   endfunction
 
   // ways of one bank and set whose tag word fails parity

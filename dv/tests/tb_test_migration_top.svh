@@ -702,6 +702,151 @@ class tb_test_migration_cancel_cases extends tb_test_migration_top_base;
   endtask
 endclass
 
+// Line A of a full set of core 0's yard moves into an empty way of core 1's yard, and core 2
+// reads and core 3 writes A at a swept delay after the start. Requests that reach the locator
+// before the commit cancel the move and wait in the conflict queue, and later ones are forwarded
+// behind the Install. A move that commits releases A's way, so a fill to the set must take that
+// way and leave the other fifteen lines in place.
+class tb_test_migration_move_queued extends tb_test_migration_top_base;
+  localparam int unsigned SWEEP = 48;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int unsigned step;
+    int unsigned rounds;
+    step = length_arg("delay_step", 2);
+    rounds = SWEEP / step;
+    window("move_queued.cancelled_with_requests_queued");
+    window("move_queued.committed_with_requests_in_flight");
+    window("move_queued.released_way_filled");
+    for (int unsigned round = 0; round < rounds; round++) begin
+      tb_addr_t line;
+      tb_addr_t others[$];
+      tb_addr_t fill;
+      tb_op op;
+      tb_op demands[$];
+      bit accepted_before_end[2];
+      bit ended;
+      bit committed;
+      bit moved;
+      int unsigned bankset;
+      int unsigned set_index;
+      int unsigned source_way;
+      int unsigned delay;
+      int unsigned waited;
+      int unsigned starts;
+      int unsigned commits;
+      int unsigned moves;
+      int unsigned cancels;
+      int unsigned nacks;
+      int unsigned victim_cancels;
+      delay = round * step;
+      bankset = round % cfg.num_banksets;
+      set_index = 140 + round;
+      set_migration(0);
+      line = geometry.find_line(bankset, set_index, 0, 60000 + round * 40);
+      set_lines(others, bankset, set_index, 0, 61000 + round * 40, WAYS - 1);
+      make_lines_resident(others, 0);
+      make_resident(line, 0);
+      settle($sformatf("move round %0d setup", round));
+      foreach (others[index]) expect_bank(others[index], 0, "move setup");
+      expect_bank(line, 0, "move setup");
+      source_way = way_of(line);
+
+      // core 1 raises the candidate, and the demands follow the start
+      set_migration(1);
+      starts = env.ctrl.migration_starts;
+      commits = env.ctrl.migration_commits;
+      moves = env.ctrl.migration_moves;
+      cancels = env.ctrl.migration_cancels;
+      nacks = env.ctrl.migration_source_nacks + env.ctrl.migration_destination_nacks;
+      victim_cancels = env.ctrl.migration_fill_victim_cancels +
+          env.ctrl.migration_lock_victim_cancels;
+      op = agent(1).load(line);
+      waited = 0;
+      while (env.ctrl.migration_starts == starts) begin
+        env.wait_cycles(1);
+        waited++;
+        if (waited > COMMIT_LIMIT) begin
+          tb_fail($sformatf("move round %0d: no migration started", round));
+        end
+      end
+      expect_true(env.ctrl.migration_starts == starts + 1, $sformatf(
+                  "move round %0d: %0d migrations started", round,
+                  env.ctrl.migration_starts - starts));
+      env.wait_cycles(delay);
+      demands.push_back(agent(2).load(line));
+      demands.push_back(agent(3).store(line, TB_PREFER_READ_UNIQUE));
+      accepted_before_end = '{default: 1'b0};
+
+      // The first commit or cancellation after the start ends the move, because no other
+      // migration can start before the line is unlocked.
+      ended = 1'b0;
+      committed = 1'b0;
+      moved = 1'b0;
+      waited = 0;
+      while (!ended || !demands[0].done || !demands[1].done || !op.done) begin
+        if (!ended && env.ctrl.migration_commits != commits) begin
+          ended = 1'b1;
+          committed = 1'b1;
+          moved = env.ctrl.migration_moves != moves;
+        end else if (!ended && env.ctrl.migration_cancels != cancels) begin
+          ended = 1'b1;
+        end
+        foreach (demands[index]) begin
+          if (!ended && demands[index].requests.size() != 0 &&
+              demands[index].requests[0].accepted) begin
+            accepted_before_end[index] = 1'b1;
+          end
+        end
+        env.wait_cycles(1);
+        waited++;
+        if (waited > SETTLE_LIMIT) tb_fail($sformatf("move round %0d: requests not done", round));
+      end
+      expect_true(!committed || moved, $sformatf(
+                  "move round %0d: the migration into an empty way was a swap", round));
+
+      // the fill check needs the set quiet
+      set_migration(0);
+      settle($sformatf("move round %0d", round));
+      if (accepted_before_end[0] && accepted_before_end[1]) begin
+        if (committed) begin
+          reach("move_queued.committed_with_requests_in_flight");
+        end else if (env.ctrl.migration_source_nacks + env.ctrl.migration_destination_nacks ==
+                     nacks && env.ctrl.migration_fill_victim_cancels +
+                     env.ctrl.migration_lock_victim_cancels == victim_cancels) begin
+          reach("move_queued.cancelled_with_requests_queued");
+        end
+      end
+
+      // a fill takes the released way, and a way left locked would evict one of the others
+      if (bank_of(line) != 0) begin
+        fill = geometry.find_line(bankset, set_index, 0, 62000 + round * 40);
+        do_load(2, fill, op);
+        settle($sformatf("move round %0d fill", round));
+        expect_bank(fill, 0, "move fill");
+        expect_true(way_of(fill) == int'(source_way), $sformatf(
+                    "move round %0d: fill %h in way %0d, the line left way %0d", round, fill,
+                    way_of(fill), source_way));
+        foreach (others[index]) expect_bank(others[index], 0, "move fill neighbour");
+        if (committed) reach("move_queued.released_way_filled");
+      end
+      tb_note($sformatf(
+              "move round %0d: delay %0d after the start, %s, requests accepted before the end %b%b, %0d committed, %0d cancelled, line in bank %0d",
+              round, delay, committed ? "committed" : "cancelled", accepted_before_end[0],
+              accepted_before_end[1], env.ctrl.migration_commits - commits,
+              env.ctrl.migration_cancels - cancels, bank_of(line)));
+      env.drain();
+    end
+    report_windows();
+    env.read_back();
+    settle("end");
+  endtask
+endclass
+
 // Fifteen ways of one set of core 0's yard fail tag parity, so the line in the last way is the
 // only victim that a fill or a LockVictim can choose there. Core 1 reads that line, which starts
 // its move to core 1's yard, and at a swept offset either core 2 misses on another line of the

@@ -270,6 +270,10 @@ package tb_tests_pkg;
         tb_test_migration_cancel_cases selected = new(env);
         test = selected;
       end
+      "migration_move_queued": begin
+        tb_test_migration_move_queued selected = new(env);
+        test = selected;
+      end
       "migration_victim_race": begin
         tb_test_migration_victim_race selected = new(env);
         test = selected;
