@@ -121,15 +121,11 @@ Failing tests
        valid outside its source way. The stage-2 decision of the lookup does not check the
        migrating state again, the same-cycle victim bypass is off for LockVictim reports, and
        the cancel logic reads only slots that were moving in the previous cycle.
-   * - ``random_small_conflict`` (seed 3)
-     - The copy check is too strict. A fill's victim way stays locked with the old tag after the
-       line's VictimDone until the fill installs, and a new miss on that line may fill it into
-       another way of the same bank in that time, as the Protocol chapter (section Fill and
-       eviction) allows. The check counts the locked way as a second copy.
-   * - ``maint_migration``, ``maint_migration_small``
-     - The copy check is too strict. A maintenance invalidation by way that follows a swap's
-       Install empties the way before the locator clears its table entry at OP_CMD_DONE, and a
-       slot ending in that window fails the check that both of its ways match the table.
+   * - ``parity_empty_one``, ``parity_empty_several``, ``parity_empty_inflight`` and their
+       ``_small`` forms
+     - The repair is not built. These tests arm a tag parity flip on an empty way (INJECT.KIND 3),
+       which the block refuses, and need the parity repair of the Protocol chapter (section Tag
+       parity).
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
@@ -157,15 +153,24 @@ Weaknesses
   delays and the small random runs never did, and the one route found by reading, an answer from
   a bank that the line has since left by migration, is not tested. That unit test reads the
   adapter's cover signal and reorder-buffer valid bits by hierarchical reference.
-- The copy check does not see locks. It allows a second bank copy of a line only in the two ways
-  of a committed migration, until two cycles after the slot ends, and then requires both ways to
-  match the locator table. Outside migrations, a bank copy that the locator table does not name
-  (a victim being evicted, a fill) is compared with the table only at the idle points of the
-  migration tests. The sharer check skips the lines of migrations in flight and for two cycles
-  after their end.
-- After each tag parity fault is armed, the copy checker allows poison on the next four valid
-  lines written in that bank, which relaxes the poison check on a few lines in the tests that
-  arm faults.
+- The copy check does not see locks. It allows a second bank copy of a line in the two ways of
+  a committed migration, until two cycles after the slot ends, and in a fill's victim way while
+  the locator table names the new line there, for at most the request bound (20,000 cycles). A
+  stale copy in such a way that the bank could still serve is not told from a locked one, and a
+  fill installed in the wrong way leaves the old copy allowed until that bound. Outside
+  migrations, a bank copy that the locator table does not name (a victim being evicted, a fill)
+  is compared with the table only at the idle points of the migration tests, so a stale copy
+  left by a lost invalidation is found only when its line gets a second copy. The sharer check
+  skips the lines of migrations in flight and for two cycles after their end.
+- A migration way that the bank emptied after the commit while the locator table still names its
+  line is accepted at the end of the slot, and the table must clear the entry within the request
+  bound. The check does not tell a maintenance invalidation from a parity eviction or from a lost
+  write in that window.
+- The reference model keeps one value per line, so it cannot check an uncorrectable data error in
+  an L2 copy while an L1 keeps a clean S copy, and the random tests arm no uncorrectable errors.
+  A reported uncorrectable error requires poison only in requests accepted after the report, and
+  the requirement ends when an L1 returns data for the line, which the model records when the
+  agent sends the data rather than when the bank writes it.
 - The migration event counters and the hub-answer counter read locator and adapter ports by
   hierarchical reference, because the block reports neither migration events nor near-probe
   answers on a port or register.

@@ -60,6 +60,12 @@ The reference model and the scoreboard check the following on every run.
   delivered poisoned on every later read until the line is filled again from memory, and no other
   beat is ever delivered poisoned. A fill brings the poison back only when the poisoned line was
   written back.
+* Poison is accepted only on a line that an error named when it was reported. These are the line
+  of a bank's uncorrectable data error event, the line of an AXI read with SLVERR or DECERR, and
+  the line whose tag write took a parity fault once its bank reports a tag parity error in that
+  set, because the parity eviction writes back the line that the locator table holds in the way.
+  A request accepted after a bank reported an uncorrectable error on a line must receive at least
+  one beat poisoned, until an L1 returns the line's data or the line is filled again from memory.
 * In every cycle a line is held in E or M by at most one agent, and then by no other agent in S.
 * Every touched line holds its current value at the end of the test, checked by reading it back or
   in memory after a full flush.
@@ -125,10 +131,29 @@ own slot, and a completion of an invalidating command must name the bank, set an
 
 The copy checks mirror every write into the RAM wrappers (``cm_ram_1p``) of the tag arrays of
 every bank and of the locator tables, through hierarchical references to the wrappers' write ports.
-An entry holds the tag in its low bits and a valid bit above it. The wrapper, its ports and this
-entry layout are the only facts of the design that the testbench uses besides the ports of
-``cm_l2_top``. The sharer bit of an L1 copy is checked at the ports only: a write after a migration
-must invalidate every sharer, and the single-writer check above fails when a sharer bit was lost.
+An entry holds the tag in its low bits and a valid bit above it. They also read, by hierarchical
+reference, the directory write and tag fault ports of every tag path, the migration start,
+answer, commit, cancel and done ports of every locator, and the error event outputs of every bank
+(``ecc_valid_o``, ``ecc_uncorrectable_o``, ``ecc_addr_o``, ``parity_valid_o`` and
+``parity_addr_o``), which carry the line address that the error log receives. The sharer bit of an
+L1 copy is checked at the ports only: a write after a migration must invalidate every sharer, and
+the single-writer check above fails when a sharer bit was lost.
+
+A line may be valid in two ways of the tag arrays in two cases only. The first is the stale and
+the installed copy of a committed swap, in the swap's two ways, from the commit until two cycles
+after the slot ends. The second is a fill's locked victim. A victim way keeps the old tag, locked,
+until the fill installs, while the locator table already names the new line there, so the old line
+may miss again and be filled into another way in that time. A copy is taken as the locked victim
+only while the table entry of its way names another line, was written less than the request bound
+(20,000 cycles) ago, and no bank holds that other line where the table names it, and only when the
+second copy is in the way that the table names for the line.
+
+At the end of a migration slot each of its ways must hold what the locator table names there. A
+maintenance invalidation or a parity eviction that follows the Install or the Unlock empties the
+way before its OP_CMD_DONE reaches the locator. A way that the bank emptied of the expected line
+after the commit (after the start, for a cancelled slot) is therefore accepted while the table
+still names the line, and the table must then clear that entry within the request bound and before
+the test ends.
 
 The top-level migration tests take their expected locations from the migration policy. After a
 private line has been served from another core's yard as often as the yard threshold, it must be
@@ -301,6 +326,15 @@ Directed tests
        delays after the miss. Every request completes and the error is logged (test
        ``parity_fill``).
      - R8, P4
+   * - tag parity on an empty way
+     - A tag flip on an empty way (INJECT.KIND 3) is armed and lands on the invalidation of a
+       maintenance operation by address. This is done for one way of a yard set and of a hub set,
+       for four ways of one set, and for one way while a fill per miss-status register waits for
+       its held read data. In the last case the way must be repaired while the fills wait. New
+       lines are then filled into the set, one at a time, until all 16 ways hold a line, within
+       48 fills. The tag parity record must count exactly one error per way in error, at a line
+       that a request to that set named.
+     - R8, ``parity_empty_one``, ``parity_empty_several``, ``parity_empty_inflight``
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.
@@ -605,8 +639,8 @@ small build, the build with three banksets and the build with four banksets and 
 registers (``migration_random_default``, ``_small``, ``_three`` and ``_quad``). It runs the copy
 checks in every cycle and once more after the read-back, and fails unless a migration committed
 and one was cancelled after the last reset. A tag fault flips the next tag write of its bank,
-which may belong to a line that migration brought there, so the lines of the next four valid tag
-writes of an armed bank, seen by the copy checks, may also be evicted poisoned.
+which may belong to a line that migration brought there. The copy checks record the line of that
+write, which may be evicted poisoned once the bank reports a tag parity error in its set.
 
 .. list-table::
    :header-rows: 1

@@ -25,6 +25,7 @@ class tb_copy;
     longint unsigned moving_tag;
     longint unsigned victim_tag;
     longint unsigned start_cycle;
+    longint unsigned commit_cycle;
     longint unsigned finish_cycle;
   } slot_t;
 
@@ -51,6 +52,19 @@ class tb_copy;
   // sharer vectors by place, from the directory rows
   static bit [MAX_CORES-1:0] sharers_at[longint unsigned];
 
+  // cycle of the last locator write by place, and the line of the last bank invalidation
+  static longint unsigned locator_cycle[longint unsigned];
+  static longint unsigned emptied_line[longint unsigned];
+  static longint unsigned emptied_cycle[longint unsigned];
+
+  // locked fill victims taken as such, by line, with the place that holds the old tag
+  static longint unsigned locked_victims[longint unsigned];
+  static longint unsigned victims_allowed;
+
+  // ways of ended slots emptied by the bank, by place, until the locator clears its entry
+  static longint unsigned clear_deadline[longint unsigned];
+  static longint unsigned clears_awaited;
+
   // migration slots by bankset and slot, and ended slots kept for END_CYCLES
   static slot_t slots[int unsigned];
   static slot_t ended[$];
@@ -59,6 +73,12 @@ class tb_copy;
   static longint unsigned swaps_checked;
   static longint unsigned sharer_checks;
   static longint unsigned flips_seen;
+
+  // lines whose tag write took a parity fault, by bank and set, until the bank reports the error
+  static bit flipped[longint unsigned][tb_addr_t];
+  static longint unsigned parity_events;
+  static longint unsigned correctable_events;
+  static longint unsigned uncorrectable_events;
 
   // lines whose copies, sharers or holders changed in this cycle, checked once every write of
   // the cycle is in
@@ -92,6 +112,13 @@ class tb_copy;
     place_t place;
     place = place_of(key);
     return $sformatf("bank %0d way %0d", place.bank, place.way);
+  endfunction
+
+  static function string place_text(longint unsigned key);
+    place_t place;
+    place = place_of(key);
+    return $sformatf("bankset %0d bank %0d set %0d way %0d", place.bankset, place.bank, place.set,
+                     place.way);
   endfunction
 
   static function longint unsigned line_key(int unsigned bankset, int unsigned set,
@@ -145,12 +172,18 @@ class tb_copy;
       bank_places[line].delete(key);
       if (bank_places[line].size() == 0) bank_places.delete(line);
       touched_bank[line] = 1;
+      if (!entry_valid(entry)) begin
+        emptied_line[key]  = line;
+        emptied_cycle[key] = tb_cycle;
+      end
     end
     bank_entry[key] = entry;
     if (entry_valid(entry)) begin
       line = entry_line(key, entry);
       bank_places[line][key] = 1;
       touched_bank[line] = 1;
+      emptied_line.delete(key);
+      emptied_cycle.delete(key);
     end
     bank_writes++;
   endfunction
@@ -168,11 +201,20 @@ class tb_copy;
       touched_locator[line] = 1;
     end
     locator_entry[key] = entry;
+    locator_cycle[key] = tb_cycle;
     if (entry_valid(entry)) begin
       line = entry_line(key, entry);
       if (!locator_copies.exists(line)) locator_copies[line] = 0;
       locator_copies[line]++;
       touched_locator[line] = 1;
+    end
+    if (clear_deadline.exists(key)) begin
+      if (entry_valid(entry)) begin
+        tb_fail($sformatf(
+                "the locator table names line %s in %s, which the bank emptied at the end of a migration and the table never cleared",
+                line_name(entry_line(key, entry)), place_text(key)));
+      end
+      clear_deadline.delete(key);
     end
     locator_writes++;
   endfunction
@@ -190,18 +232,55 @@ class tb_copy;
     end
   endfunction
 
-  // The tag write that takes an armed parity fault names its line, and only that line may be
-  // evicted poisoned, because the locator evicts the line that its table holds in that way.
+  // The tag write that takes an armed parity fault names the line of its way. The locator
+  // evicts the line that its table holds in that way, so once the bank reports a parity error in
+  // that set the line may be written back poisoned, and no other line.
   static function void tag_flip(int unsigned bankset, int unsigned bank, int unsigned set,
                                 bit valid, bit [63:0] tag);
     string text;
     if (!enabled) return;
     flips_seen++;
     text = "an invalid way";
-    if (valid) text = $sformatf("line %h", line_addr(bankset, set, tag));
-    if (valid && ref_model != null) ref_model.allow_poison(line_addr(bankset, set, tag));
+    if (valid) begin
+      text = $sformatf("line %h", line_addr(bankset, set, tag));
+      flipped[set_key(bankset, bank, set)][line_addr(bankset, set, tag)] = 1;
+    end
     tb_note($sformatf("tag parity fault taken by bankset %0d bank %0d set %0d, %s", bankset,
                       bank, set, text));
+  endfunction
+
+  static function longint unsigned set_key(int unsigned bankset, int unsigned bank,
+                                           int unsigned set);
+    return place_key(bankset, bank, 0, set);
+  endfunction
+
+  // a bank's tag parity event names the line of the request that found the error, in the set of
+  // the way in error
+  static function void parity_event(int unsigned bankset, int unsigned bank, tb_addr_t addr);
+    longint unsigned key;
+    bit lines[tb_addr_t];
+    if (!enabled) return;
+    parity_events++;
+    key = set_key(bankset, bank, geometry.set_index(addr));
+    if (!flipped.exists(key)) return;
+    lines = flipped[key];
+    foreach (lines[line]) begin
+      if (ref_model != null) ref_model.parity_reported(line);
+      tb_note($sformatf("tag parity error reported by bankset %0d bank %0d for line %h, line %h may be evicted poisoned",
+                        bankset, bank, addr, line));
+    end
+    flipped.delete(key);
+  endfunction
+
+  static function void ecc_event(int unsigned bankset, int unsigned bank, bit uncorrectable,
+                                 tb_addr_t addr);
+    if (!enabled) return;
+    if (!uncorrectable) begin
+      correctable_events++;
+      return;
+    end
+    uncorrectable_events++;
+    if (ref_model != null) ref_model.uncorrectable_reported(addr);
   endfunction
 
   // migration slots, seen on the locator's engine ports
@@ -274,6 +353,7 @@ class tb_copy;
               slots[found].destination_bank));
     end
     slots[found].committed = 1;
+    slots[found].commit_cycle = tb_cycle;
     slots[found].destination_place = place_key(bankset, moving_bank, moving_way, set);
     slots[found].moving_tag = moving_tag;
     slots[found].victim_valid = victim_valid;
@@ -317,6 +397,9 @@ class tb_copy;
   static function void migration_reset();
     slots.delete();
     ended.delete();
+    locked_victims.delete();
+    clear_deadline.delete();
+    flipped.delete();
   endfunction
 
   static function bit slot_holds(slot_t entry, longint unsigned line);
@@ -343,6 +426,44 @@ class tb_copy;
     places = places_of(line);
     foreach (places[index]) if (!slot_place(entry, places[index])) return 0;
     return 1;
+  endfunction
+
+  // A fill's victim way keeps the old tag, locked, from the victim report until the fill
+  // installs, while the locator table already names the new line there. The old line may miss
+  // again and be filled into another way in that time. Such a way is the locked victim while
+  // its table entry names another line, written less than the request bound ago, that no bank
+  // holds where the table names it. The other copy must be where the table names the line.
+  static function bit locked_victim(longint unsigned place, longint unsigned line);
+    bit [63:0] named;
+    longint unsigned filling;
+    int unsigned bound;
+    key_queue_t holders;
+    if (!locator_entry.exists(place)) return 0;
+    named = locator_entry[place];
+    if (!entry_valid(named)) return 0;
+    filling = entry_line(place, named);
+    if (filling == line) return 0;
+    bound = (ref_model != null) ? ref_model.cfg.request_bound : 20000;
+    if (tb_cycle > locator_cycle[place] + 64'(bound)) return 0;
+    holders = places_of(filling);
+    foreach (holders[index]) if (named_here(holders[index], filling)) return 0;
+    return 1;
+  endfunction
+
+  static function bit named_here(longint unsigned place, longint unsigned line);
+    return locator_entry.exists(place) && entry_valid(locator_entry[place]) &&
+        entry_line(place, locator_entry[place]) == line;
+  endfunction
+
+  static function bit locked_pair(longint unsigned line, key_queue_t places);
+    for (int index = 0; index < 2; index++) begin
+      if (locked_victim(places[index], line) && named_here(places[1-index], line)) begin
+        if (!locked_victims.exists(line)) victims_allowed++;
+        locked_victims[line] = places[index];
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   static function key_queue_t places_of(longint unsigned line);
@@ -376,11 +497,16 @@ class tb_copy;
       paired = 0;
       foreach (slots[key]) if (slots[key].taken && swap_pair(slots[key], line)) paired = 1;
       foreach (ended[index]) if (swap_pair(ended[index], line)) paired = 1;
-      if (!paired) begin
-        tb_fail($sformatf("line %s is valid in two bank ways outside a committed swap:%s",
-                          line_name(line), places_text(line)));
+      if (paired) begin
+        swaps_checked++;
+        locked_victims.delete(line);
+      end else if (!locked_pair(line, places)) begin
+        tb_fail($sformatf(
+                "line %s is valid in two bank ways outside a committed swap and a locked victim:%s",
+                line_name(line), places_text(line)));
       end
-      swaps_checked++;
+    end else begin
+      locked_victims.delete(line);
     end
 
     // until its commit a migrating line stays in its source way
@@ -446,6 +572,17 @@ class tb_copy;
       held = bank_entry.exists(place) ? bank_entry[place] : '0;
       if (entry_valid(named) != expected_valid) continue;
       if (expected_valid && entry_line(place, named) != expected_line) continue;
+      // A maintenance invalidation or a parity eviction may follow an Install or an Unlock. The
+      // bank then empties the way before the locator clears its entry at OP_CMD_DONE, and the
+      // entry must be cleared within the request bound.
+      if (expected_valid && !entry_valid(held) && emptied_line.exists(place) &&
+          emptied_line[place] == expected_line &&
+          emptied_cycle[place] > (entry.committed ? entry.commit_cycle : entry.start_cycle)) begin
+        clear_deadline[place] = tb_cycle +
+            64'((ref_model != null) ? ref_model.cfg.request_bound : 20000);
+        clears_awaited++;
+        continue;
+      end
       if (entry_valid(held) != expected_valid ||
           (expected_valid && entry_line(place, held) != expected_line)) begin
         string kind;
@@ -481,6 +618,14 @@ class tb_copy;
       touched_bank[entry.moving_line] = 1;
       if (entry.committed && entry.victim_valid) touched_bank[entry.victim_line] = 1;
     end
+    foreach (clear_deadline[place]) begin
+      if (tb_cycle > clear_deadline[place]) begin
+        tb_fail($sformatf(
+                "%s was emptied by the bank at the end of a migration, and the locator table still names its line after the request bound",
+                place_text(place)));
+      end
+    end
+    foreach (locked_victims[line]) touched_bank[line] = 1;
     if (ref_model != null) begin
       foreach (ref_model.holders_moved[addr]) touched_bank[addr_key(addr)] = 1;
       ref_model.holders_moved.delete();
@@ -558,10 +703,18 @@ class tb_copy;
 
   static function void report();
     if (!enabled) return;
+    foreach (clear_deadline[place]) begin
+      tb_fail($sformatf(
+              "%s was emptied by the bank at the end of a migration, and the locator table still names its line at the end of the test",
+              place_text(place)));
+    end
     tb_note($sformatf(
-            "copy check: %0d bank and %0d locator tag writes, %0d migrations ended (%0d committed), %0d checks of a swap's two copies, %0d sharer checks, %0d parity faults taken",
+            "copy check: %0d bank and %0d locator tag writes, %0d migrations ended (%0d committed), %0d checks of a swap's two copies, %0d locked fill victims, %0d ways emptied before the table, %0d sharer checks, %0d parity faults taken",
             bank_writes, locator_writes, slots_ended, slots_committed, swaps_checked,
-            sharer_checks, flips_seen));
+            victims_allowed, clears_awaited, sharer_checks, flips_seen));
+    tb_note($sformatf(
+            "error events: %0d tag parity, %0d correctable, %0d uncorrectable", parity_events,
+            correctable_events, uncorrectable_events));
   endfunction
 
   // ways of one bank and set whose tag word fails parity
@@ -573,6 +726,28 @@ class tb_copy;
       key = place_key(bankset, bank, way, set);
       if (bank_entry.exists(key) && ^bank_entry[key]) found++;
     end
+    return found;
+  endfunction
+
+  static function bit way_failing(int unsigned bankset, int unsigned bank, int unsigned set,
+                                  int unsigned way);
+    longint unsigned key;
+    key = place_key(bankset, bank, way, set);
+    return bank_entry.exists(key) && ^bank_entry[key];
+  endfunction
+
+  static function bit valid_way(int unsigned bankset, int unsigned bank, int unsigned set,
+                                int unsigned way);
+    longint unsigned key;
+    key = place_key(bankset, bank, way, set);
+    return bank_entry.exists(key) && entry_valid(bank_entry[key]);
+  endfunction
+
+  // ways of one bank and set that hold a line
+  static function int unsigned valid_ways(int unsigned bankset, int unsigned bank,
+                                          int unsigned set);
+    int unsigned found = 0;
+    for (int unsigned way = 0; way < WAYS; way++) found += valid_way(bankset, bank, set, way);
     return found;
   endfunction
 

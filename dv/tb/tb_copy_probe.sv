@@ -1,6 +1,6 @@
 // mirrors every write into the tag RAM wrappers of the banks and the locator tables into tb_copy,
-// with the directory writes and parity faults of every tag path and the migration slots of every
-// locator
+// with the directory writes and parity faults of every tag path, the error events of every bank
+// and the migration slots of every locator
 module tb_copy_probe
   import cm_pkg::*;
   import cm_bank_pkg::*;
@@ -105,6 +105,39 @@ module tb_copy_probe
               SUBBANKS * int'(tb_top.dut.g_bankset[bankset].g_present.u_hub.g_subbank[subbank].u_subbank.u_tag_path.tag_set_i) + subbank,
               tb_top.dut.g_bankset[bankset].g_present.u_hub.g_subbank[subbank].u_subbank.u_tag_path.tag_valid_i,
               64'(tb_top.dut.g_bankset[bankset].g_present.u_hub.g_subbank[subbank].u_subbank.u_tag_path.tag_i));
+        end
+      end
+    end
+
+    // error events of every bank, as the error log receives them
+    for (genvar core = 0; core < NUM_CORES; core++) begin : g_yard_error
+      always @(posedge clk_i) begin
+        if (rst_ni && tb_copy::enabled) begin
+          if (tb_top.dut.g_yard_core[core].g_yard[bankset].g_present.u_bank.ecc_valid_o) begin
+            tb_copy::ecc_event(
+                bankset, core,
+                tb_top.dut.g_yard_core[core].g_yard[bankset].g_present.u_bank.ecc_uncorrectable_o,
+                tb_addr_t'(tb_top.dut.g_yard_core[core].g_yard[bankset].g_present.u_bank.ecc_addr_o));
+          end
+          if (tb_top.dut.g_yard_core[core].g_yard[bankset].g_present.u_bank.parity_valid_o) begin
+            tb_copy::parity_event(
+                bankset, core,
+                tb_addr_t'(tb_top.dut.g_yard_core[core].g_yard[bankset].g_present.u_bank.parity_addr_o));
+          end
+        end
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (rst_ni && tb_copy::enabled) begin
+        if (tb_top.dut.g_bankset[bankset].g_present.u_hub.ecc_valid_o) begin
+          tb_copy::ecc_event(bankset, NUM_CORES,
+                             tb_top.dut.g_bankset[bankset].g_present.u_hub.ecc_uncorrectable_o,
+                             tb_addr_t'(tb_top.dut.g_bankset[bankset].g_present.u_hub.ecc_addr_o));
+        end
+        if (tb_top.dut.g_bankset[bankset].g_present.u_hub.parity_valid_o) begin
+          tb_copy::parity_event(bankset, NUM_CORES,
+                                tb_addr_t'(tb_top.dut.g_bankset[bankset].g_present.u_hub.parity_addr_o));
         end
       end
     end

@@ -13,12 +13,14 @@ class tb_ref_model;
   tb_version_t history[tb_addr_t][$];
   int unsigned history_depth = 64;
 
-  // lines that an injected error or an AXI read error may poison
+  // lines that a reported error or an AXI read error may poison
   bit poison_allowed[tb_addr_t];
   // lines whose write-back failed on AXI and whose next refill brings the old memory data
   bit write_lost[tb_addr_t];
-  // banks armed with an injected fault, by bankset and bank; lines stay in their static bank
-  bit injected_bank[int unsigned];
+  // lines that a parity eviction may write back poisoned, also when filled clean after an error
+  bit parity_lines[tb_addr_t];
+  // cycle of a reported uncorrectable error, by line, until the line is written or filled again
+  longint unsigned uncorrectable_at[tb_addr_t];
   // memory value of a line whose cached copy became poisoned, until the line is written back
   tb_line_t before_poison[tb_addr_t];
   // lines filled poisoned by an AXI read error and not written since, never written back
@@ -44,13 +46,8 @@ class tb_ref_model;
     this.memory = memory;
   endfunction
 
-  local function int unsigned bank_key(int unsigned bankset, int unsigned bank);
-    return bankset * 16 + bank;
-  endfunction
-
   function bit may_poison(tb_addr_t addr);
-    if (poison_allowed.exists(addr)) return 1;
-    return injected_bank.exists(bank_key(geometry.bankset(addr), geometry.static_bank(addr)));
+    return poison_allowed.exists(addr);
   endfunction
 
   function tb_line_t current(tb_addr_t addr);
@@ -98,6 +95,7 @@ class tb_ref_model;
   // the line's data comes back from an L1 as written, so the L2 copy becomes dirty
   function void dirtied(tb_addr_t addr);
     clean_error_fill.delete(addr);
+    uncorrectable_at.delete(addr);
   endfunction
 
   // a beat seen poisoned for the first time is accepted only where an error was injected
@@ -126,6 +124,12 @@ class tb_ref_model;
                                longint unsigned accept_cycle, string context_text);
     data_checks++;
     open_line(addr);
+    if (uncorrectable_at.exists(addr) && accept_cycle > uncorrectable_at[addr] &&
+        seen.poison == 0) begin
+      tb_fail($sformatf(
+              "%s: core %0d receives line %h clean after a bank reported an uncorrectable error on it at cycle %0d",
+              context_text, core, addr, uncorrectable_at[addr]));
+    end
     accept_poison(addr, seen, context_text);
     if (grant != MESI_I) begin
       if (!tb_line_match(shadow[addr], seen)) begin
@@ -214,6 +218,7 @@ class tb_ref_model;
     end
     before_poison.delete(addr);
     clean_error_fill.delete(addr);
+    uncorrectable_at.delete(addr);
     if (error) begin
       poison_allowed[addr] = 1'b1;
       before_poison[addr] = stored;
@@ -228,11 +233,7 @@ class tb_ref_model;
   function void mem_write(tb_addr_t addr, tb_line_t written);
     tb_line_t line;
     open_line(addr);
-    if (clean_error_fill.exists(
-            addr
-        ) && !injected_bank.exists(
-            bank_key(geometry.bankset(addr), geometry.static_bank(addr))
-        )) begin
+    if (clean_error_fill.exists(addr) && !parity_lines.exists(addr)) begin
       tb_fail(
           $sformatf(
           "AXI write of line %h, which was filled poisoned by a read error and never written", addr
@@ -271,13 +272,18 @@ class tb_ref_model;
     else write_lost[addr] = 1'b1;
   endfunction
 
-  function void allow_poison(tb_addr_t addr);
+  // A bank reported a tag parity error in the set of this line's way, and the line's parity
+  // eviction writes it back poisoned, also when it was filled clean after a read error.
+  function void parity_reported(tb_addr_t addr);
     poison_allowed[addr] = 1'b1;
+    parity_lines[addr] = 1'b1;
   endfunction
 
-  // an armed fault may hit any line of the bank
-  function void allow_poison_bank(int unsigned bankset, int unsigned bank);
-    injected_bank[bank_key(bankset, bank)] = 1'b1;
+  // A bank returned a beat of the line poisoned. A request accepted later must see the poison
+  // until an L1 returns the line's data or the line is filled again.
+  function void uncorrectable_reported(tb_addr_t addr);
+    poison_allowed[addr] = 1'b1;
+    uncorrectable_at[addr] = tb_cycle;
   endfunction
 
   function void l1_state(int unsigned core, tb_addr_t addr, cm_mesi_e state);
@@ -331,6 +337,9 @@ class tb_ref_model;
     write_lost.delete();
     before_poison.delete();
     clean_error_fill.delete();
+    uncorrectable_at.delete();
+    poison_allowed.delete();
+    parity_lines.delete();
     holders_s.delete();
     holders_e.delete();
     holders_m.delete();

@@ -72,7 +72,6 @@ class tb_test_parity_fill extends tb_test;
       tb_op others[$];
       addr = geometry.find_line(bankset, 40 + delay, cfg.num_cores, 200 + delay);
       arm_injection(2, 0, cfg.num_cores, bankset);
-      env.ref_model.allow_poison(addr);
       first = agent(0).load(addr);
       env.wait_cycles(delay);
       for (int unsigned core = 1; core < cfg.num_cores; core++) begin

@@ -885,7 +885,6 @@ class tb_test_migration_source_nack extends tb_test_migration_top_base;
     set_migration(0);
     start_maint(line, MAINT_INVALIDATE);
     wait_clean(line);
-    env.ref_model.allow_poison(line);
     arm_injection(2, 0, 0, bankset);
     load_alone(2, line, 1'b1);
     expect_true(way_of(line) == 0 && tb_copy::parity_ways(bankset, 0, set_index % cfg.bank_kb) == 1,
@@ -1002,7 +1001,6 @@ class tb_test_migration_ecc extends tb_test_migration_top_base;
 
     // uncorrectable: the poisoned beat moves with the line
     line = geometry.find_line(1, 71, SOURCE, 61000);
-    env.ref_model.allow_poison(line);
     arm_injection(1, 300, SOURCE, 1);
     make_resident_flipped(line, 0);
     migrate(line, "uncorrectable");

@@ -22,6 +22,7 @@ package tb_tests_pkg;
   `include "tb_test_maint_migration.svh"
   `include "tb_test_payoff.svh"
   `include "tb_test_models2.svh"
+  `include "tb_test_parity_empty.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -312,6 +313,18 @@ package tb_tests_pkg;
       end
       "model_victim_event": begin
         tb_test_model_victim_event selected = new(env);
+        test = selected;
+      end
+      "parity_empty_one": begin
+        tb_test_parity_empty_one selected = new(env);
+        test = selected;
+      end
+      "parity_empty_several": begin
+        tb_test_parity_empty_several selected = new(env);
+        test = selected;
+      end
+      "parity_empty_inflight": begin
+        tb_test_parity_empty_inflight selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));
