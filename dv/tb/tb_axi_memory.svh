@@ -240,6 +240,10 @@ class tb_axi_memory;
         poisoned_writes++;
         coverage.error_cg.sample(TB_ERR_POISONED_WRITE);
       end
+      if (cfg.trace) begin
+        tb_note($sformatf("port %0d write line %h poison %b", port, write.addr,
+                          write.value.poison));
+      end
       ref_model.mem_write(write.addr, write.value);
       write.resp = AXI_RESP_OKAY;
       if (!write_count.exists(write.addr)) write_count[write.addr] = 0;
@@ -306,6 +310,10 @@ class tb_axi_memory;
                                TB_ERR_READ_DECERR);
     end
     if (read.value.poison != 0) coverage.error_cg.sample(TB_ERR_POISONED_READ);
+    if (cfg.trace) begin
+      tb_note($sformatf("port %0d read line %h poison %b error %b", port, read.addr,
+                        read.value.poison, error));
+    end
     ref_model.mem_read(read.addr, read.value, error);
     read.accept_cycle = tb_cycle;
     read.due = tb_cycle + 64'(latency());

@@ -475,6 +475,15 @@ class tb_copy;
     return places;
   endfunction
 
+  static function string table_text(longint unsigned place);
+    if (!locator_entry.exists(place) || !entry_valid(locator_entry[place])) begin
+      return $sformatf("the table names no line in %s", place_name(place));
+    end
+    return $sformatf("the table names %s in %s since cycle %0d",
+                     line_name(entry_line(place, locator_entry[place])), place_name(place),
+                     locator_cycle[place]);
+  endfunction
+
   static function string places_text(longint unsigned line);
     key_queue_t places;
     string text = "";
@@ -502,8 +511,9 @@ class tb_copy;
         locked_victims.delete(line);
       end else if (!locked_pair(line, places)) begin
         tb_fail($sformatf(
-                "line %s is valid in two bank ways outside a committed swap and a locked victim:%s",
-                line_name(line), places_text(line)));
+                "line %s is valid in two bank ways outside a committed swap and a locked victim:%s (%s, %s)",
+                line_name(line), places_text(line), table_text(places[0]),
+                table_text(places[1])));
       end
     end else begin
       locked_victims.delete(line);

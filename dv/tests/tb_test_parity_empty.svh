@@ -29,7 +29,7 @@ virtual class tb_test_parity_empty_base extends tb_test_maint_base;
                 "line %h is resident in bank %0d, expected bank %0d", addr, held_bank, bank));
     way = held_way;
     arm_injection(INJECT_EMPTY_WAY, 0, bank, bankset);
-    by_address(MAINT_INVALIDATE, addr);
+    by_address(int'(MAINT_INVALIDATE), addr);
     expect_true(tb_copy::copies_of(addr) == 0, $sformatf(
                 "line %h is still resident after its invalidation", addr));
     expect_true(tb_copy::way_failing(bankset, bank, set, way), $sformatf(
