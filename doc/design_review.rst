@@ -218,6 +218,18 @@ Unit protocol
        to reach the window. The bank that sends a sharer Invalidate serves the core's request only
        after the core has answered it, and an OP_INV_ORDERED follows that bank's earlier answers
        to the core on the response class. The assertion of P7 also covers the window in every run
+   * - P9
+     - A tag parity error strikes a way that holds no line. The locator drops the report because
+       its table shows the way empty, and no victim choice takes a way in parity error, so the way
+       stays out of use until reset. A set whose every way ends so parks every miss to it.
+     - major
+     - A report for a way that the table shows empty starts a parity repair through a parity
+       eviction slot. The bank rewrites the way as empty with correct parity and lets its parked
+       victim choices choose again. A report that meets a maintenance operation on its line is
+       held until the operation ends.
+     - protocol model run ``repair`` and counterexample ``parity_repair``, locator unit test
+       (report of an empty way), bank unit test (an empty way in error refilled with the whole
+       set)
 
 Protocol models
 ---------------
@@ -433,6 +445,20 @@ Migration
      - minor
      - A Nack from X cancels the slot as a Nack from Z does.
      - top-level test ``migration_source_nack``
+   * - MG7
+     - The victim report of a LockVictim names line B in the cycle in which the act stage takes
+       the start of B for another slot. The report is checked only against slots that were
+       migrating before that cycle, and the start checks only the state before it, so neither
+       slot is cancelled. The first slot commits B into its source way while the second still
+       moves B.
+     - critical
+     - The compare and act stages refuse a migration start whose line a victim report of the
+       same cycle names, for a fill victim and for a LockVictim alike (model rule
+       ``FIX_START_VICTIM``). Assertions ``migration_victim_meets_take`` and
+       ``migration_victim_cancels`` check that no start meets such a report and that a line
+       held by two slots cancels both.
+     - pipeline model runs ``locator`` and ``start_victim``, top-level test
+       ``migration_victim_race``
 
 Fill storage is stressed when many Allocates target one bank, which the fill-buffer credits now
 bound. This suspect remains open.

@@ -34,7 +34,7 @@ Features not complete
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``
-     - Eleven of the thirteen units are measured (Implementation chapter), and six of them miss
+     - Eleven of the thirteen units are measured (Implementation chapter), and five of them miss
        333 MHz (see Targets not met). ``router_center`` and ``router_corner`` were not run to the
        end on the current RTL. Not every measured row is from the current RTL, as the
        Implementation chapter states per unit. Timing has no wire load and no repair step other
@@ -73,8 +73,8 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_subbank`` -74, ``locator`` -3,536, ``hub_switch`` -816, ``mem_if`` -420,
-       ``migration`` -752, ``maint`` -638
+     - ``hub_subbank`` -74, ``hub_switch`` -816, ``mem_if`` -420, ``migration`` -752,
+       ``maint`` -638
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -92,13 +92,14 @@ figure. About 185 of those cycles lie outside the miss register and are not yet 
 near probe, the far trip, the fill delivery, the install and the in-order response. Reaching 85%
 needs that latency near 150 cycles. Two attempts were made at this target.
 
-Of the units that miss 333 MHz, ``hub_subbank`` and ``locator`` had one RTL change each measured
-and a second change in the RTL that was not synthesized again (registered read address of the
-flop RAMs, and a per-bit OR reduction of the parity select). No RTL change was tried for
-``hub_switch`` (a hub port input to another hub port output in the same cycle), ``mem_if``
-(``ep_tx_ready_i`` to the read address of the write-back register file), ``migration``
-(``ep_rx_flit_i`` to ``drop_o``, a combinational path whose two port budgets already exceed the
-cycle) and ``maint`` (an uncorrectable-error input to the error log register).
+Of the units that miss 333 MHz, ``hub_subbank`` had one RTL change measured and a second change
+in the RTL that was not synthesized again (registered read address of the flop RAMs). The
+``locator`` meets 333 MHz with +132 ps on the current RTL, after its copy error selection was
+given two stages of its own and its hit and wait encodes were written as OR reductions. No RTL
+change was tried for ``hub_switch`` (a hub port input to another hub port output in the same
+cycle), ``mem_if`` (``ep_tx_ready_i`` to the read address of the write-back register file),
+``migration`` (``ep_rx_flit_i`` to ``drop_o``, a combinational path whose two port budgets
+already exceed the cycle) and ``maint`` (an uncorrectable-error input to the error log register).
 
 Failing tests
 -------------
@@ -174,10 +175,18 @@ Weaknesses
 - The migration event counters and the hub-answer counter read locator and adapter ports by
   hierarchical reference, because the block reports neither migration events nor near-probe
   answers on a port or register.
-- A tag parity error on an invalid way is never repaired. The locator drops a parity report for
-  a way that its table shows empty, and no victim choice takes a way in parity error, so the way
-  is lost until reset, and a set whose every way ended so would park every miss to it. Error
-  injection flips only valid tags, so no test reaches this; it was found by reading the RTL.
+- A bank remembers only the last way it reported in tag parity error. When it reports a way of
+  another set before the first way's parity eviction or repair has ended and then finds the first
+  way again, it reports and logs that error a second time, and the locator drops the second
+  report. Found by reading the RTL, and no test reaches it.
+- A bank's tag parity report is arbitrated round robin against its earlier locator messages, so
+  under long response-class backpressure it could overtake an OP_VICTIM or OP_CMD_DONE that
+  changes the way it names. Overtaking the OP_CMD_DONE of a parity eviction drops the report, and
+  overtaking the OP_VICTIM of a fill into the way would evict or repair the way against a stale
+  table entry. Only the memory latency between a victim report and the install that could take a
+  fault keeps the second case apart. Found by reading the RTL, and no test reaches it.
+- The random tests arm only data flips and tag flips on valid tags. A tag flip on an empty way is
+  armed only by directed tests.
 - The write-back buffer pairs the two beats of a write-back by source and line, because the four
   sub-banks of a hub bank share one endpoint and their write-backs can interleave. Only
   ``maint_flush_small`` seed 2 has hit the interleave; no directed test drives it.
@@ -185,11 +194,6 @@ Weaknesses
   the corrected data back. A line read and then moved logs the error twice.
 - The payoff tests run one seed in CI, and Equation 1 leaves out queueing, the in-order response
   wait and the locator trip of far hits, so it lies at about half the measured mean.
-- The Protocol chapter says in its migration fields section that a migration way receives no
-  other command while its slot waits for OP_CMD_DONE, but its maintenance section lets an
-  operation by way follow the Install, and the RTL sends that operation before the bank answers
-  the Install. The answers match anyway, because the first OP_CMD_DONE of that bank, set and way
-  goes to the slot. One of the two sentences needs rewording.
 - The Registers chapter is compared with ``cm_reg_pkg`` by hand. The C header is generated and
   checked by ``make lint``, the chapter is not.
 - Each mutant of the locator recompiles the whole locator testbench (about 9.5 CPU-minutes),

@@ -158,7 +158,7 @@ a line.
      - 9
      - req
      - locator to bank
-     - addr (from the locator table), way
+     - addr (from the locator table), way, valid_line
      - 1
    * - OP_MAINT_WAY
      - 10
@@ -580,6 +580,9 @@ is valid is in progress. Requests to a transient line wait in the line's conflic
    * - parity eviction
      - OP_PARITY_ERR for the way holding the line
      - OP_CMD_DONE
+   * - parity repair
+     - OP_PARITY_ERR for a way that the table shows empty
+     - OP_CMD_DONE
    * - maintenance
      - OP_MAINT_WAY sent
      - OP_CMD_DONE
@@ -614,6 +617,10 @@ decision equal to a lookup of the table as it stands after the writes of the com
 * The compare stage treats a line as transient when a miss-status register names it or its victim,
   when a victim report of the same cycle names it as the victim, and when the act stage is
   allocating a register for it.
+* A migration start is refused in the compare stage and again in the act stage when a victim
+  report of that cycle names its line, whether the report answers an Allocate or a LockVictim.
+  The report makes the line transient or migrating only from the next cycle, and the start is
+  taken in the act stage.
 * A miss in the act stage that finds no free register parks in the conflict queue, and a lookup of
   the same line behind it joins that queue. A freed register goes to a parked miss before a new
   one.
@@ -716,8 +723,9 @@ start, commit and cancellation on direct ports.
    it when a slot is free (see the Architecture chapter, section Migration policy, for when it is
    dropped), takes the slot and two line buffers, and asks the locator to start.
 #. The locator looks A up in order with other requests. It refuses the start when A is not
-   resident in the named bank and way, is transient or has queued requests, when MIGRATION.ENABLE
-   is 0 and while a full flush is in progress, and the engine then frees the slot.
+   resident in the named bank and way, is transient or migrating, is named by a victim report in
+   the cycle of the lookup, or has queued requests, when MIGRATION.ENABLE is 0 and while a full
+   flush is in progress, and the engine then frees the slot.
    Otherwise it marks A migrating and sends OP_LOCK (A, way) to X and OP_LOCK_VICTIM to Z. A
    LockVictim is a victim choice in Z's set.
 #. X waits until A has no open transaction. If the named way holds A valid and unlocked, X locks
@@ -787,8 +795,16 @@ that answers a LockVictim and the OP_CMD_DONE that answers an Install, Release o
 ``mshr`` from the command and carries the answering bank's own number in ``bank``. The locator tells
 these answers from those of fills, parity evictions and maintenance by its own state. At most one
 victim choice is pending per bank and set, so an OP_VICTIM belongs to the LockVictim or the Allocate
-pending in its bank and set. A migration way receives no other command while its slot waits for
-its OP_CMD_DONE, so the first OP_CMD_DONE from that bank, set and way belongs to the slot.
+pending in its bank and set.
+
+Once the locator has sent an Install, Release or Unlock, later commands to the same way (an
+OP_MAINT_WAY, an OP_PARITY_EVICT or a forwarded request) may follow it before the bank answers.
+The slot's lock keeps every transaction of the bank off that way, so the bank decides the Install,
+Release or Unlock when it reaches the decision stage, ahead of every later command to the way. A
+bank sends the answers for one set to the locator in the order of its decisions, so the first
+OP_CMD_DONE from that bank, set and way after the command belongs to the slot. The locator
+therefore offers every OP_CMD_DONE to the migration slots before the maintenance and parity
+eviction slots.
 
 .. list-table::
    :header-rows: 1
@@ -983,20 +999,41 @@ way and bank to the locator with OP_PARITY_ERR. A victim way whose tag fails par
 the same way, with the address from the locator table.
 
 The locator reads the line address of that way from its own table, makes the line transient and
-sends OP_PARITY_EVICT with the address and way. The eviction takes a write-back credit, and one
+sends OP_PARITY_EVICT with the address, the way and ``valid_line`` = 1. The eviction takes a write-back credit, and one
 credit of the locator's share is kept for parity evictions alone, so that misses holding every
-other credit can never stop one. A report whose line is transient (being filled into that way, or
-still a victim there) is held until that transient state ends, and is then looked up again. A
+other credit can never stop one. A report whose line is transient (being filled into that way,
+still a victim there, or under a maintenance operation) is held until that transient state ends,
+and is then looked up again. A
 report whose line is migrating cancels the migration, as a demand request does, and is held and
 looked up again until the line has left the migrating state. No commit starts while a parity report
 is in the lookup, because the report must cancel the migration before the Install rewrites the
-way. A report for a way that the table shows empty, or for a line whose parity eviction has already
-started, is dropped. The bank fences the line as for a victim. It
-cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every
-answer. It then writes the line back
-poisoned, or writes the dirty data that an L1 returned with that data's own poison, waits for
-OP_WB_ACK, invalidates the way and sends OP_CMD_DONE. The locator invalidates its entry and
-replays the line's queue.
+way. A report for a line whose parity eviction has already started is dropped. The bank fences the
+line as for a victim. It cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every
+core and collects every answer. It then writes the line back poisoned, or writes the dirty data
+that an L1 returned with that data's own poison, waits for OP_WB_ACK, invalidates the way and
+sends OP_CMD_DONE. The locator invalidates its entry and replays the line's queue.
+
+A report for a way that the table shows empty starts a parity repair, because no victim choice
+takes a way in parity error and the way would otherwise stay out of use until reset. The report
+goes through the lookup like any other, under a repair address that has the set of the report and
+the reporting bank and way in place of the tag. The repair address is transient from the start of
+the repair to its OP_CMD_DONE, so a second report of the same way is dropped, and a request for
+that address waits as for any transient line. The locator takes a parity eviction slot and sends
+OP_PARITY_EVICT with the repair address, the way and ``valid_line`` = 0. The repair takes no
+write-back credit. A bank that takes OP_PARITY_EVICT with ``valid_line`` = 0 rewrites the way as
+empty with correct parity and clears its directory fields when the way's tag still fails parity,
+and leaves the way alone otherwise. It sends nothing to the cores, answers OP_CMD_DONE with
+``dirty`` = 0 and lets every victim choice that it had set aside choose again. The locator leaves
+its table entry empty at OP_CMD_DONE. A fill victim report for the repaired way is sent after that
+OP_CMD_DONE, and both travel in order in the response class, so no lookup or fill of the set sees
+the repair half done.
+
+A bank logs a tag parity error when it sends OP_PARITY_ERR, and the eviction or repair logs
+nothing. The bank holds one report at a time and does not report the last reported way again until
+that way's parity eviction or repair has ended. A victim choice or near probe that finds several
+ways of a set in error reports the lowest of them. Each way in error is therefore reported and
+logged once, unless the bank reports a way of another set before the first way's eviction or
+repair ends and then finds the first way again.
 
 The Invalidate of a parity eviction travels in the response class, behind the bank's earlier
 answers to that core. The request that found the error waits at the locator behind the eviction,
