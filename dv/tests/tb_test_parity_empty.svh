@@ -4,8 +4,6 @@
 // each way in error must be logged exactly once.
 virtual class tb_test_parity_empty_base extends tb_test_maint_base;
   localparam int unsigned FILL_LIMIT = 3 * WAYS;
-  // INJECT.KIND of a tag parity flip on an empty way
-  localparam int unsigned INJECT_EMPTY_WAY = 3;
 
   // every line that the test sent to a set with a way in error
   tb_addr_t filled[$];
@@ -28,7 +26,7 @@ virtual class tb_test_parity_empty_base extends tb_test_maint_base;
     expect_true(held_bank == int'(bank), $sformatf(
                 "line %h is resident in bank %0d, expected bank %0d", addr, held_bank, bank));
     way = held_way;
-    arm_injection(INJECT_EMPTY_WAY, 0, bank, bankset);
+    arm_injection(int'(INJECT_TAG_EMPTY), 0, bank, bankset);
     by_address(int'(MAINT_INVALIDATE), addr);
     expect_true(tb_copy::copies_of(addr) == 0, $sformatf(
                 "line %h is still resident after its invalidation", addr));
