@@ -122,6 +122,11 @@ Failing tests
        valid outside its source way. The stage-2 decision of the lookup does not check the
        migrating state again, the same-cycle victim bypass is off for LockVictim reports, and
        the cancel logic reads only slots that were moving in the previous cycle.
+   * - ``maint_migration``
+     - The test does not reach one of its race windows. It passes every data and copy check, but
+       its one flush round in the default build starts the flush before the migration of that
+       round has started, so the window ``flush.waits_for_migration`` is not reached. The small
+       build runs six flush rounds and reaches it.
    * - ``parity_empty_one``, ``parity_empty_several``, ``parity_empty_inflight`` and their
        ``_small`` forms
      - The repair is not built. These tests arm a tag parity flip on an empty way (INJECT.KIND 3),

@@ -145,8 +145,9 @@ after the slot ends. The second is a fill's locked victim. A victim way keeps th
 until the fill installs, while the locator table already names the new line there, so the old line
 may miss again and be filled into another way in that time. A copy is taken as the locked victim
 only while the table entry of its way names another line, was written less than the request bound
-(20,000 cycles) ago, and no bank holds that other line where the table names it, and only when the
-second copy is in the way that the table names for the line.
+(20,000 cycles) ago, and no bank holds that other line where the table names it. The second copy
+must be in the way that the table names for the line, or be the line's live copy chosen since as
+the victim of a later fill, whose table entry is then the newer of the two.
 
 At the end of a migration slot each of its ways must hold what the locator table names there. A
 maintenance invalidation or a parity eviction that follows the Install or the Unlock empties the

@@ -432,7 +432,7 @@ class tb_copy;
   // installs, while the locator table already names the new line there. The old line may miss
   // again and be filled into another way in that time. Such a way is the locked victim while
   // its table entry names another line, written less than the request bound ago, that no bank
-  // holds where the table names it. The other copy must be where the table names the line.
+  // holds where the table names it.
   static function bit locked_victim(longint unsigned place, longint unsigned line);
     bit [63:0] named;
     longint unsigned filling;
@@ -455,9 +455,14 @@ class tb_copy;
         entry_line(place, locator_entry[place]) == line;
   endfunction
 
+  // The second copy is where the table names the line, or it is the line's live copy chosen as
+  // the victim of a later fill, whose table entry is the newer of the two.
   static function bit locked_pair(longint unsigned line, key_queue_t places);
     for (int index = 0; index < 2; index++) begin
-      if (locked_victim(places[index], line) && named_here(places[1-index], line)) begin
+      if (locked_victim(places[index], line) &&
+          (named_here(places[1-index], line) ||
+           (locked_victim(places[1-index], line) &&
+            locator_cycle[places[1-index]] > locator_cycle[places[index]]))) begin
         if (!locked_victims.exists(line)) victims_allowed++;
         locked_victims[line] = places[index];
         return 1;

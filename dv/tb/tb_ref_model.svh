@@ -130,6 +130,9 @@ class tb_ref_model;
               "%s: core %0d receives line %h clean after a bank reported an uncorrectable error on it at cycle %0d",
               context_text, core, addr, uncorrectable_at[addr]));
     end
+    // An older value delivered with grant I leaves the current value alone, also when it carries
+    // poison that a refill has since replaced.
+    if (grant == MESI_I && held_since(addr, seen, accept_cycle)) return;
     accept_poison(addr, seen, context_text);
     if (grant != MESI_I) begin
       if (!tb_line_match(shadow[addr], seen)) begin
@@ -151,10 +154,7 @@ class tb_ref_model;
       end
       return;
     end
-    for (int index = history[addr].size() - 1; index >= 0; index--) begin
-      if (tb_line_match(history[addr][index].value, seen)) return;
-      if (history[addr][index].cycle <= accept_cycle) break;
-    end
+    if (held_since(addr, seen, accept_cycle)) return;
     tb_fail($sformatf(
             "%s: core %0d line %h grant I data %s matches no value since cycle %0d",
             context_text,
@@ -165,6 +165,15 @@ class tb_ref_model;
             ),
             accept_cycle
             ));
+  endfunction
+
+  // a value that the line held at some point since the given cycle
+  local function bit held_since(tb_addr_t addr, tb_line_t seen, longint unsigned since);
+    for (int index = history[addr].size() - 1; index >= 0; index--) begin
+      if (tb_line_match(history[addr][index].value, seen)) return 1;
+      if (history[addr][index].cycle <= since) break;
+    end
+    return 0;
   endfunction
 
   // a valid L1 copy always equals the current value
