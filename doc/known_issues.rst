@@ -127,11 +127,6 @@ Failing tests
        its one flush round in the default build starts the flush before the migration of that
        round has started, so the window ``flush.waits_for_migration`` is not reached. The small
        build runs six flush rounds and reaches it.
-   * - ``parity_empty_one``, ``parity_empty_several``, ``parity_empty_inflight`` and their
-       ``_small`` forms
-     - The repair is not built. These tests arm a tag parity flip on an empty way (INJECT.KIND 3),
-       which the block refuses, and need the parity repair of the Protocol chapter (section Tag
-       parity).
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
@@ -145,6 +140,8 @@ Failing tests
    * - ``regress_random_default_conflict``, ``regress_random_three``, ``regress_migration_three``,
        ``regress_migration_quad``
      - Not run.
+   * - ``parity_empty_one``, ``parity_empty_several``, ``parity_empty_inflight``
+     - Not run in the default build. Their ``_small`` forms pass.
 
 Weaknesses
 ----------
