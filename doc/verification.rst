@@ -330,8 +330,8 @@ Directed tests
    * - tag parity on an empty way
      - A tag flip on an empty way (INJECT.KIND 3) is armed and lands on the invalidation of a
        maintenance operation by address. This is done for one way of a yard set and of a hub set,
-       for four ways of one set, and for one way while a fill per miss-status register waits for
-       its held read data. In the last case the way must be repaired while the fills wait. New
+       for four ways of one set, and for one way while a fill from each core, at most one per
+       miss-status register, waits for its held read data. In the last case the way must be repaired while the fills wait. New
        lines are then filled into the set, one at a time, until all 16 ways hold a line, within
        48 fills. The tag parity record must count exactly one error per way in error, at a line
        that a request to that set named.
