@@ -79,6 +79,7 @@ module cm_migration_engine
   logic                                rx_answer;
   cm_mig_start_t                       candidate;
   logic                                candidate_push;
+  logic                                drop_q;
   logic                                candidate_ready;
   logic                                candidate_valid;
   cm_mig_start_t                       candidate_head;
@@ -214,7 +215,17 @@ module cm_migration_engine
 
   assign candidate_push = rx_candidate && config_i.migration_enable && candidate_ready &&
       token_available;
-  assign drop_o = rx_candidate && !candidate_push;
+
+  // drop event, registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= rx_candidate && !candidate_push;
+    end
+  end
+
+  assign drop_o = drop_q;
 
   cm_fifo #(
       .T    (cm_mig_start_t),
