@@ -124,7 +124,6 @@ module cm_mem_if
 
   // output ports
   logic          [EP_PORTS-1:0]            start_ok;
-  logic          [EP_PORTS-1:0]            reserve;
   logic          [EP_PORTS-1:0]            line_valid;
   cm_flit_t      [EP_PORTS-1:0][BEATS-1:0] line_flit;
   logic          [EP_PORTS-1:0]            ack_valid;
@@ -304,7 +303,6 @@ module cm_mem_if
       .forward_read_entry_o(forward_read_entry),
       .forward_data_i      (forward_data),
       .start_ok_i          (start_ok),
-      .reserve_o           (reserve),
       .line_valid_o        (line_valid),
       .line_flit_o         (line_flit),
       .sent_valid_o        (line_sent),
@@ -383,7 +381,6 @@ module cm_mem_if
         .rst_ni      (rst_ni),
         .line_valid_i(line_valid[port]),
         .line_flit_i (line_flit[port]),
-        .reserve_i   (reserve[port]),
         .ack_valid_i (ack_valid[port]),
         .ack_flit_i  (ack_flit[port]),
         .ack_taken_o (ack_taken[port]),

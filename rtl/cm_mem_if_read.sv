@@ -29,7 +29,6 @@ module cm_mem_if_read
 
     // fill lines to the output ports
     input  logic     [EP_PORTS-1:0]            start_ok_i,
-    output logic     [EP_PORTS-1:0]            reserve_o,
     output logic     [EP_PORTS-1:0]            line_valid_o,
     output cm_flit_t [EP_PORTS-1:0][BEATS-1:0] line_flit_o,
 
@@ -65,11 +64,9 @@ module cm_mem_if_read
   typedef logic [AXI_READS-1:0] read_mask_t;
 
   typedef struct packed {
-    logic         valid;
     cm_mem_read_t read;
-    logic         forward;
     logic         error;
-  } landing_t;
+  } line_t;
 
   typedef struct packed {
     logic         valid;
@@ -77,68 +74,77 @@ module cm_mem_if_read
     cm_mem_beat_t beat;
   } first_beat_t;
 
-  logic                         active_q;
+  logic                                    active_q;
 
   // read tracker, indexed by the axi read id
-  cm_mem_read_t [AXI_READS-1:0] entry_q;
-  cm_mem_read_t [AXI_READS-1:0] entry_d;
-  cm_wb_entry_t [AXI_READS-1:0] wb_entry_q;
-  cm_wb_entry_t [AXI_READS-1:0] wb_entry_d;
-  cm_wb_mask_t  [AXI_READS-1:0] wait_q;
-  cm_wb_mask_t  [AXI_READS-1:0] wait_d;
-  read_mask_t                   valid_q;
-  read_mask_t                   valid_d;
-  read_mask_t                   need_ar_q;
-  read_mask_t                   need_ar_d;
-  read_mask_t                   outstanding_q;
-  read_mask_t                   outstanding_d;
-  read_mask_t                   first_seen_q;
-  read_mask_t                   first_seen_d;
-  read_mask_t                   ready_q;
-  read_mask_t                   ready_d;
-  read_mask_t                   forward_q;
-  read_mask_t                   forward_d;
-  read_mask_t                   error_q;
-  read_mask_t                   error_d;
+  cm_mem_read_t [AXI_READS-1:0]            entry_q;
+  cm_mem_read_t [AXI_READS-1:0]            entry_d;
+  cm_wb_entry_t [AXI_READS-1:0]            wb_entry_q;
+  cm_wb_entry_t [AXI_READS-1:0]            wb_entry_d;
+  cm_wb_mask_t  [AXI_READS-1:0]            wait_q;
+  cm_wb_mask_t  [AXI_READS-1:0]            wait_d;
+  read_mask_t                              valid_q;
+  read_mask_t                              valid_d;
+  read_mask_t                              need_ar_q;
+  read_mask_t                              need_ar_d;
+  read_mask_t                              outstanding_q;
+  read_mask_t                              outstanding_d;
+  read_mask_t                              first_seen_q;
+  read_mask_t                              first_seen_d;
+  read_mask_t                              ready_q;
+  read_mask_t                              ready_d;
+  read_mask_t                              forward_q;
+  read_mask_t                              forward_d;
+  read_mask_t                              error_q;
+  read_mask_t                              error_d;
 
   // intake
-  cm_read_id_t                  alloc_id;
-  logic                         request_wait;
-  logic                         request_ar;
+  cm_read_id_t                             alloc_id;
+  logic                                    request_wait;
+  logic                                    request_ar;
 
   // read address
-  read_mask_t                   ar_candidates;
-  read_mask_t                   ar_grant;
-  cm_read_id_t                  ar_grant_id;
-  logic                         ar_free;
-  logic                         ar_load_queued;
-  logic                         ar_load_direct;
-  logic                         ar_valid_q;
-  cm_read_id_t                  ar_id_q;
-  cm_laddr_t                    ar_addr_q;
+  read_mask_t                              ar_candidates;
+  read_mask_t                              ar_grant;
+  cm_read_id_t                             ar_grant_id;
+  logic                                    ar_free;
+  logic                                    ar_load_queued;
+  logic                                    ar_load_direct;
+  logic                                    ar_valid_q;
+  cm_read_id_t                             ar_id_q;
+  cm_laddr_t                               ar_addr_q;
 
   // read data
-  logic                         r_fire;
-  cm_read_id_t                  r_id;
-  logic                         r_second;
-  logic                         r_error;
-  logic                         line_error;
-  cm_mem_read_t                 r_entry;
-  cm_mem_beat_t                 r_beat;
-  first_beat_t                  first_q;
-  logic         [ EP_PORTS-1:0] fast;
-  logic         [ EP_PORTS-1:0] queued;
-  cm_flit_t     [    BEATS-1:0] fast_flit;
+  logic                                    r_fire;
+  cm_read_id_t                             r_id;
+  logic                                    r_second;
+  logic                                    r_error;
+  logic                                    line_error;
+  cm_mem_read_t                            r_entry;
+  cm_mem_beat_t                            r_beat;
+  first_beat_t                             first_q;
+  logic         [ EP_PORTS-1:0]            fast;
+  logic         [ EP_PORTS-1:0]            queued;
+  cm_flit_t     [    BEATS-1:0]            fast_flit;
 
-  // launch from storage
-  read_mask_t                   launch_candidates;
-  read_mask_t                   launch_grant;
-  cm_read_id_t                  launch_id;
-  logic                         launch;
-  logic         [ EP_PORTS-1:0] port_open;
-  landing_t                     landing_q;
-  cm_mem_beat_t [    BEATS-1:0] ram_rdata;
-  cm_flit_t     [    BEATS-1:0] landing_flit;
+  // stored lines are read ahead into one line register per port
+  logic         [ EP_PORTS-1:0]            fetch_open;
+  read_mask_t                              fetch_candidates;
+  read_mask_t                              fetch_grant;
+  cm_read_id_t                             fetch_id;
+  logic                                    fetch_port;
+  logic                                    fetch;
+  logic                                    fetch_forward_q;
+  cm_mem_beat_t [    BEATS-1:0]            ram_rdata;
+  cm_mem_beat_t [    BEATS-1:0]            fetched;
+  logic         [ EP_PORTS-1:0]            line_valid_q;
+  logic         [ EP_PORTS-1:0]            line_fresh_q;
+  line_t        [ EP_PORTS-1:0]            line_q;
+  cm_mem_beat_t [ EP_PORTS-1:0][BEATS-1:0] line_data_q;
+  cm_mem_beat_t [ EP_PORTS-1:0][BEATS-1:0] line_data;
+  logic         [ EP_PORTS-1:0]            port_open;
+  logic         [ EP_PORTS-1:0]            launch;
+  cm_flit_t     [ EP_PORTS-1:0][BEATS-1:0] line_flit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,7 +235,7 @@ module cm_mem_if_read
   // a line whose first beat is still in the holding register skips the buffer
   always_comb begin
     for (int unsigned port = 0; port < EP_PORTS; port++) begin
-      queued[port] = 1'b0;
+      queued[port] = line_valid_q[port];
       for (int unsigned id = 0; id < AXI_READS; id++) begin
         if (ready_q[id] && mem_tx_port(entry_q[id].dst[2:1]) == port[0]) begin
           queued[port] = 1'b1;
@@ -249,49 +255,32 @@ module cm_mem_if_read
   assign read_error_o = r_fire && r_second && line_error;
   assign read_error_addr_o = r_entry.addr;
 
-  // launch a stored line to an idle port
+  // Read ahead. A port whose line register is empty takes the next stored line for it, chosen
+  // from registered state only, so the buffer addresses never depend on the fabric's ready.
   always_comb begin
     for (int unsigned port = 0; port < EP_PORTS; port++) begin
-      port_open[port] = start_ok_i[port] && !fast[port];
+      fetch_open[port] = !line_valid_q[port];
     end
     for (int unsigned id = 0; id < AXI_READS; id++) begin
-      launch_candidates[id] = ready_q[id] && port_open[mem_tx_port(entry_q[id].dst[2:1])];
+      fetch_candidates[id] = ready_q[id] && fetch_open[mem_tx_port(entry_q[id].dst[2:1])];
     end
   end
 
   cm_rr_arbiter #(
       .N(AXI_READS)
-  ) u_launch_arbiter (
+  ) u_fetch_arbiter (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(launch_candidates),
-      .grant_o  (launch_grant),
-      .advance_i(launch)
+      .request_i(fetch_candidates),
+      .grant_o  (fetch_grant),
+      .advance_i(fetch)
   );
 
-  assign launch = launch_candidates != '0;
-  assign launch_id = read_first(launch_grant);
-  assign forward_read_o = launch && forward_q[launch_id];
-  assign forward_read_entry_o = wb_entry_q[launch_id];
-
-  always_comb begin
-    for (int unsigned port = 0; port < EP_PORTS; port++) begin
-      reserve_o[port] = launch && mem_tx_port(entry_q[launch_id].dst[2:1]) == port[0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      landing_q <= '0;
-    end else begin
-      landing_q.valid <= launch;
-      if (launch) begin
-        landing_q.read <= entry_q[launch_id];
-        landing_q.forward <= forward_q[launch_id];
-        landing_q.error <= error_q[launch_id];
-      end
-    end
-  end
+  assign fetch = fetch_candidates != '0;
+  assign fetch_id = read_first(fetch_grant);
+  assign fetch_port = mem_tx_port(entry_q[fetch_id].dst[2:1]);
+  assign forward_read_o = fetch && forward_q[fetch_id];
+  assign forward_read_entry_o = wb_entry_q[fetch_id];
 
   for (genvar beat = 0; beat < BEATS; beat++) begin : g_store
     cm_ram_1r1w #(
@@ -299,36 +288,75 @@ module cm_mem_if_read
         .WIDTH($bits(cm_mem_beat_t))
     ) u_ram (
         .clk_i  (clk_i),
-        .read_i (launch && !forward_q[launch_id]),
-        .raddr_i(launch_id),
+        .read_i (fetch && !forward_q[fetch_id]),
+        .raddr_i(fetch_id),
         .rdata_o(ram_rdata[beat]),
         .write_i(r_fire && (r_second == beat[0])),
         .waddr_i(r_id),
         .wdata_i(r_beat)
     );
 
-    cm_mem_beat_t stored;
-
-    assign stored = landing_q.forward ? forward_data_i[beat] : ram_rdata[beat];
-    assign landing_flit[beat] = fill_flit(
-        landing_q.read, beat[0], stored.poison || landing_q.error, stored.data, SELF
-    );
+    assign fetched[beat] = fetch_forward_q ? forward_data_i[beat] : ram_rdata[beat];
   end
 
-  always_comb begin
-    for (int unsigned port = 0; port < EP_PORTS; port++) begin
-      line_valid_o[port] = fast[port] ||
-          (landing_q.valid && mem_tx_port(landing_q.read.dst[2:1]) == port[0]);
-      line_flit_o[port] = fast[port] ? fast_flit : landing_flit;
+  // the data of a fresh line is still at the buffer outputs and is kept from the next cycle on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_forward_q <= 1'b0;
+      line_valid_q <= '0;
+      line_fresh_q <= '0;
+      line_q <= '0;
+    end else begin
+      if (fetch) begin
+        fetch_forward_q <= forward_q[fetch_id];
+      end
+      for (int unsigned port = 0; port < EP_PORTS; port++) begin
+        line_fresh_q[port] <= fetch && fetch_port == port[0];
+        if (fetch && fetch_port == port[0]) begin
+          line_valid_q[port] <= 1'b1;
+          line_q[port].read  <= entry_q[fetch_id];
+          line_q[port].error <= error_q[fetch_id];
+        end else if (launch[port]) begin
+          line_valid_q[port] <= 1'b0;
+        end
+      end
     end
   end
 
-  // The tracker entry is free once its line is in the output register, so FillSent need not
-  // wait for the mesh to take the two flits.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < EP_PORTS; port++) begin
+      if (line_fresh_q[port]) begin
+        line_data_q[port] <= fetched;
+      end
+    end
+  end
+
+  // launch a line register to its idle port
   always_comb begin
     for (int unsigned port = 0; port < EP_PORTS; port++) begin
-      sent_valid_o[port] = fast[port] || reserve_o[port];
-      sent_read_o[port]  = fast[port] ? r_entry : entry_q[launch_id];
+      port_open[port] = start_ok_i[port] && !fast[port];
+      launch[port] = line_valid_q[port] && port_open[port];
+      line_data[port] = line_fresh_q[port] ? fetched : line_data_q[port];
+      for (int unsigned beat = 0; beat < BEATS; beat++) begin
+        line_flit[port][beat] = fill_flit(
+          line_q[port].read,
+          beat[0],
+          line_data[port][beat].poison || line_q[port].error,
+          line_data[port][beat].data,
+          SELF
+        );
+      end
+      line_valid_o[port] = fast[port] || launch[port];
+      line_flit_o[port]  = fast[port] ? fast_flit : line_flit[port];
+    end
+  end
+
+  // The tracker entry is free once its line is in a line register, and FillSent is sent once the
+  // line is in the output register, so it need not wait for the mesh to take the two flits.
+  always_comb begin
+    for (int unsigned port = 0; port < EP_PORTS; port++) begin
+      sent_valid_o[port] = fast[port] || launch[port];
+      sent_read_o[port]  = fast[port] ? r_entry : line_q[port].read;
     end
   end
 
@@ -381,10 +409,10 @@ module cm_mem_if_read
       end
     end
 
-    if (launch) begin
-      valid_d[launch_id]   = 1'b0;
-      ready_d[launch_id]   = 1'b0;
-      forward_d[launch_id] = 1'b0;
+    if (fetch) begin
+      valid_d[fetch_id]   = 1'b0;
+      ready_d[fetch_id]   = 1'b0;
+      forward_d[fetch_id] = 1'b0;
     end
   end
 
@@ -429,9 +457,12 @@ module cm_mem_if_read
                                                                    m_axi_arburst_o})
   `CM_ASSERT_HANDSHAKE(read_r, m_axi_rvalid_i, m_axi_rready_o, {
                        m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_ruser_i})
-  `CM_ASSERT_KNOWN(read_control_known, {m_axi_rvalid_i, request_valid_i, launch, ar_valid_q})
+  `CM_ASSERT_KNOWN(read_control_known, {m_axi_rvalid_i, request_valid_i, fetch, ar_valid_q})
+  `CM_ASSERT_NEVER(read_fetch_full, fetch && line_valid_q[fetch_port])
+  `CM_ASSERT(read_fresh_valid, (line_fresh_q & ~line_valid_q) == '0)
   `CM_COVER(read_fast_path, |fast)
   `CM_COVER(read_interleaved, r_fire && r_second && first_q.id != r_id)
-  `CM_COVER(read_forwarded, launch && forward_q[launch_id])
+  `CM_COVER(read_forwarded, fetch && forward_q[fetch_id])
+  `CM_COVER(read_line_waits, (line_valid_q & ~line_fresh_q) != '0)
 
 endmodule

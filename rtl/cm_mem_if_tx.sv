@@ -9,7 +9,6 @@ module cm_mem_if_tx
     // two-flit fill message
     input logic                 line_valid_i,
     input cm_flit_t [BEATS-1:0] line_flit_i,
-    input logic                 reserve_i,
 
     // one-flit acknowledgment
     input  logic     ack_valid_i,
@@ -34,14 +33,13 @@ module cm_mem_if_tx
   logic     second_valid_d;
   cm_flit_t second_flit_q;
   cm_flit_t second_flit_d;
-  logic     reserved_q;
   logic     free;
 
   assign free = !second_valid_q && (!tx_valid_q || tx_ready_i);
 
-  // acknowledgments go ahead of fills, and a launched line keeps the next cycle for itself
-  assign ack_taken_o = free && !reserved_q && ack_valid_i;
-  assign start_ok_o = free && !reserved_q && !ack_valid_i && sent_free_i;
+  // acknowledgments go ahead of fills
+  assign ack_taken_o = free && ack_valid_i;
+  assign start_ok_o = free && !ack_valid_i && sent_free_i;
 
   always_comb begin
     tx_valid_d = tx_valid_q && !tx_ready_i;
@@ -69,26 +67,22 @@ module cm_mem_if_tx
       tx_flit_q <= '0;
       second_valid_q <= 1'b0;
       second_flit_q <= '0;
-      reserved_q <= 1'b0;
     end else begin
       tx_valid_q <= tx_valid_d;
       tx_flit_q <= tx_flit_d;
       second_valid_q <= second_valid_d;
       second_flit_q <= second_flit_d;
-      reserved_q <= reserve_i;
     end
   end
 
   assign tx_valid_o = tx_valid_q;
   assign tx_flit_o  = tx_flit_q;
 
-  `CM_ASSERT(tx_line_slot, line_valid_i |-> (reserved_q || start_ok_o))
-  `CM_ASSERT(tx_reserved_line, reserved_q |-> line_valid_i)
-  `CM_ASSERT(tx_reserve_slot, reserve_i |-> start_ok_o && !line_valid_i)
+  `CM_ASSERT(tx_line_slot, line_valid_i |-> start_ok_o)
   `CM_ASSERT(
       tx_line_beats,
       line_valid_i |-> !line_flit_i[0].hdr.beat && line_flit_i[1].hdr.beat && line_flit_i[1].hdr.last && !line_flit_i[0].hdr.last)
   `CM_ASSERT_HANDSHAKE(tx_out, tx_valid_o, tx_ready_i, tx_flit_o)
-  `CM_ASSERT_KNOWN(tx_control_known, {line_valid_i, reserve_i, ack_valid_i, tx_valid_q})
+  `CM_ASSERT_KNOWN(tx_control_known, {line_valid_i, ack_valid_i, tx_valid_q})
 
 endmodule
