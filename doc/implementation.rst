@@ -166,23 +166,57 @@ The locator's lookup took the address of the first copy with a parity error in a
 priority chain over all 144 copies of the bankset. It now isolates the lowest erring copy as a
 one-hot mask and takes its tag by AND-OR.
 
-None of these changes adds a cycle.
+The migration engine drove its drop event (``drop_o``) from the endpoint input through the
+candidate decode and the rate limiter, and the two port budgets of that path add up to more than
+the cycle. The event is now registered.
+
+The maintenance unit counted the error events of each kind and took the address of the lowest
+source in the cycle in which the banks reported them, through a chain over the 36 bank sources.
+Every error event and its address are now registered at the input of the error log. The count and
+the lowest address, isolated as a one-hot mask and taken by AND-OR, go from those registers
+straight into the record. Events still reach the record two cycles after the source reports them,
+and every event of a cycle is counted.
+
+The memory interface chose a stored fill line among the ports that could start one and read it in
+the same cycle, from the read tracker's register files or, for a read served from the write-back
+buffer, from the buffer's register files. The fabric's ready input therefore reached both read
+addresses. Each output port now has a line register. A port whose line register is empty takes the
+next ready line for it, chosen from registered state alone, and the line is read into the
+register. The register starts the fill when its port is ready, in the same cycle as the old launch
+would have presented the line. The write data path leaves the buffer's read port to a fill in the
+cycle that reads it.
+
+The hub switch passed a flit between two endpoints of one hub group (a locator and a hub
+sub-bank, or a hub sub-bank and the migration engine) within the cycle, through the source's class
+arbiter, the target's intake arbiter and the flit selection. Such a flit now enters a turn register
+of its source and class, and the target's intake arbiter takes it from there in a later cycle. A
+turn register is loaded only while it is empty, so a source sends at most one such flit of a class
+every second cycle. Traffic between a center router and the hub region keeps its single cycle.
+Each target's flit is selected through a balanced OR tree of the granted candidates, because the
+quick ABC script keeps a chain of ORs as the RTL writes it.
+
+Only the turn registers of the hub switch add a cycle, and only to traffic inside a hub group, so
+the hit latencies stay at 6 cycles in the yard and 13 in the hub (test ``latency``).
 
 Results
 -------
 
 The table lists the units that ``make synth`` took to the end, with the netlist of the latest
-run of each. The units were run at most two Yosys jobs at a time on a shared machine whose load
-stayed between 20 and 35 on its eight cores. Synthesis and timing together took 1 to 4 minutes for
-``router_edge``, ``core_port``, ``edge_node``, ``mesh_endpoint``, ``migration`` and ``maint``, 18 minutes for ``locator``,
-19 minutes for ``mem_if``, 23 minutes for ``bank_yard`` and
-32 minutes for ``hub_subbank``. The ``hub_switch`` netlist took 17 minutes to synthesize and
-58 minutes to time. Cells count standard cells, area includes the macros, and slack is the worst
-setup slack at the slow corner.
+run of each and the make target that produced it. A target of the form
+``make build/synth/UNIT.summary`` synthesizes and times one unit alone. Cells count standard cells,
+area includes the macros, and slack is the worst setup slack at the slow corner.
+
+The rows of ``router_edge``, ``core_port``, ``edge_node``, ``mesh_endpoint`` and ``locator`` were
+run at most two Yosys jobs at a time on a shared machine whose load stayed between 20 and 35 on
+its eight cores. Synthesis and timing together took 1 to 4 minutes for the first four and
+18 minutes for ``locator``. The other rows were run one Yosys job at a time at a load between 20
+and 30. Synthesis and timing together took 1 minute for ``migration``, 4 minutes for ``maint``,
+5 minutes for ``mem_if``, 15 minutes for ``bank_yard`` and 20 minutes for ``hub_subbank``. The
+``hub_switch`` netlist took 31 minutes to synthesize and 9 minutes to time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 10 8 11 10 46
+   :widths: 14 9 7 10 8 30 22
 
    * - Unit
      - Cells
@@ -190,82 +224,91 @@ setup slack at the slow corner.
      - Area (um2)
      - Slack (ps)
      - Worst path
+     - Measured by
    * - ``router_edge``
      - 158,907
      - 0
      - 21,315
      - +615
      - ``in_valid_i[0]`` to ``g_input[4].u_buffer.entry_q[0][241]_reg/D``
+     - ``make synth``
    * - ``core_port``
      - 56,182
      - 5
      - 8,640
      - +138
      - ``ep_rx_flit_i[359]`` to ``u_snoop.u_contexts.entry_q[79]_reg/D``
+     - ``make synth``
    * - ``edge_node``
      - 37,205
      - 0
      - 5,005
      - +45
      - ``core_tx_flit_i[714]`` to ``core_tx_ready_o[0]``
+     - ``make synth``
    * - ``mesh_endpoint``
      - 22,443
      - 0
      - 3,227
      - +479
      - ``tx_valid_i[2]`` to ``router_flit_o[358]``
+     - ``make synth``
    * - ``bank_yard``
-     - 135,962
+     - 137,405
      - 56
-     - 134,434
-     - +5
-     - ``g_subbank[0].u_subbank.core_count[0]_reg/QN`` to ``ep_tx_flit_o[22]``
+     - 134,504
+     - +48
+     - ``ep_rx_flit_i[330]`` to ``g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[4][200]_reg/D``
+     - ``make build/synth/bank_yard.summary``
    * - ``mem_if``
-     - 55,937
+     - 60,236
      - 24
-     - 9,474
-     - -420
-     - ``ep_tx_ready_i[2]`` to ``u_wb.g_store[0].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeregfile_32x46.u_macro/raddr_in[3]``
+     - 10,185
+     - +475
+     - ``ep_tx_ready_i[5]`` to ``ep_tx_flit_o[2114]_reg/D``
+     - ``make build/synth/mem_if.summary``
    * - ``migration``
-     - 26,023
+     - 26,103
      - 0
-     - 3,601
-     - -752
-     - ``ep_rx_flit_i[341]`` to ``drop_o``
+     - 3,607
+     - -351
+     - ``read_line_i`` to ``read_o[250]``
+     - ``make build/synth/migration.summary``
    * - ``maint``
-     - 26,971
+     - 31,762
      - 0
-     - 3,732
-     - -638
-     - ``bank_ecc_uncorrectable_i[1]`` to ``error_logged[0]_reg/D``
+     - 4,864
+     - +687
+     - ``paddr_i[8]`` to ``u_counters.counter_q[335]_reg/D``
+     - ``make build/synth/maint.summary``
    * - ``hub_subbank``
-     - 241,055
+     - 267,932
      - 28
-     - 69,797
-     - -74
-     - ``rx_flit_i[338]`` to ``u_tag_path.g_way[4].u_tag.g_flop.rdata_q[19]_reg/D``
+     - 72,009
+     - +129
+     - ``rx_flit_i[342]`` to ``u_tag_path.g_way[7].u_tag.g_flop.memory_q[22][10]_reg/D``
+     - ``make build/synth/hub_subbank.summary``
    * - ``locator``
      - 115,958
      - 144
      - 62,344
      - -3536
      - ``response_q[55]_reg/Q`` to ``parity_fatal_addr_o[13]_reg/D``
+     - ``make synth``
    * - ``hub_switch``
-     - 399,424
+     - 537,035
      - 0
-     - 49,344
-     - -816
-     - ``hub_tx_flit_i[2880]`` to ``hub_rx_flit_o[323]``
+     - 69,845
+     - -593
+     - ``hub_rx_ready_i[24]`` to ``migration_rx_flit_o[667]``
+     - ``make build/synth/hub_switch.summary``
 
 Not every row is from the current RTL. ``router_edge`` and ``core_port`` contain none of the
-changed modules, and ``edge_node``, ``mesh_endpoint``, ``mem_if``, ``migration`` and ``maint``
-were run on the current RTL. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
-before the change to the flop RAMs, but its one-port RAMs are macros, so only the first change
-applies to it. The ``hub_subbank`` row is from the change to the tag address but before the change
-to the flop RAMs, and the ``locator`` row is from the first form of the parity selection, which still accumulated the tag in a chain of 144
-gates. The ``hub_switch`` row is a netlist mapped with the ABC command ``map`` in place of ``&nf``
-in the shorter script, which stopped with an error on the locator. The run with the current
-script was still being timed when the work stopped.
+changed modules, and ``edge_node`` and ``mesh_endpoint`` were run on the current RTL. The rows of
+``migration``, ``maint``, ``mem_if``, ``hub_subbank`` and ``bank_yard`` were run on the RTL with
+every timing change above. The ``hub_switch`` row is from the turn registers but before the
+balanced OR tree of the intake flit, which was not measured. The ``locator`` row is from the first form of the parity
+selection, which still accumulated the tag in a chain of 144 gates.
 
 Units that did not finish are listed below.
 
@@ -283,30 +326,38 @@ The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage 
 (``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.
 The macro buffers of the timing step brought the same netlist to -39 ps, from ``rx_flit_i`` through
 the request decode and the issue choice to the read multiplexer of the flop tag arrays. The change
-to the tag address measured -74 ps on the same path. Its logic is shorter, so the difference is
-within the variation of ABC between runs. The change to the flop RAMs moves the whole read
-multiplexer behind the register, and paths that start at the tag read data had 960 ps of slack to
-absorb it, but it was not measured.
+to the tag address measured -74 ps on the same path. With the registered read address of the flop
+RAMs the read multiplexer is behind the register, and the sub-bank meets the clock with +129 ps.
+Its worst path now ends at the write data of a flop tag array.
 
 The locator took -3,334 ps before the change, and -3,536 ps with the first form of the parity
 selection, through a chain of 139 ``AO21`` gates that is the accumulated OR of the erring tag. The
 second form, with one OR reduction per tag bit, was not measured.
 
-The hub switch fails by -816 ps from a hub port's request input to another hub port's output in
-the same cycle. The switch logic on that path takes about 1,840 ps of the 1,020 ps left between
-the two client budgets. No change was made to it.
+The hub switch failed by -816 ps from a hub port's request input to another hub port's output in
+the same cycle, where the switch logic took about 1,840 ps of the 1,020 ps left between the two
+client budgets. With the turn registers it fails by -593 ps. The worst path now runs from a hub sub-bank's ready
+input (``hub_rx_ready_i``) through a center port's choice of flit, the intake arbiter of another
+target and that target's flit selection to its output (``migration_rx_flit_o``). All of it lies on
+the path from a center router into the hub region, which keeps its cycle. The flit selection was a
+chain of 13 ``AO221`` gates (about 600 ps), because the quick ABC script keeps the chain of ORs
+that the RTL wrote.
 
-The memory interface fails by -420 ps from the endpoint's ready input (``ep_tx_ready_i``) to the
-read address of the write-back buffer's register files. The ready input arrives with two thirds of
-the cycle gone and passes about twenty gates of the write-back choice before the address. No change
-was made to it.
+The memory interface failed by -420 ps from the endpoint's ready input (``ep_tx_ready_i``) to the
+read address of the write-back buffer's register files, through about twenty gates of the launch
+choice. With the line registers it meets the clock with +475 ps, and its worst path runs from the
+ready input to the output flit register.
 
-The migration engine fails by -752 ps on a path from its endpoint input (``ep_rx_flit_i``) to the
-``drop_o`` sideband without a register between them. The two budgets (2010 ps in and 1500 ps out)
-already exceed the cycle, so either the output must come from a register or the budgets of the two
-sides must be agreed again. The maintenance unit fails by -638 ps from the error sideband of a bank
-(``bank_ecc_uncorrectable_i``) through about forty gates to the error log register. No change was
-made to either.
+The migration engine failed by -752 ps from its endpoint input (``ep_rx_flit_i``) to the ``drop_o``
+sideband. With the event registered it fails by -351 ps on the read port of its line buffers, from
+``read_line_i`` to ``read_o``. The locator drives that address from its migration sequencer and
+takes the word into its command flit in the same cycle, so the path meets a sideband budget of
+1500 ps on each side and leaves the read multiplexer no time. Meeting it needs the locator to
+present the address a cycle ahead, so that the engine can register the word.
+
+The maintenance unit failed by -638 ps from the error sideband of a bank
+(``bank_ecc_uncorrectable_i``) through about forty gates to the error log register. With the
+sidebands registered it meets the clock with +687 ps.
 
 The ten worst setup paths of the measured netlists, each the worst path to its endpoint:
 

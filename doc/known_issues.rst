@@ -34,7 +34,7 @@ Features not complete
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``
-     - Eleven of the thirteen units are measured (Implementation chapter), and six of them miss
+     - Eleven of the thirteen units are measured (Implementation chapter), and three of them miss
        333 MHz (see Targets not met). ``router_center`` and ``router_corner`` were not run to the
        end on the current RTL. Not every measured row is from the current RTL, as the
        Implementation chapter states per unit. Timing has no wire load and no repair step other
@@ -73,9 +73,9 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_subbank`` -74, ``locator`` -3,536, ``hub_switch`` -816, ``mem_if`` -420,
-       ``migration`` -752, ``maint`` -638
-     - ``make synth``
+     - ``locator`` -3,536, ``hub_switch`` -593, ``migration`` -351
+     - ``make synth``, ``make build/synth/hub_switch.summary``,
+       ``make build/synth/migration.summary``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
      - 60.1 minutes on 6 cores with an empty compiler cache, beside a 2-core run that shared its
@@ -92,13 +92,24 @@ figure. About 185 of those cycles lie outside the miss register and are not yet 
 near probe, the far trip, the fill delivery, the install and the in-order response. Reaching 85%
 needs that latency near 150 cycles. Two attempts were made at this target.
 
-Of the units that miss 333 MHz, ``hub_subbank`` and ``locator`` had one RTL change each measured
-and a second change in the RTL that was not synthesized again (registered read address of the
-flop RAMs, and a per-bit OR reduction of the parity select). No RTL change was tried for
-``hub_switch`` (a hub port input to another hub port output in the same cycle), ``mem_if``
-(``ep_tx_ready_i`` to the read address of the write-back register file), ``migration``
-(``ep_rx_flit_i`` to ``drop_o``, a combinational path whose two port budgets already exceed the
-cycle) and ``maint`` (an uncorrectable-error input to the error log register).
+The ``locator`` row is from the first form of its parity selection. A per-bit OR reduction of the
+parity select is in the RTL and was not synthesized again.
+
+The hub switch misses by -593 ps after its traffic inside a hub group was moved into turn
+registers, which took it from -816 ps. The worst path now runs from a hub sub-bank's ready input
+(``hub_rx_ready_i``) through the choice of a center port's flit, the intake arbiter of another
+target and the flit selection to that target's output (``migration_rx_flit_o``), all on the path
+from a center router into the hub region, which must keep its cycle. The flit selection after the
+intake arbiter is a chain of 13 ``AO221`` gates (about 600 ps), because the quick ABC script keeps
+the chain of ORs as the RTL writes it.
+
+The migration engine misses by -351 ps after its drop event was registered, which took it from
+-752 ps. The worst path is now the read port of its line buffers, from ``read_line_i`` to
+``read_o``. The locator chooses the slot and line in its migration sequencer and puts the word
+into its command flit in the same cycle, so the path meets a 1500 ps sideband budget on each side
+and leaves no time inside the engine, where the read multiplexer takes 351 ps. Meeting it needs
+the locator to present the read address one cycle ahead so that the engine can register the word,
+which changes the locator's migration sequencer and was not done.
 
 Failing tests
 -------------
@@ -121,6 +132,16 @@ Failing tests
        valid outside its source way. The stage-2 decision of the lookup does not check the
        migrating state again, the same-cycle victim bypass is off for LockVictim reports, and
        the cancel logic reads only slots that were moving in the previous cycle.
+   * - ``random_small`` (seed 2), ``migration_random_small`` (seed 1)
+     - Cause not found. Both runs fail the copy check at the end of a migration commit (cycles
+       2687 and 11617), with way 3 of yard bank 2, the source way of the migration, holding a line
+       of the same set that the locator table does not name there. ``random_small`` seed 2 passes
+       with the hub switch of the previous RTL, so the failure follows the turn registers of the
+       hub switch, which delay traffic between the locator, the hub sub-banks and the migration
+       engine by a cycle and let a source send only every second cycle in each class. Whether
+       that exposes an existing race, such as the LockVictim race above, or breaks an ordering
+       that the locator relies on was not established. ``random_small`` seed 1 and
+       ``migration_random_small`` seed 2 pass.
    * - ``random_small_conflict`` (seed 3)
      - The copy check is too strict. A fill's victim way stays locked with the old tag after the
        line's VictimDone until the fill installs, and a new miss on that line may fill it into
