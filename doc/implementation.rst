@@ -307,7 +307,8 @@ Not every row is from the current RTL. ``router_edge`` and ``core_port`` contain
 changed modules, and ``edge_node`` and ``mesh_endpoint`` were run on the current RTL. The rows of
 ``migration``, ``maint``, ``mem_if``, ``hub_subbank`` and ``bank_yard`` were run on the RTL with
 every timing change above. The ``hub_switch`` row is from the turn registers but before the
-balanced OR tree of the intake flit, which was not measured. The ``locator`` row is from the first form of the parity
+balanced OR tree of the intake flit, which was not measured because its run was stopped in
+synthesis after 36 minutes. The ``locator`` row is from the first form of the parity
 selection, which still accumulated the tag in a chain of 144 gates.
 
 Units that did not finish are listed below.
@@ -341,7 +342,9 @@ input (``hub_rx_ready_i``) through a center port's choice of flit, the intake ar
 target and that target's flit selection to its output (``migration_rx_flit_o``). All of it lies on
 the path from a center router into the hub region, which keeps its cycle. The flit selection was a
 chain of 13 ``AO221`` gates (about 600 ps), because the quick ABC script keeps the chain of ORs
-that the RTL wrote.
+that the RTL wrote. The turn registers hold 72 flits (24 sources in three classes) and raise the
+area of the switch to 69,845 um2. The earlier figures of -816 ps and 49,344 um2 are from a netlist
+mapped with the ABC command ``map`` in place of ``&nf``.
 
 The memory interface failed by -420 ps from the endpoint's ready input (``ep_tx_ready_i``) to the
 read address of the write-back buffer's register files, through about twenty gates of the launch

@@ -100,8 +100,9 @@ registers, which took it from -816 ps. The worst path now runs from a hub sub-ba
 (``hub_rx_ready_i``) through the choice of a center port's flit, the intake arbiter of another
 target and the flit selection to that target's output (``migration_rx_flit_o``), all on the path
 from a center router into the hub region, which must keep its cycle. The flit selection after the
-intake arbiter is a chain of 13 ``AO221`` gates (about 600 ps), because the quick ABC script keeps
-the chain of ORs as the RTL writes it.
+intake arbiter was a chain of 13 ``AO221`` gates (about 600 ps), because the quick ABC script keeps
+the chain of ORs that the RTL wrote. The RTL now selects it through a balanced OR tree, which was
+not measured. Its run was stopped in synthesis after 36 minutes, before mapping.
 
 The migration engine misses by -351 ps after its drop event was registered, which took it from
 -752 ps. The worst path is now the read port of its line buffers, from ``read_line_i`` to
@@ -135,7 +136,7 @@ Failing tests
    * - ``random_small`` (seed 2), ``migration_random_small`` (seed 1)
      - Cause not found. Both runs fail the copy check at the end of a migration commit (cycles
        2687 and 11617), with way 3 of yard bank 2, the source way of the migration, holding a line
-       of the same set that the locator table does not name there. ``random_small`` seed 2 passes
+       of the same set that the locator table does not name in that way. ``random_small`` seed 2 passes
        with the hub switch of the previous RTL, so the failure follows the turn registers of the
        hub switch, which delay traffic between the locator, the hub sub-banks and the migration
        engine by a cycle and let a source send only every second cycle in each class. Whether
