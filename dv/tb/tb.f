@@ -8,5 +8,6 @@ dv/tb/tb_core_if.sv
 dv/tb/tb_axi_if.sv
 dv/tb/tb_apb_if.sv
 dv/tb/tb_lifetime_probe.sv
+dv/tb/tb_lifetime_steps.sv
 dv/tb/tb_copy_probe.sv
 dv/tb/tb_top.sv

@@ -192,3 +192,213 @@ class tb_lifetime;
     $display("  input queue entries               %6.2f", per_locator(input_entries));
   endfunction
 endclass
+
+// load steps from adapter acceptance to in-order release, stamped by tb_lifetime_steps from the
+// fabric endpoints, the locators and the AXI ports
+class tb_steps;
+  typedef enum int {
+    POINT_ACCEPT,
+    POINT_NEAR_SENT,
+    POINT_YARD_ANSWER,
+    POINT_HUB_ANSWER,
+    POINT_FAR_SENT,
+    POINT_LOCATOR_QUEUE,
+    POINT_LOOKUP,
+    POINT_ALLOC,
+    POINT_AR,
+    POINT_R_FIRST,
+    POINT_FILL_AT_BANK,
+    POINT_INSTALL,
+    POINT_ARRIVAL,
+    POINT_RELEASE,
+    POINTS
+  } point_e;
+
+  typedef longint unsigned points_t[POINTS];
+
+  typedef struct {
+    tb_addr_t line;
+    bit load;
+  } accepted_t;
+
+  static bit enabled;
+  static longint unsigned window_start;
+  static longint unsigned window_end;
+  static points_t open_load[tb_addr_t];
+  static points_t closed[$];
+  static longint unsigned open_eviction[tb_addr_t];
+  static longint unsigned evictions[$];
+  static accepted_t accepted[MAX_CORES][$];
+  static bit between_beats[MAX_CORES];
+  static tb_addr_t ar_line[MEM_PORTS][1 << AXI_ID_W];
+  static bit r_started[MEM_PORTS][1 << AXI_ID_W];
+  static longint unsigned credit_taken[MAX_CORES][MAX_BANKSETS][$];
+  static longint unsigned credit_delays[$];
+
+  // occupancy, summed over the cycles of the window
+  static longint unsigned sampled_cycles;
+  static real totals[string];
+  static string order[$];
+
+  static function bit in_window(longint unsigned cycle);
+    return cycle >= window_start && cycle < window_end;
+  endfunction
+
+  static function void start(longint unsigned cycles);
+    enabled = 1'b1;
+    window_start = tb_cycle;
+    window_end = tb_cycle + cycles;
+    closed.delete();
+    evictions.delete();
+    credit_delays.delete();
+    sampled_cycles = 0;
+    totals.delete();
+    order.delete();
+  endfunction
+
+  static function void stamp(tb_addr_t line, point_e which);
+    if (open_load.exists(line) && open_load[line][which] == 0) begin
+      open_load[line][which] = tb_cycle;
+    end
+  endfunction
+
+  static function void accept(int unsigned core, cm_req_e op, tb_addr_t line);
+    accepted_t entry;
+    points_t fresh;
+    entry.line = line;
+    entry.load = op == REQ_READ_SHARED || op == REQ_READ_UNIQUE;
+    accepted[core].push_back(entry);
+    if (entry.load) begin
+      fresh = '{default: 0};
+      fresh[POINT_ACCEPT] = tb_cycle;
+      open_load[line] = fresh;
+    end else begin
+      open_eviction[line] = tb_cycle;
+    end
+  endfunction
+
+  // responses leave the reorder buffer in request order, so the first beat belongs to the oldest
+  static function void response(int unsigned core, bit last);
+    accepted_t entry;
+    if (!between_beats[core] && accepted[core].size() != 0) begin
+      entry = accepted[core].pop_front();
+      if (entry.load && open_load.exists(entry.line)) begin
+        open_load[entry.line][POINT_RELEASE] = tb_cycle;
+        if (enabled && in_window(open_load[entry.line][POINT_ACCEPT])) begin
+          closed.push_back(open_load[entry.line]);
+        end
+        open_load.delete(entry.line);
+      end else if (!entry.load && open_eviction.exists(entry.line)) begin
+        if (enabled && in_window(open_eviction[entry.line])) begin
+          evictions.push_back(tb_cycle - open_eviction[entry.line]);
+        end
+        open_eviction.delete(entry.line);
+      end
+    end
+    between_beats[core] = !last;
+  endfunction
+
+  static function void address(int unsigned port, int unsigned id, tb_addr_t line);
+    ar_line[port][id] = line;
+    r_started[port][id] = 1'b0;
+    stamp(line, POINT_AR);
+  endfunction
+
+  static function void read_beat(int unsigned port, int unsigned id, bit last);
+    if (!r_started[port][id]) stamp(ar_line[port][id], POINT_R_FIRST);
+    r_started[port][id] = !last;
+  endfunction
+
+  static function void credit_take(int unsigned core, int unsigned bankset);
+    credit_taken[core][bankset].push_back(tb_cycle);
+  endfunction
+
+  static function void credit_return(int unsigned core, int unsigned bankset);
+    longint unsigned taken;
+    if (credit_taken[core][bankset].size() == 0) return;
+    taken = credit_taken[core][bankset].pop_front();
+    if (enabled && in_window(taken)) credit_delays.push_back(tb_cycle - taken);
+  endfunction
+
+  static function void tick();
+    if (enabled && in_window(tb_cycle)) sampled_cycles++;
+  endfunction
+
+  static function void add(string name, real value);
+    if (!enabled || !in_window(tb_cycle)) return;
+    if (!totals.exists(name)) begin
+      totals[name] = 0.0;
+      order.push_back(name);
+    end
+    totals[name] += value;
+  endfunction
+
+  static function void summarize(longint unsigned values[$], output real mean,
+                                 output longint unsigned p90);
+    real total = 0.0;
+    values.sort();
+    foreach (values[index]) total += real'(values[index]);
+    mean = (values.size() == 0) ? 0.0 : total / real'(values.size());
+    p90 = (values.size() == 0) ? 0 : values[(values.size() * 9 + 9) / 10 - 1];
+  endfunction
+
+  static function longint unsigned point(points_t entry, point_e which);
+    if (which == POINT_HUB_ANSWER && entry[POINT_YARD_ANSWER] > entry[POINT_HUB_ANSWER]) begin
+      return entry[POINT_YARD_ANSWER];
+    end
+    return entry[which];
+  endfunction
+
+  // the step from the later near answer to the far request is named by POINT_HUB_ANSWER with
+  // later set
+  static function void step(string label, point_e from, point_e to, bit later = 0);
+    longint unsigned values[$];
+    real mean;
+    longint unsigned p90;
+    foreach (closed[index]) begin
+      longint unsigned first;
+      longint unsigned second;
+      first = later ? point(closed[index], from) : closed[index][from];
+      second = closed[index][to];
+      if (first != 0 && second >= first) values.push_back(second - first);
+    end
+    summarize(values, mean, p90);
+    $display("  %-44s %6.1f %6d %6d", label, mean, p90, values.size());
+  endfunction
+
+  static function void report();
+    real mean;
+    longint unsigned p90;
+    int unsigned served;
+    served = 0;
+    foreach (closed[index]) if (closed[index][POINT_ALLOC] != 0) served++;
+    $display("load steps over %0d loads accepted in the window, %0d through a miss register:",
+             closed.size(), served);
+    $display("  %-44s %6s %6s %6s", "step", "mean", "p90", "loads");
+    step("acceptance to near probe sent", POINT_ACCEPT, POINT_NEAR_SENT);
+    step("acceptance to yard answer", POINT_ACCEPT, POINT_YARD_ANSWER);
+    step("acceptance to hub answer", POINT_ACCEPT, POINT_HUB_ANSWER);
+    step("later near answer to far request sent", POINT_HUB_ANSWER, POINT_FAR_SENT, 1);
+    step("far request sent to locator input queue", POINT_FAR_SENT, POINT_LOCATOR_QUEUE);
+    step("input queue to lookup", POINT_LOCATOR_QUEUE, POINT_LOOKUP);
+    step("lookup to miss register allocation", POINT_LOOKUP, POINT_ALLOC);
+    step("allocation to AR handshake", POINT_ALLOC, POINT_AR);
+    step("AR to first R beat", POINT_AR, POINT_R_FIRST);
+    step("first R beat to fill flit at the bank", POINT_R_FIRST, POINT_FILL_AT_BANK);
+    step("fill at the bank to install", POINT_FILL_AT_BANK, POINT_INSTALL);
+    step("install to first beat at the adapter", POINT_INSTALL, POINT_ARRIVAL);
+    step("arrival at the adapter to release", POINT_ARRIVAL, POINT_RELEASE);
+    step("acceptance to release", POINT_ACCEPT, POINT_RELEASE);
+    summarize(evictions, mean, p90);
+    $display("  %-44s %6.1f %6d %6d", "Evict or WriteBack, acceptance to release", mean, p90,
+             evictions.size());
+    summarize(credit_delays, mean, p90);
+    $display("  %-44s %6.1f %6d %6d", "far request credit, sent to returned", mean, p90,
+             credit_delays.size());
+    $display("occupancy over %0d cycles, mean per cycle:", sampled_cycles);
+    foreach (order[index]) begin
+      $display("  %-56s %8.3f", order[index], (sampled_cycles == 0) ? 0.0 :
+               totals[order[index]] / real'(sampled_cycles));
+    end
+  endfunction
+endclass

@@ -198,6 +198,13 @@ module tb_top;
       .clk_i(clk)
   );
 
+  tb_lifetime_steps #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS)
+  ) lifetime_steps (
+      .clk_i(clk)
+  );
+
   tb_copy_probe #(
       .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS)

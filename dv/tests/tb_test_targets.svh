@@ -97,6 +97,7 @@ class tb_test_bandwidth extends tb_test;
     window_start = tb_cycle;
     foreach (env.memories[port]) env.memories[port].start_window();
     tb_lifetime::start(window);
+    tb_steps::start(window);
     env.wait_cycles(window);
     foreach (env.memories[port]) env.memories[port].stop_window();
     missed = 0;
@@ -114,6 +115,7 @@ class tb_test_bandwidth extends tb_test;
     end
     env.wait_idle(400000);
     tb_lifetime::report();
+    tb_steps::report();
     report_loads(loads, window_start);
     expect_true(!missed, "memory bandwidth target missed");
   endtask
