@@ -450,7 +450,7 @@ the snoop is still on its way, which the response class always delivers.
      - as for the yard
    * - far request
      - adapter, locator input queue
-     - LOC_REQ_CREDITS (2) per locator
+     - LOC_REQ_CREDITS (4) per locator
      - OP_REQ_FAR
      - OP_CREDIT (CREDIT_LOC_REQ) when the request leaves the input queue
    * - maintenance request
@@ -604,6 +604,15 @@ installation. A core that streams at 0.106 lines per cycle with a miss latency o
 keeps 12 misses outstanding, which the 32-entry reorder buffer allows. Each memory corner sends 0.85
 fill flits per cycle through its two local ports. The miss reads leave the hub region on their own
 wires, which keeps 0.85 flits per cycle off its eight switch ports.
+
+A far request holds its credit from the adapter until the locator's OP_CREDIT is back at the
+adapter. In a stream every load goes far, and so does every Evict or WriteBack whose line was
+filled into another core's yard bank, which is seven in nine. A core that streams 0.106 lines per
+cycle therefore sends 0.047 far requests per cycle to each of four locators. The credit came back
+42 cycles after the request was sent, on average in the bandwidth test with two credits
+(``make run.bandwidth.1``). That rate and that loop keep 0.047 times 42, about 2 credits, in use
+on average, which leaves no room for the burst of far requests that follows a group of near
+answers. LOC_REQ_CREDITS is therefore 4, and the locator input queue has 33 entries.
 
 Migration policy
 ----------------

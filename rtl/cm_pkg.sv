@@ -31,7 +31,7 @@ package cm_pkg;
   // end-to-end credits
   localparam int unsigned YARD_REQ_CREDITS = 4;
   localparam int unsigned HUB_REQ_CREDITS = 2;
-  localparam int unsigned LOC_REQ_CREDITS = 2;
+  localparam int unsigned LOC_REQ_CREDITS = 4;
   localparam int unsigned BANK_CMD_CREDITS = 4;
   localparam int unsigned WB_BUFFER_DEPTH = 16;
 

@@ -264,7 +264,7 @@ class tb_steps;
 
   static function void accept(int unsigned core, cm_req_e op, tb_addr_t line);
     accepted_t entry;
-    points_t fresh;
+    points_t   fresh;
     entry.line = line;
     entry.load = op == REQ_READ_SHARED || op == REQ_READ_UNIQUE;
     accepted[core].push_back(entry);
@@ -299,7 +299,7 @@ class tb_steps;
   endfunction
 
   static function void address(int unsigned port, int unsigned id, tb_addr_t line);
-    ar_line[port][id] = line;
+    ar_line[port][id]   = line;
     r_started[port][id] = 1'b0;
     stamp(line, POINT_AR);
   endfunction
@@ -339,7 +339,7 @@ class tb_steps;
     values.sort();
     foreach (values[index]) total += real'(values[index]);
     mean = (values.size() == 0) ? 0.0 : total / real'(values.size());
-    p90 = (values.size() == 0) ? 0 : values[(values.size() * 9 + 9) / 10 - 1];
+    p90  = (values.size() == 0) ? 0 : values[(values.size()*9+9)/10-1];
   endfunction
 
   static function longint unsigned point(points_t entry, point_e which);
@@ -358,7 +358,7 @@ class tb_steps;
     foreach (closed[index]) begin
       longint unsigned first;
       longint unsigned second;
-      first = later ? point(closed[index], from) : closed[index][from];
+      first  = later ? point(closed[index], from) : closed[index][from];
       second = closed[index][to];
       if (first != 0 && second >= first) values.push_back(second - first);
     end
@@ -397,8 +397,8 @@ class tb_steps;
              credit_delays.size());
     $display("occupancy over %0d cycles, mean per cycle:", sampled_cycles);
     foreach (order[index]) begin
-      $display("  %-56s %8.3f", order[index], (sampled_cycles == 0) ? 0.0 :
-               totals[order[index]] / real'(sampled_cycles));
+      $display("  %-56s %8.3f", order[index],
+               (sampled_cycles == 0) ? 0.0 : totals[order[index]] / real'(sampled_cycles));
     end
   endfunction
 endclass

@@ -68,7 +68,8 @@ module tb_lifetime_steps
     always @(posedge clk_i) begin
       tb_steps::add("reorder buffer entries per adapter", real'($countones(
                     tb_top.dut.g_core[core].g_present.u_core_port.u_rob.valid_q)) / CORES);
-      tb_steps::add("adapter request register held by the fabric", real'(
+      tb_steps::add("adapter request register held by the fabric",
+                    real'(
                     tb_top.dut.core_tx_valid[core][CLASS_REQ] &&
                     !tb_top.dut.core_tx_ready[core][CLASS_REQ]) / CORES);
     end
@@ -78,13 +79,13 @@ module tb_lifetime_steps
         int unsigned left;
         left = int'(tb_top.dut.g_core[core].g_present.u_core_port.g_bankset[bankset].g_present.
                     u_locator_credits.count_q);
-        tb_steps::add("far request credits in use per adapter and locator", real'(
-                      LOC_REQ_CREDITS - left) / YARDS);
+        tb_steps::add("far request credits in use per adapter and locator",
+                      real'(LOC_REQ_CREDITS - left) / YARDS);
         tb_steps::add("  share of cycles with none left", real'(left == 0) / YARDS);
         left = int'(tb_top.dut.g_core[core].g_present.u_core_port.g_bankset[bankset].g_present.
                     u_yard_credits.count_q);
-        tb_steps::add("yard probe credits in use per adapter and yard bank", real'(
-                      YARD_REQ_CREDITS - left) / YARDS);
+        tb_steps::add("yard probe credits in use per adapter and yard bank",
+                      real'(YARD_REQ_CREDITS - left) / YARDS);
       end
     end
   end
@@ -93,21 +94,24 @@ module tb_lifetime_steps
   for (genvar slot = 0; slot < MAX_CORES; slot++) begin : g_edge
     if (NUM_CORES == MAX_CORES || slot % 2 == 0) begin : g_node
       always @(posedge clk_i) begin
-        tb_steps::add("edge adapter intake busy", real'(
-                      tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o) / CORES);
+        tb_steps::add("edge adapter intake busy",
+                      real'(tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o) / CORES);
         tb_steps::add("  requesters refused per edge", real'($countones(
                       tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_request &
-                      ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_grant)) / CORES);
+                      ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_grant
+                      )) / CORES);
         tb_steps::add("edge router injection refused requesters", real'($countones(
                       tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.router_request &
-                      ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.router_grant)) / CORES);
+                      ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.router_grant
+                      )) / CORES);
         for (int unsigned bankset = 0; bankset < NUM_BANKSETS; bankset++) begin
-          tb_steps::add("edge yard intake busy per yard bank", real'(
-                        tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.yard_transfer[bankset]) / YARDS);
+          tb_steps::add(
+              "edge yard intake busy per yard bank",
+              real'(tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.yard_transfer[bankset]) / YARDS);
           tb_steps::add("  requesters refused per yard bank", real'($countones(
                         tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.yard_request[bankset] &
-                        ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.yard_grant[bankset])) /
-                        YARDS);
+                        ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.yard_grant[bankset]
+                        )) / YARDS);
         end
       end
     end
@@ -131,10 +135,11 @@ module tb_lifetime_steps
         end
         free = int'(tb_top.dut.g_yard_core[core].g_yard[bankset].g_present.u_bank.g_subbank[0].
                     u_subbank.u_txn_table.free_count_o);
-        tb_steps::add("yard transaction table entries in use", real'(TXN_TABLE_DEPTH - free) /
-                      YARDS);
+        tb_steps::add("yard transaction table entries in use",
+                      real'(TXN_TABLE_DEPTH - free) / YARDS);
         tb_steps::add("  share of cycles with fewer than two free", real'(free < 2) / YARDS);
-        tb_steps::add("yard response output held by the fabric", real'(
+        tb_steps::add("yard response output held by the fabric",
+                      real'(
                       tb_top.dut.yard_tx_valid[core][bankset][CLASS_RSP] &&
                       !tb_top.dut.yard_tx_ready[core][bankset][CLASS_RSP]) / YARDS);
       end
@@ -159,9 +164,9 @@ module tb_lifetime_steps
         end
         free = int'(tb_top.dut.g_bankset[bankset].g_present.u_hub.g_subbank[subbank].u_subbank.
                     u_txn_table.free_count_o);
-        tb_steps::add("hub transaction table entries in use", real'(TXN_TABLE_DEPTH - free) /
-                      HUBS);
-        tb_steps::add("hub response output held by the fabric", real'(
+        tb_steps::add("hub transaction table entries in use", real'(TXN_TABLE_DEPTH - free) / HUBS);
+        tb_steps::add("hub response output held by the fabric",
+                      real'(
                       tb_top.dut.hub_tx_valid[bankset][subbank][CLASS_RSP] &&
                       !tb_top.dut.hub_tx_ready[bankset][subbank][CLASS_RSP]) / HUBS);
       end
@@ -189,32 +194,40 @@ module tb_lifetime_steps
                         tb_steps::POINT_ALLOC);
       end
 
-      tb_steps::add("locator miss register allocations", real'(
-                    tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.alloc_i) / LOCATORS);
-      tb_steps::add("locator lookup issues", real'(
-                    tb_top.dut.g_bankset[bankset].g_present.u_locator.u_lookup.s0_issue) /
-                    LOCATORS);
-      tb_steps::add("locator lookup stage 1 held", real'(
+      tb_steps::add(
+          "locator miss register allocations",
+          real'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.alloc_i) / LOCATORS);
+      tb_steps::add(
+          "locator lookup issues",
+          real'(tb_top.dut.g_bankset[bankset].g_present.u_locator.u_lookup.s0_issue) / LOCATORS);
+      tb_steps::add("locator lookup stage 1 held",
+                    real'(
                     tb_top.dut.g_bankset[bankset].g_present.u_locator.u_lookup.s1_valid_q &&
                     !tb_top.dut.g_bankset[bankset].g_present.u_locator.u_lookup.s1_advance) /
                     LOCATORS);
-      tb_steps::add("locator table reads", real'(
-                    tb_top.dut.g_bankset[bankset].g_present.u_locator.table_read) / LOCATORS);
-      tb_steps::add("locator table writes", real'(
-                    tb_top.dut.g_bankset[bankset].g_present.u_locator.table_write) / LOCATORS);
-      tb_steps::add("locator new request not taken", real'(
+      tb_steps::add("locator table reads",
+                    real'(tb_top.dut.g_bankset[bankset].g_present.u_locator.table_read) / LOCATORS);
+      tb_steps::add(
+          "locator table writes",
+          real'(tb_top.dut.g_bankset[bankset].g_present.u_locator.table_write) / LOCATORS);
+      tb_steps::add("locator new request not taken",
+                    real'(
                     tb_top.dut.g_bankset[bankset].g_present.u_locator.request_valid &&
                     !tb_top.dut.g_bankset[bankset].g_present.u_locator.request_take) / LOCATORS);
-      tb_steps::add("locator input queue entries", real'(
+      tb_steps::add("locator input queue entries",
+                    real'(
                     tb_top.dut.g_bankset[bankset].g_present.u_locator.u_input_queue.count_q) /
                     LOCATORS);
-      tb_steps::add("locator lookup command refused by the command port", real'(
+      tb_steps::add("locator lookup command refused by the command port",
+                    real'(
                     tb_top.dut.g_bankset[bankset].g_present.u_locator.cmd_valid &&
                     !tb_top.dut.g_bankset[bankset].g_present.u_locator.cmd_ready) / LOCATORS);
-      tb_steps::add("locator request output held by the fabric", real'(
+      tb_steps::add("locator request output held by the fabric",
+                    real'(
                     tb_top.dut.locator_tx_valid[bankset][CLASS_REQ] &&
                     !tb_top.dut.locator_tx_ready[bankset][CLASS_REQ]) / LOCATORS);
-      tb_steps::add("locator response output held by the fabric", real'(
+      tb_steps::add("locator response output held by the fabric",
+                    real'(
                     tb_top.dut.locator_tx_valid[bankset][CLASS_RSP] &&
                     !tb_top.dut.locator_tx_ready[bankset][CLASS_RSP]) / LOCATORS);
       empty = 0;
@@ -223,16 +236,18 @@ module tb_lifetime_steps
       for (int unsigned target = 0; target < TARGETS; target++) begin
         if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.cmd_available[target]) empty++;
         in_use += FILL_BUFFERS - $countones(
-            tb_top.dut.g_bankset[bankset].g_present.u_locator.u_credits.fill_free_q[target]);
+            tb_top.dut.g_bankset[bankset].g_present.u_locator.u_credits.fill_free_q[target]
+        );
         if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_credits.fill_free_q[target] == '0)
           exhausted++;
       end
       tb_steps::add("bank command pools empty per locator", real'(empty) / LOCATORS);
-      tb_steps::add("fill buffers in use per bank or sub-bank", real'(in_use) / (LOCATORS * real'(
-                    TARGETS)));
+      tb_steps::add("fill buffers in use per bank or sub-bank",
+                    real'(in_use) / (LOCATORS * real'(TARGETS)));
       tb_steps::add("  banks with none free per locator", real'(exhausted) / LOCATORS);
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
-        tb_steps::add("far request credits owed by a locator per adapter", real'(
+        tb_steps::add("far request credits owed by a locator per adapter",
+                      real'(
                       tb_top.dut.g_bankset[bankset].g_present.u_locator.u_credits.owed_q[core]) /
                       YARDS);
       end
@@ -250,10 +265,12 @@ module tb_lifetime_steps
         tb_steps::read_beat(port, int'(tb_top.m_axi_rid[port]), tb_top.m_axi_rlast[port]);
       end
       for (int unsigned local_port = 0; local_port < cm_mesh_pkg::MAX_LOCAL; local_port++) begin
-        tb_steps::add($sformatf("corner local port %0d busy", local_port), real'(
+        tb_steps::add($sformatf("corner local port %0d busy", local_port),
+                      real'(
                       |(tb_top.dut.mem_tx_valid[port][local_port] &
                         tb_top.dut.mem_tx_ready[port][local_port])) / real'(MEM_PORTS));
-        tb_steps::add($sformatf("  port %0d held by the fabric", local_port), real'(
+        tb_steps::add($sformatf("  port %0d held by the fabric", local_port),
+                      real'(
                       |(tb_top.dut.mem_tx_valid[port][local_port] &
                         ~tb_top.dut.mem_tx_ready[port][local_port])) / real'(MEM_PORTS));
       end
