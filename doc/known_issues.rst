@@ -49,6 +49,9 @@ Features not complete
        machine, so the target runs outside CI. The maintenance runs (``maint``,
        ``maint_victim``, ``cancel``) and the counterexample runs ``maint_drain`` and
        ``maint_wait`` were run again after the drain rule was added; the whole target was not.
+       No run was made after LOC_REQ_CREDITS was raised from 2 to 4. Neither model holds that
+       pool, because the message model takes a far request into the locator without a credit or
+       a queue limit and the pipeline model takes arrivals at the lookup as inputs.
    * - ``make regress``
      - Not run as a whole. Runs made and their results are in the Verification chapter (section
        Long random runs) and under Failing tests below. No build has a long random run that
@@ -69,7 +72,7 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
        (default build)
      - at least 85%
-     - 49.9% (port 0), 49.7% (port 1)
+     - 50.2% (port 0), 50.2% (port 1)
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
@@ -84,13 +87,102 @@ Targets not met
        was not measured to the end.
      - ``.ci/run``
 
-The miss registers no longer limit the bandwidth. In the bandwidth test each locator has 7.8 of
-its 16 registers in use on average and no miss waits for one, and a register is held 62.6 cycles
-from allocation to free. A load takes 247.9 cycles from acceptance to completion, and with 16 L1
-lines each core keeps at most 16 misses in flight, so the supply of misses from the cores sets the
-figure. About 185 of those cycles lie outside the miss register and are not yet split into the
-near probe, the far trip, the fill delivery, the install and the in-order response. Reaching 85%
-needs that latency near 150 cycles. Two attempts were made at this target.
+The miss registers do not limit the bandwidth. In the bandwidth test each locator has 7.9 of its
+16 registers in use on average, no miss waits for one, and a register is held 63.1 cycles from
+allocation to free. A load takes 241.2 cycles from acceptance to completion. The reorder buffer
+holds 29.9 of its 32 entries on average. The L1 keeps at most 16 loads in flight, so at least 13.9
+of those entries are Evicts and WriteBacks, which also finish in request order. Each core keeps
+about 15 loads in flight and the load latency sets the figure. Reaching 85% needs it near 140
+cycles. The test splits every load into the steps below (``make run.bandwidth.1``, loads accepted
+in its 6,000-cycle window, far request credits at 4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - Mean
+     - 90th percentile
+     - Budget
+   * - acceptance to near probe sent
+     - 10.1
+     - 24
+     - 1
+   * - acceptance to yard answer
+     - 21.5
+     - 53
+     - 6
+   * - acceptance to hub answer
+     - 42.3
+     - 72
+     - 13
+   * - later near answer to far request sent
+     - 22.4
+     - 61
+     -
+   * - far request sent to locator input queue
+     - 18.9
+     - 40
+     -
+   * - input queue to lookup
+     - 1.4
+     - 2
+     -
+   * - lookup to miss register allocation
+     - 2.4
+     - 2
+     - 3
+   * - allocation to AR handshake
+     - 7.9
+     - 14
+     - 3
+   * - AR to first R beat
+     - 50.4
+     - 51
+     - 50
+   * - first R beat to fill flit at the bank
+     - 13.2
+     - 21
+     -
+   * - fill flit at the bank to install (data response sent)
+     - 18.6
+     - 39
+     -
+   * - install to first beat at the adapter
+     - 10.9
+     - 20
+     -
+   * - arrival at the adapter to release in order
+     - 47.7
+     - 121
+     -
+   * - acceptance to release
+     - 239.1
+     - 327
+     - about 110
+   * - Evict or WriteBack, acceptance to release
+     - 230.3
+     - 317
+     -
+   * - far request credit, request sent to OP_CREDIT back
+     - 68.5
+     - 120
+     -
+
+The fabric is the step that queues. An edge node sends all of its outgoing traffic through the
+one local port of its edge router: the hub copy of every near probe, the far requests, and the
+data responses, credits and acknowledgments that its four yard banks send to other cores. On
+average 0.64 requesters of that port are refused in every cycle, the adapter's request register
+is held 29% of cycles and a yard bank's response output 23%. This wait appears in the near probe,
+the far request, the install and the response to the adapter. A locator sends its bank commands
+and its far request credits through one source of the hub switch. Its response output is held
+66% of cycles, so a credit waits there and comes back 68.5 cycles after its request was sent. The
+in-order release adds 47.7 cycles because each load waits for the slower loads and evictions ahead
+of it. Raising the far request credits from 2 to 4 cut the wait for a credit from 41.2 to 22.4
+cycles, but the near probes and the far request waited longer in the fabric, and the load latency
+fell only from 245.8 to 239.1 cycles. With 2 credits the same test measured 49.9% and 49.7%. A
+second local port at each edge router, as the memory corners have, and a second switch source for
+the locator are the changes that the figures point to. Neither was made.
 
 Of the units that miss 333 MHz, ``hub_subbank`` and ``locator`` had one RTL change each measured
 and a second change in the RTL that was not synthesized again (registered read address of the

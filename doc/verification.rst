@@ -763,14 +763,14 @@ Targets
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
      - ``make run.bandwidth.1``
-     - 49.9% and 49.7%, missed
+     - 50.2% and 50.2%, missed
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 54.7 cycles disabled and 24.9 enabled, 54.4% lower (seed 1)
+     - 53.8 cycles disabled and 24.7 enabled, 54.0% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
@@ -787,7 +787,7 @@ memory interfaces and the AXI ports, and how full the locators are. The figures 
    * - Part of the miss register lifetime
      - Cycles
    * - allocation to Allocate issue
-     - 4.9
+     - 5.1
    * - issue to the memory interface (miss read sideband)
      - 1.0
    * - read queue and AR issue
@@ -797,18 +797,19 @@ memory interfaces and the AXI ports, and how full the locators are. The figures 
    * - last R beat to FillSent
      - 1.1
    * - FillSent to free (victim report still on its way)
-     - 2.1
+     - 2.4
    * - free to reuse by the next miss
-     - 55.1
+     - 53.5
    * - allocation to reuse
-     - 117.7
+     - 116.7
 
-A locator holds 7.8 of its 16 registers on average, and no miss waits for a register. A load takes
-247.9 cycles from acceptance to completion, and the bandwidth test's L1s hold 16 lines, so each
-core keeps at most 16 misses in flight. The occupancy is therefore set by the part of the load
-latency spent outside the miss register, about 185 cycles, and not by the registers or the memory
-side, which alone reaches 95.8% (``make run.mem_if.1``). The test does not yet split that part
-into near probes, the far request, fill delivery, installation and the in-order response.
+A locator holds 7.9 of its 16 registers on average, and no miss waits for a register. The test
+also follows every load from its acceptance at the adapter to its release from the reorder buffer,
+through the near answers, the far request, the lookup, the AXI read, the fill, the install and the
+response, and prints the mean and the 90th percentile of each step. It samples the queues on that
+path as well: the far request credits, the locator table, command port and outputs, the fill
+buffers and transaction tables, the edge nodes, the corner ports and the reorder buffer. The
+figures and the steps that queue are given in the Known issues chapter, section Targets not met.
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from

@@ -108,14 +108,14 @@ Results are listed with the target that measured them.
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 285 cycles | at most 600 | `make test`, test `bounded_wait` |
 | the same with the migration registers at their reset values (default build) | 299 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
-| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.7 and 24.8 cycles, 54.6% lower | at least 20% lower | `make test`, test `payoff_apache` |
-| Equation 1 of the reference document for the same two runs | 26.0 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 53.8 and 24.7 cycles, 54.0% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 25.6 and 12.1 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
 | mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.4 and 18.1 cycles, 70.0% lower | reported without a threshold | `make test`, test `payoff_ocean` |
 | Equation 1 for the ocean-shaped runs | 25.9 and 8.3 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
-| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 49.9% and 49.7% | at least 85% (missed) | `make run.bandwidth.1` |
-| miss register lifetime from allocation to reuse in that run | 117.7 cycles, of which 62.6 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
-| miss registers in use per locator in that run, and misses waiting for one | 7.8 of 16, none | | `make run.bandwidth.1` |
-| load latency from request accepted to done in that run | 247.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 50.2% and 50.2% | at least 85% (missed) | `make run.bandwidth.1` |
+| miss register lifetime from allocation to reuse in that run | 116.7 cycles, of which 63.1 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
+| miss registers in use per locator in that run, and misses waiting for one | 7.9 of 16, none | | `make run.bandwidth.1` |
+| load latency from request accepted to done in that run | 241.2 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
@@ -123,6 +123,28 @@ Results are listed with the target that measured them.
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | `.ci/run` on 6 cores (`taskset -c 2-7`), empty compiler cache, beside a 2-core run that shared its front-end slots | 60.1 minutes (249 minutes of user and 16 of system CPU time), missed | under 30 on 8 cores | `.ci/run` |
+
+The bandwidth test splits every load accepted in its window into the steps below, in cycles
+(`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
+
+| step of a load | mean | 90th percentile | measured by |
+|---|---|---|---|
+| acceptance to near probe sent | 10.1 | 24 | `make run.bandwidth.1` |
+| acceptance to yard answer | 21.5 | 53 | `make run.bandwidth.1` |
+| acceptance to hub answer | 42.3 | 72 | `make run.bandwidth.1` |
+| later near answer to far request sent | 22.4 | 61 | `make run.bandwidth.1` |
+| far request sent to locator input queue | 18.9 | 40 | `make run.bandwidth.1` |
+| input queue to lookup | 1.4 | 2 | `make run.bandwidth.1` |
+| lookup to miss register allocation | 2.4 | 2 | `make run.bandwidth.1` |
+| allocation to AR handshake | 7.9 | 14 | `make run.bandwidth.1` |
+| AR to first R beat | 50.4 | 51 | `make run.bandwidth.1` |
+| first R beat to fill flit at the bank | 13.2 | 21 | `make run.bandwidth.1` |
+| fill flit at the bank to install | 18.6 | 39 | `make run.bandwidth.1` |
+| install to first beat at the adapter | 10.9 | 20 | `make run.bandwidth.1` |
+| arrival at the adapter to release in order | 47.7 | 121 | `make run.bandwidth.1` |
+| acceptance to release | 239.1 | 327 | `make run.bandwidth.1` |
+| Evict or WriteBack, acceptance to release | 230.3 | 317 | `make run.bandwidth.1` |
+| far request credit, request sent to credit back | 68.5 | 120 | `make run.bandwidth.1` |
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
 Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
