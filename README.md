@@ -110,8 +110,8 @@ Results are listed with the target that measured them.
 | the same with the migration registers at their reset values (default build) | 299 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
 | mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 53.8 and 24.7 cycles, 54.0% lower | at least 20% lower | `make test`, test `payoff_apache` |
 | Equation 1 of the reference document for the same two runs | 25.6 and 12.1 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
-| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.4 and 18.1 cycles, 70.0% lower | reported without a threshold | `make test`, test `payoff_ocean` |
-| Equation 1 for the ocean-shaped runs | 25.9 and 8.3 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.8 and 18.9 cycles, 68.9% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 26.5 and 8.4 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
 | AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 50.2% and 50.2% | at least 85% (missed) | `make run.bandwidth.1` |
 | miss register lifetime from allocation to reuse in that run | 116.7 cycles, of which 63.1 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
 | miss registers in use per locator in that run, and misses waiting for one | 7.9 of 16, none | | `make run.bandwidth.1` |
