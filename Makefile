@@ -70,7 +70,8 @@ check-top:
 lint: $(addprefix lint-,$(CONFIGS)) lint-regs
 
 # The register header is printed from the register package by sw/cm_l2_regs_gen.sv, and lint
-# fails when the committed header differs from what the package gives.
+# fails when the committed header or the tables of the Registers chapter differ from what the
+# package gives.
 REGS_HEADER := sw/include/cm_l2_regs.h
 REGS_GEN := $(BUILD)/regs/Vcm_l2_regs_gen
 
@@ -83,8 +84,9 @@ regs: $(REGS_GEN)
 	$(REGS_GEN) +out=$(REGS_HEADER) >/dev/null
 
 lint-regs: $(REGS_GEN)
-	$(REGS_GEN) +out=$(BUILD)/regs/cm_l2_regs.h >/dev/null
+	$(REGS_GEN) +out=$(BUILD)/regs/cm_l2_regs.h +doc=$(BUILD)/regs/chapter.txt >/dev/null
 	diff -u $(REGS_HEADER) $(BUILD)/regs/cm_l2_regs.h
+	scripts/regs_doc.sh check doc/registers.rst $(BUILD)/regs/chapter.txt
 
 $(addprefix lint-,$(CONFIGS)): lint-%: check-top
 	scripts/sim.sh slot verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) \

@@ -185,8 +185,6 @@ Weaknesses
   operation by way follow the Install, and the RTL sends that operation before the bank answers
   the Install. The answers match anyway, because the first OP_CMD_DONE of that bank, set and way
   goes to the slot. One of the two sentences needs rewording.
-- The Registers chapter is compared with ``cm_reg_pkg`` by hand. The C header is generated and
-  checked by ``make lint``, the chapter is not.
 - Each mutant of the locator recompiles the whole locator testbench (about 9.5 CPU-minutes),
   because that testbench inlines the locator into the model's root class, whose header the fault
   changes. Building unit testbenches without inlining made the locator testbench fail its reset
