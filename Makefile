@@ -9,9 +9,13 @@ SEEDS ?= 1 2
 TEST_TIMEOUT ?= 7200
 UNITS ?=
 
-CONFIGS := default small
+# every build configuration of the tests, and the small build of make pnr
+CONFIGS := default small small_tests three quad
 PARAMS_default := NUM_CORES=8 NUM_BANKSETS=4 BANK_KB=256 NUM_MSHRS=16
 PARAMS_small := NUM_CORES=4 NUM_BANKSETS=2 BANK_KB=32 NUM_MSHRS=16
+PARAMS_small_tests := NUM_CORES=4 NUM_BANKSETS=2 BANK_KB=32 NUM_MSHRS=4
+PARAMS_three := NUM_CORES=8 NUM_BANKSETS=3 BANK_KB=32 NUM_MSHRS=16
+PARAMS_quad := NUM_CORES=4 NUM_BANKSETS=4 BANK_KB=64 NUM_MSHRS=4
 
 MACRO_MODELS := $(sort $(wildcard dv/models/*.sv))
 SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
@@ -106,9 +110,8 @@ $(addprefix elab-,$(CONFIGS)): elab-%: check-top
 
 # Every run waits only for its own build, and builds and runs share the job server. The longest
 # runs are started first, so that none of them is left for the end.
-LONG_TESTS := maint_flush maint_reset maint_flush_time maintenance maint_errors \
-  migration_cancel_cases migration_writeback payoff_apache payoff_ocean \
-  migration_cancel_cases_small probe_race random_three_wide alias_three
+LONG_TESTS := maint_reset maint_flush_time migration_cancel_cases migration_writeback \
+  payoff_apache payoff_ocean migration_cancel_cases_small probe_race
 TEST_ORDER = $(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) \
   $(filter-out $(LONG_TESTS),$(TESTS))
 

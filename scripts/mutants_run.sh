@@ -14,7 +14,8 @@ row's test against the copy and runs it with SEED. The build shares the compiler
 unmutated build, so only the C++ of the mutated module is compiled again. A mutant runs only
 when its test passed unmutated with that seed, and is skipped with that reason otherwise. A
 mutant is killed when the test fails, its cycle watchdog included. A build error, a wall-clock
-time-out or a line that no longer holds the old text is not a kill. The summary prints every
+time-out or a line that no longer holds the old text is not a kill. The verdict line ends with
+the wall and CPU times of the mutant's front end and C++ compile. The summary prints every
 row's verdict and exits with status 1 unless every row that ran was killed or is a survivor
 waived in dv/mutants_waived.txt ("id reason" per line, at most two).
 Environment: BUILD_DIR (absolute, default ./build), TEST_TIMEOUT, VERILATOR_JOBS, CCACHE_DIR.
@@ -51,6 +52,7 @@ case ${1:-} in
     mkdir -p "$build_dir/mutants"
     verdict_file=$build_dir/mutants/$id.verdict
     rm -f "$verdict_file"
+    build_time=
     baseline=$build_dir/results/$test_name.$seed
     if [[ ! -f $baseline ]] || ! grep -q '^PASS' "$baseline"; then
       verdict="skipped (test $test_name seed $seed does not pass unmutated)"
@@ -70,6 +72,7 @@ case ${1:-} in
         SRC_ROOT=$work BUILD_DIR=$work/build "$root/scripts/sim.sh" build "$key" >/dev/null
         SRC_ROOT=$work BUILD_DIR=$work/build "$root/scripts/sim.sh" run "$test_name" "$seed" \
           >/dev/null
+        build_time=$(grep '^front end' "$work/build/tests/$key/build.log" | tail -n 1 || true)
         outcome=$(cat "$work/build/results/$test_name.$seed")
         log=$work/build/tests/$key/run.$test_name.$seed.log
         case $outcome in
@@ -88,8 +91,8 @@ case ${1:-} in
       fi
       rm -rf "$work"
     fi
-    printf '%s\t%s\t%s\t%s:%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line" "$test_name" \
-      "$verdict" | tee "$verdict_file"
+    printf '%s\t%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line" "$test_name" \
+      "$verdict" "${build_time:-}" | tee "$verdict_file"
     ;;
 
   summary)

@@ -23,22 +23,23 @@ A build runs the Verilator front end, at most one per 8 GiB of memory at a time,
 compiles the C++ through make, inside the caller's make job server when there is one and with
 VERILATOR_JOBS jobs otherwise, and through ccache when it is installed.
 
-A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prints a line that
-is exactly "TEST PASSED". The time-out is a backstop far above every run time, because the
-testbench's cycle watchdog decides a hang. A run that prints "simulated N cycles" (every run of
-tb_top does) also reports its cycles per CPU second, in its log and on the line the run command
-prints. The summary reports every listed run, counts a run without a result as failed and marks
-failures of tests named in dv/known_issues.txt as known. It fails if any other run failed. The
-slot command runs a command that needs as much memory as a front end, such as elaboration, in a
-front-end slot.
+A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prints a line that is
+exactly "TEST PASSED". The time-out is a backstop far above every run time, because the testbench's
+cycle watchdog decides a hang. A run that prints "simulated N cycles" (every run of tb_top does)
+also reports its cycles per CPU second, and any other run its CPU time, in its log and on the line
+the run command prints. A build reports the wall and CPU time of its front end and of its C++
+compile in the same way. The summary reports every listed run, counts a run without a result as
+failed and marks failures of tests named in dv/known_issues.txt as known. It fails if any other run
+failed. The slot command runs a command that needs as much memory as a front end, such as
+elaboration, in a front-end slot.
 
 Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ and dv/, default
-the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"),
-TEST_TIMEOUT (default 7200), VERILATOR_JOBS (default 1), OPT_FAST (C++ optimization of the
-model, default -O2), OUTPUT_GROUPS (C++ files of a build, default 32), CCACHE_DIR (default
-BUILD_DIR/ccache), SKIP_TESTS (names of tests to report as skipped), LOCK_DIR (front-end
-slot locks, shared by builds that share a machine, default BUILD_DIR/locks) and FRONT_END_SLOTS
-(front ends at once, default one per 8 GiB).
+the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"), TEST_TIMEOUT
+(default 7200), VERILATOR_JOBS (default 1), OPT_FAST (C++ optimization of the model of tb_top,
+default -O2), UNIT_OPT_FAST (the same for every other top, default -O0), OUTPUT_GROUPS (C++ files
+of a build, default 32), CCACHE_DIR (default BUILD_DIR/ccache), SKIP_TESTS (names of tests to
+report as skipped), LOCK_DIR (front-end slot locks, shared by builds that share a machine, default
+BUILD_DIR/locks) and FRONT_END_SLOTS (front ends at once, default one per 8 GiB).
 USAGE
   exit 2
 }
@@ -50,6 +51,7 @@ timeout_seconds=${TEST_TIMEOUT:-7200}
 jobs=${VERILATOR_JOBS:-1}
 list=${LIST:-tests}
 opt_fast=${OPT_FAST:--O2}
+unit_opt_fast=${UNIT_OPT_FAST:--O0}
 groups=${OUTPUT_GROUPS:-32}
 export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
 results_dir=$build_dir/results
@@ -171,22 +173,34 @@ case ${1:-} in
       front_end_slot
     fi
     started=$SECONDS
+    # the CPU time of each step, its children included
+    TIMEFORMAT='%U %S'
     # Each compile loads the precompiled header of the whole model, so the C++ files are joined
     # into a fixed number of groups, enough for every core and small enough for the cache.
     # shellcheck disable=SC2086
-    (cd "$src_root" && verilator --cc --exe --main --timing --assert -Wno-fatal \
+    { time { (cd "$src_root" && verilator --cc --exe --main --timing --assert -Wno-fatal \
       --x-initial unique --x-assign unique --output-groups "$groups" -f "$file_list" \
-      --top-module "$top" -Mdir "$dir" $options) >"$dir/build.log" 2>&1 || status=$?
+      --top-module "$top" -Mdir "$dir" $options) >"$dir/build.log" 2>&1; }; } \
+      2>"$dir/front_end.time" || status=$?
     exec 9>&-
     front_end_seconds=$((SECONDS - started))
+    echo "0 0" >"$dir/compile.time"
     if [[ $status -eq 0 ]]; then
+      # Unit testbenches run for seconds, and each of their mutants compiles most of the model
+      # again, so they are compiled for compile time.
+      [[ $top == tb_top ]] || opt_fast=$unit_opt_fast
       compile=(-C "$dir" -f "V$top.mk" "OPT_FAST=$opt_fast" "V$top")
       [[ ${MAKEFLAGS:-} == *jobserver-auth* ]] || compile+=(-j "$jobs")
       command -v ccache >/dev/null && compile+=(OBJCACHE=ccache)
-      make "${compile[@]}" >>"$dir/build.log" 2>&1 || status=$?
+      { time make "${compile[@]}" >>"$dir/build.log" 2>&1; } 2>"$dir/compile.time" || status=$?
     fi
-    echo "front end $front_end_seconds s, C++ $((SECONDS - started - front_end_seconds)) s" |
+    cpu_seconds() {
+      awk '{ printf "%.0f", $1 + $2 }' "$1"
+    }
+    echo "front end $front_end_seconds s ($(cpu_seconds "$dir/front_end.time") s CPU)," \
+      "C++ $((SECONDS - started - front_end_seconds)) s ($(cpu_seconds "$dir/compile.time") s CPU)" |
       tee -a "$dir/build.log"
+    rm -f "$dir/front_end.time" "$dir/compile.time"
     if [[ $status -eq 0 ]]; then
       echo "$top" >"$dir/build.ok"
     fi
@@ -219,7 +233,10 @@ case ${1:-} in
     read -r user_seconds system_seconds wall_seconds <"$log.time" || true
     cycles=$(sed -n 's/^simulated \([0-9]*\) cycles$/\1/p' "$log" | tail -n 1)
     speed=
-    if [[ -n $cycles && -n $wall_seconds ]]; then
+    if [[ -z $cycles && -n $wall_seconds ]]; then
+      speed=$(awk -v user="$user_seconds" -v sys="$system_seconds" -v wall="$wall_seconds" \
+        'BEGIN { printf "%.1f s CPU (%.1f s wall)", user + sys, wall }')
+    elif [[ -n $cycles && -n $wall_seconds ]]; then
       speed=$(awk -v cycles="$cycles" -v user="$user_seconds" -v sys="$system_seconds" \
         -v wall="$wall_seconds" 'BEGIN {
           cpu = user + sys
