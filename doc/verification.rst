@@ -190,9 +190,10 @@ Configurations
      - the ``make pnr`` build, one top-level test on the routed netlist
 
 Together they cover 4 and 8 cores, 2 to 4 banksets, banks of 32, 64 and 256 KiB and 4 to 16 miss
-registers. CI runs the first four builds from ``dv/tests.list``, the build with four banksets and
-four miss registers for ``migration_random_quad`` alone. The longer runs, and the directed tests of
-that build, are listed in ``dv/regress.list``, which has the same format.
+registers. CI runs the default and the small build from ``dv/tests.list`` and lints and
+elaborates all five. The runs of the three-bankset build and of the build with four banksets and
+four miss registers are listed in ``dv/regress.list``, which has the same format, together with the
+longer runs. Every test of those two builds also runs in the small build in CI.
 
 Directed tests
 --------------
@@ -259,7 +260,7 @@ Directed tests
    * - three-bankset aliasing
      - Addresses that differ only in bits [7:6] and above are written with distinct values and
        read back.
-     - R6, ``alias_three``
+     - R6, ``alias_small``, and ``alias_three`` under ``make regress``
    * - tag parity on a forwarded hit and on a victim
      - A tag parity error is injected in each case. The line is evicted as poisoned, every core
        answers the Invalidate, and the error is logged.
@@ -554,7 +555,8 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        return to core 0 after the request is accepted. The four-core build (``_small``) has only
        eight credits for the sub-bank, so a clean of a busy line and two misses to the sub-bank,
        whose memory reads are held for the same 400 cycles, go first and take entries as
-       commands. Six rounds, in the default, three-bankset (``_three``) and small builds.
+       commands. Six rounds, in the default and small builds, and in the three-bankset build
+       (``_three``) under ``make regress``.
      - migration started while the probe waits, line placed after the answer
    * - ``migration_victim_race``
      - Fifteen ways of one set of core 0's yard fail tag parity, so the line in the last way is
@@ -602,7 +604,8 @@ data has just poisoned, which the reference model cannot tell from a stale copy.
 with its reset settings, and with migration disabled. The test ``migration_random`` runs the
 same traffic with both thresholds at 1 and a token every eight cycles, in the default build, the
 small build, the build with three banksets and the build with four banksets and four miss
-registers (``migration_random_default``, ``_small``, ``_three`` and ``_quad``). It runs the copy
+registers (``migration_random_default``, ``_small``, and ``_three`` and ``_quad`` under
+``make regress``). It runs the copy
 checks in every cycle and once more after the read-back, and fails unless a migration committed
 and one was cancelled after the last reset. A tag fault flips the next tag write of its bank,
 which may belong to a line that migration brought there, so the lines of the next four valid tag
@@ -1044,8 +1047,11 @@ longest first, so that no long run is left for the end. Elaboration and lint com
 cores while the first builds run their front ends.
 
 Tests with the same file list, top and build options share one build. CI builds ``tb_top`` in the
-default, small, three-bankset and four-bankset builds (the first four rows of the build table) and
-each unit testbench once. The C++ of every build is compiled through ccache. CI starts with an
+default and the small build and each unit testbench once, and lints and elaborates every build of
+the build table. The model of ``tb_top`` is compiled at ``-O2`` (``OPT_FAST``). A unit testbench
+and its mutants are compiled at ``-O0`` (``UNIT_OPT_FAST``), because their runs take seconds while
+each mutant compiles much of the model again. The C++ of every build is compiled through ccache
+when it is installed. CI starts with an
 empty cache, so the cache saves nothing on the first build of a configuration. A mutant's build
 takes from the cache every file whose source and headers its fault leaves unchanged. Every file
 includes the precompiled header of the whole model, so a fault that changes a class header
@@ -1061,9 +1067,10 @@ waits for a slot.
 
 Each mutant is applied to its own copy of the RTL and built and run against the test in the test
 column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
-that build is the cheapest, and a fault in the core port adapter or the locator's maintenance
-walk, which no unit testbench contains, is run in the small build with a test that reaches the
-faulty logic within its first few thousand cycles.
+that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to 41 (the
+locator's maintenance walk) are run in the small build with a test that reaches the faulty logic
+within its first few thousand cycles. Each of them was also run against the unit testbench of the
+core port or of the locator and survived there (rows 28 and 32 are waived as equivalent).
 
 CI keeps every test of ``dv/tests.list``. A test whose full length would dominate the run time
 runs a shorter form in CI, set by a plusarg whose default is the full length, and its full form is
@@ -1077,9 +1084,9 @@ are those of the full one.
    * - Test
      - In CI
      - Full form in ``dv/regress.list``
-   * - ``maint_flush``
-     - seed 1
-     - ``maint_flush_long``, seed 2
+   * - ``maint_flush``, ``maint_errors`` and ``maintenance``
+     - the small build (``_small``)
+     - the default build under the same names, and ``maint_flush_long``, seed 2
    * - ``maint_flush_time``
      - 64 lines per core (``+flush_lines``)
      - ``maint_flush_time_long``, 256 lines per core
@@ -1098,9 +1105,11 @@ are those of the full one.
 
 The flush time of the default build is measured with 256 lines per core by ``make flush-time``,
 which runs ``maint_flush_time_long`` and prints its two figures. A full flush of the default build
-walks 36,864 ways in each locator, so every default-build test that flushes (``maint_flush``,
-``maint_flush_time``, ``maint_reset``, ``maintenance`` and ``maint_errors``) spends at least
-37,000 cycles per flush, and these tests remain the longest runs of CI.
+walks 36,864 ways in each locator, so every default-build test that flushes spends at least
+37,000 cycles per flush. CI therefore runs ``maint_flush``, ``maint_errors`` and ``maintenance`` in
+the small build only, whose flush walks 2,560 ways per locator, and keeps ``maint_flush_time`` and
+``maint_reset`` in the default build for the figures of the README. These two remain the longest
+runs of CI.
 
 A top-level test decides a hang by the testbench's cycle watchdog: a request without a response
 after 20,000 cycles, a maintenance operation or settling step past its own bound, or 2,000,000
@@ -1109,8 +1118,8 @@ far above the run time of every test on a two-core machine, and no list sets a l
 A run that reaches it fails, and a mutant that reaches it counts as not killed. A mutant is run
 only when its test passes unmutated with the same seed, and is reported as skipped otherwise.
 
-Random runs in CI last 4,000 cycles in the default build and 8,000 to 15,000 cycles in the
-smaller builds. Their long versions, and any further long runs, are listed in
+Random runs in CI last 4,000 cycles in the default build and 4,000 to 15,000 cycles in the
+small build. Their long versions, and any further long runs, are listed in
 ``dv/regress.list``.
 
 Simulation speed
