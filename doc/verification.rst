@@ -193,7 +193,8 @@ Together they cover 4 and 8 cores, 2 to 4 banksets, banks of 32, 64 and 256 KiB 
 registers. CI runs the default and the small build from ``dv/tests.list`` and lints and
 elaborates all five. The runs of the three-bankset build and of the build with four banksets and
 four miss registers are listed in ``dv/regress.list``, which has the same format, together with the
-longer runs. Every test of those two builds also runs in the small build in CI.
+longer runs. CI runs every test of those two builds in the small build (section Continuous
+integration).
 
 Directed tests
 --------------
@@ -604,12 +605,12 @@ data has just poisoned, which the reference model cannot tell from a stale copy.
 with its reset settings, and with migration disabled. The test ``migration_random`` runs the
 same traffic with both thresholds at 1 and a token every eight cycles, in the default build, the
 small build, the build with three banksets and the build with four banksets and four miss
-registers (``migration_random_default``, ``_small``, and ``_three`` and ``_quad`` under
-``make regress``). It runs the copy
-checks in every cycle and once more after the read-back, and fails unless a migration committed
-and one was cancelled after the last reset. A tag fault flips the next tag write of its bank,
-which may belong to a line that migration brought there, so the lines of the next four valid tag
-writes of an armed bank, seen by the copy checks, may also be evicted poisoned.
+registers (``migration_random_default`` and ``_small``, and ``_three`` and ``_quad`` under
+``make regress``). It runs the copy checks in every cycle and once more after the read-back, and
+fails unless a migration committed and one was cancelled after the last reset. A tag fault flips
+the next tag write of its bank, which may belong to a line that migration brought there, so the
+lines of the next four valid tag writes of an armed bank, seen by the copy checks, may also be
+evicted poisoned.
 
 .. list-table::
    :header-rows: 1
@@ -1051,13 +1052,34 @@ default and the small build and each unit testbench once, and lints and elaborat
 the build table. The model of ``tb_top`` is compiled at ``-O2`` (``OPT_FAST``). A unit testbench
 and its mutants are compiled at ``-O0`` (``UNIT_OPT_FAST``), because their runs take seconds while
 each mutant compiles much of the model again. The C++ of every build is compiled through ccache
-when it is installed. CI starts with an
-empty cache, so the cache saves nothing on the first build of a configuration. A mutant's build
-takes from the cache every file whose source and headers its fault leaves unchanged. Every file
-includes the precompiled header of the whole model, so a fault that changes a class header
-compiles the whole build again. A build that inlines modules holds the faulty module in the root
-class, whose header a fault can change, as mutant 11 did in the locator's
+when it is installed. CI starts with an empty cache, so the cache saves nothing on the first build
+of a configuration. A mutant's build takes from the cache every file whose source and headers its
+fault leaves unchanged. Every file includes the precompiled header of the whole model, so a fault
+that changes a class header compiles the whole build again. A build that inlines modules holds the
+faulty module in the root class, whose header a fault can change, as mutant 11 did in the locator's
 testbench.
+
+The runs below are listed in ``dv/regress.list`` and run in CI in another build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ``make regress``
+     - CI
+   * - ``alias_three``
+     - ``alias_small``
+   * - ``random_three``, ``random_three_wide``
+     - ``random_small``, ``random_small_wide`` (the same options)
+   * - ``migration_delayed_probe_three``
+     - ``migration_delayed_probe``, ``migration_delayed_probe_small``
+   * - ``migration_random_three``, ``migration_random_quad``
+     - ``migration_random_default``, ``migration_random_small``
+   * - ``maint_flush``, ``maint_errors``, ``maintenance`` (default build)
+     - ``maint_flush_small``, ``maint_errors_small``, ``maintenance_small``
+
+A test added to either of the three-bankset or four-bankset builds goes to ``dv/regress.list``
+with a form in the small build in ``dv/tests.list``.
 
 Memory sets how many front ends run at once. A Verilator front end or lint of the default build
 holds about 4.4 GB and Yosys elaboration of the default build about 8.5 GB, so each waits for a
@@ -1084,9 +1106,9 @@ are those of the full one.
    * - Test
      - In CI
      - Full form in ``dv/regress.list``
-   * - ``maint_flush``, ``maint_errors`` and ``maintenance``
-     - the small build (``_small``)
-     - the default build under the same names, and ``maint_flush_long``, seed 2
+   * - ``maint_flush``
+     - ``maint_flush_small``, seeds 1 and 2
+     - ``maint_flush`` in the default build, seed 1, and ``maint_flush_long``, seed 2
    * - ``maint_flush_time``
      - 64 lines per core (``+flush_lines``)
      - ``maint_flush_time_long``, 256 lines per core
