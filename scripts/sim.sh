@@ -186,8 +186,8 @@ case ${1:-} in
     front_end_seconds=$((SECONDS - started))
     echo "0 0" >"$dir/compile.time"
     if [[ $status -eq 0 ]]; then
-      # Unit testbenches run for seconds, and each of their mutants compiles most of the model
-      # again, so they are compiled for compile time.
+      # A unit testbench runs for seconds, while each of its mutants compiles most of the model
+      # again, so its C++ is compiled at UNIT_OPT_FAST, by default without optimization.
       [[ $top == tb_top ]] || opt_fast=$unit_opt_fast
       compile=(-C "$dir" -f "V$top.mk" "OPT_FAST=$opt_fast" "V$top")
       [[ ${MAKEFLAGS:-} == *jobserver-auth* ]] || compile+=(-j "$jobs")

@@ -65,29 +65,33 @@ make -j$(nproc) lint test elab
 This is the test command. CI (`.ci/run`) runs it together with `mutants` in one make, so that
 every build, test run and mutant shares one job server sized from `nproc`. Tests that share a
 build configuration share one Verilator build, and the C++ is compiled through ccache when it is
-installed, so a mutant recompiles only its own module.
+installed, so a mutant recompiles only the files its fault changes. The model of `tb_top` is
+compiled at `-O2` and the unit testbenches and their mutants at `-O0` (`OPT_FAST` and
+`UNIT_OPT_FAST` set other levels). `make test` builds `tb_top` in the default and the small build.
+The runs of the three-bankset and four-bankset builds are in `dv/regress.list`, and the small
+build runs their tests in CI.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default and the small build of `cm_l2_top`, and a check that the register header matches `cm_reg_pkg` |
+| `make lint` | Verilator `-Wall` and slang on every build of `cm_l2_top` in the table below, and a check that the register header and the register tables of the Registers chapter match `cm_reg_pkg` |
 | `make regs` | prints the C register header `sw/include/cm_l2_regs.h` from `cm_reg_pkg` with `sw/cm_l2_regs_gen.sv` |
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
-| `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys elaboration of every build in the table below, failing on latches, loops, undriven and multiply driven nets |
 | `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
 | `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
-| `make regress` | the long random runs of `dv/regress.list`, outside CI |
+| `make regress` | the long random runs, the three-bankset and four-bankset builds and the full forms of shortened tests, all from `dv/regress.list`, outside CI |
 | `make flush-time` | the full-length flush time measurement of the default build (`maint_flush_time_long`), outside CI |
 | `make format` | Verible formatting of `rtl/` and `dv/` |
 | `make synth` | Yosys synthesis and OpenSTA timing of every distinct unit of the default build, ASAP7 slow corner, 333 MHz |
 | `make pnr` | the OpenROAD flow for one unit of the small build (`PNR_UNIT`, default `mesh_endpoint`) |
 
-| build | NUM_CORES | NUM_BANKSETS | BANK_KB | NUM_MSHRS |
-|---|---|---|---|---|
-| default | 8 | 4 | 256 | 16 |
-| small tests (names ending in `_small`) | 4 | 2 | 32 | 4 |
-| three banksets (names ending in `_three`) | 8 | 3 | 32 | 16 |
-| four banksets, four miss registers (names ending in `_quad`) | 4 | 4 | 64 | 4 |
-| small lint, elaboration and `make pnr` | 4 | 2 | 32 | 16 |
+| build | NUM_CORES | NUM_BANKSETS | BANK_KB | NUM_MSHRS | NAME in `make lint-NAME` and `make elab-NAME` |
+|---|---|---|---|---|---|
+| default | 8 | 4 | 256 | 16 | `default` |
+| small tests (names ending in `_small`) | 4 | 2 | 32 | 4 | `small_tests` |
+| three banksets (names ending in `_three`, `make regress`) | 8 | 3 | 32 | 16 | `three` |
+| four banksets, four miss registers (names ending in `_quad`, `make regress`) | 4 | 4 | 64 | 4 | `quad` |
+| small build of `make pnr` | 4 | 2 | 32 | 16 | `small` |
 
 `make synth` and `make pnr` run outside CI and need `FLOW_HOME` set to an OpenROAD flow
 installation with the ASAP7 platform. The default build holds over two million cells in its
