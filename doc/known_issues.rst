@@ -309,8 +309,6 @@ Weaknesses
   the corrected data back. A line read and then moved logs the error twice.
 - The payoff tests run one seed in CI, and Equation 1 leaves out queueing, the in-order response
   wait and the locator trip of far hits, so it lies at about half the measured mean.
-- The Registers chapter is compared with ``cm_reg_pkg`` by hand. The C header is generated and
-  checked by ``make lint``, the chapter is not.
 - Each mutant of the locator recompiles the whole locator testbench (about 9.5 CPU-minutes),
   because that testbench inlines the locator into the model's root class, whose header the fault
   changes. Building unit testbenches without inlining made the locator testbench fail its reset

@@ -216,9 +216,11 @@ Configurations
      - the ``make pnr`` build, one top-level test on the routed netlist
 
 Together they cover 4 and 8 cores, 2 to 4 banksets, banks of 32, 64 and 256 KiB and 4 to 16 miss
-registers. CI runs the first four builds from ``dv/tests.list``, the build with four banksets and
-four miss registers for ``migration_random_quad`` alone. The longer runs, and the directed tests of
-that build, are listed in ``dv/regress.list``, which has the same format.
+registers. CI runs the default and the small build from ``dv/tests.list`` and lints and
+elaborates all five. The runs of the three-bankset build and of the build with four banksets and
+four miss registers are listed in ``dv/regress.list``, which has the same format, together with the
+longer runs. CI runs every test of those two builds in the small build (section Continuous
+integration).
 
 Directed tests
 --------------
@@ -285,7 +287,7 @@ Directed tests
    * - three-bankset aliasing
      - Addresses that differ only in bits [7:6] and above are written with distinct values and
        read back.
-     - R6, ``alias_three``
+     - R6, ``alias_small``, and ``alias_three`` under ``make regress``
    * - tag parity on a forwarded hit and on a victim
      - A tag parity error is injected in each case. The line is evicted as poisoned, every core
        answers the Invalidate, and the error is logged.
@@ -598,7 +600,8 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        return to core 0 after the request is accepted. The four-core build (``_small``) has only
        eight credits for the sub-bank, so a clean of a busy line and two misses to the sub-bank,
        whose memory reads are held for the same 400 cycles, go first and take entries as
-       commands. Six rounds, in the default, three-bankset (``_three``) and small builds.
+       commands. Six rounds, in the default and small builds, and in the three-bankset build
+       (``_three``) under ``make regress``.
      - migration started while the probe waits, line placed after the answer
    * - ``migration_victim_race``
      - Fifteen ways of one set of core 0's yard fail tag parity, so the line in the last way is
@@ -646,11 +649,12 @@ data has just poisoned, which the reference model cannot tell from a stale copy.
 with its reset settings, and with migration disabled. The test ``migration_random`` runs the
 same traffic with both thresholds at 1 and a token every eight cycles, in the default build, the
 small build, the build with three banksets and the build with four banksets and four miss
-registers (``migration_random_default``, ``_small``, ``_three`` and ``_quad``). It runs the copy
-checks in every cycle and once more after the read-back, and fails unless a migration committed
-and one was cancelled after the last reset. A tag fault flips the next tag write of its bank,
-which may belong to a line that migration brought there. The copy checks record the line of that
-write, which may be evicted poisoned once the bank reports a tag parity error in its set.
+registers (``migration_random_default`` and ``_small``, and ``_three`` and ``_quad`` under
+``make regress``). It runs the copy checks in every cycle and once more after the read-back, and
+fails unless a migration committed and one was cancelled after the last reset. A tag fault flips
+the next tag write of its bank, which may belong to a line that migration brought there. The copy
+checks record the line of that write, which may be evicted poisoned once the bank reports a tag
+parity error in its set.
 
 .. list-table::
    :header-rows: 1
@@ -1089,14 +1093,38 @@ longest first, so that no long run is left for the end. Elaboration and lint com
 cores while the first builds run their front ends.
 
 Tests with the same file list, top and build options share one build. CI builds ``tb_top`` in the
-default, small, three-bankset and four-bankset builds (the first four rows of the build table) and
-each unit testbench once. The C++ of every build is compiled through ccache. CI starts with an
-empty cache, so the cache saves nothing on the first build of a configuration. A mutant's build
-takes from the cache every file whose source and headers its fault leaves unchanged. Every file
-includes the precompiled header of the whole model, so a fault that changes a class header
-compiles the whole build again. A build that inlines modules holds the faulty module in the root
-class, whose header a fault can change, as mutant 11 did in the locator's
+default and the small build and each unit testbench once, and lints and elaborates every build of
+the build table. The model of ``tb_top`` is compiled at ``-O2`` (``OPT_FAST``). A unit testbench
+and its mutants are compiled at ``-O0`` (``UNIT_OPT_FAST``), because their runs take seconds while
+each mutant compiles much of the model again. The C++ of every build is compiled through ccache
+when it is installed. CI starts with an empty cache, so the cache saves nothing on the first build
+of a configuration. A mutant's build takes from the cache every file whose source and headers its
+fault leaves unchanged. Every file includes the precompiled header of the whole model, so a fault
+that changes a class header compiles the whole build again. A build that inlines modules holds the
+faulty module in the root class, whose header a fault can change, as mutant 11 did in the locator's
 testbench.
+
+The runs below are listed in ``dv/regress.list`` and run in CI in another build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ``make regress``
+     - CI
+   * - ``alias_three``
+     - ``alias_small``
+   * - ``random_three``, ``random_three_wide``
+     - ``random_small``, ``random_small_wide`` (the same options)
+   * - ``migration_delayed_probe_three``
+     - ``migration_delayed_probe``, ``migration_delayed_probe_small``
+   * - ``migration_random_three``, ``migration_random_quad``
+     - ``migration_random_default``, ``migration_random_small``
+   * - ``maint_flush``, ``maint_errors``, ``maintenance`` (default build)
+     - ``maint_flush_small``, ``maint_errors_small``, ``maintenance_small``
+
+A test added to either of the three-bankset or four-bankset builds goes to ``dv/regress.list``
+with a form in the small build in ``dv/tests.list``.
 
 Memory sets how many front ends run at once. A Verilator front end or lint of the default build
 holds about 4.4 GB and Yosys elaboration of the default build about 8.5 GB, so each waits for a
@@ -1106,9 +1134,10 @@ waits for a slot.
 
 Each mutant is applied to its own copy of the RTL and built and run against the test in the test
 column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
-that build is the cheapest, and a fault in the core port adapter or the locator's maintenance
-walk, which no unit testbench contains, is run in the small build with a test that reaches the
-faulty logic within its first few thousand cycles.
+that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to 41 (the
+locator's maintenance walk) are run in the small build with a test that reaches the faulty logic
+within its first few thousand cycles. Each of them was also run against the unit testbench of the
+core port or of the locator and survived there (rows 28 and 32 are waived as equivalent).
 
 CI keeps every test of ``dv/tests.list``. A test whose full length would dominate the run time
 runs a shorter form in CI, set by a plusarg whose default is the full length, and its full form is
@@ -1123,8 +1152,8 @@ are those of the full one.
      - In CI
      - Full form in ``dv/regress.list``
    * - ``maint_flush``
-     - seed 1
-     - ``maint_flush_long``, seed 2
+     - ``maint_flush_small``, seeds 1 and 2
+     - ``maint_flush`` in the default build, seed 1, and ``maint_flush_long``, seed 2
    * - ``maint_flush_time``
      - 64 lines per core (``+flush_lines``)
      - ``maint_flush_time_long``, 256 lines per core
@@ -1143,9 +1172,11 @@ are those of the full one.
 
 The flush time of the default build is measured with 256 lines per core by ``make flush-time``,
 which runs ``maint_flush_time_long`` and prints its two figures. A full flush of the default build
-walks 36,864 ways in each locator, so every default-build test that flushes (``maint_flush``,
-``maint_flush_time``, ``maint_reset``, ``maintenance`` and ``maint_errors``) spends at least
-37,000 cycles per flush, and these tests remain the longest runs of CI.
+walks 36,864 ways in each locator, so every default-build test that flushes spends at least
+37,000 cycles per flush. CI therefore runs ``maint_flush``, ``maint_errors`` and ``maintenance`` in
+the small build only, whose flush walks 2,560 ways per locator, and keeps ``maint_flush_time`` and
+``maint_reset`` in the default build for the figures of the README. These two remain the longest
+runs of CI.
 
 A top-level test decides a hang by the testbench's cycle watchdog: a request without a response
 after 20,000 cycles, a maintenance operation or settling step past its own bound, or 2,000,000
@@ -1154,8 +1185,8 @@ far above the run time of every test on a two-core machine, and no list sets a l
 A run that reaches it fails, and a mutant that reaches it counts as not killed. A mutant is run
 only when its test passes unmutated with the same seed, and is reported as skipped otherwise.
 
-Random runs in CI last 4,000 cycles in the default build and 8,000 to 15,000 cycles in the
-smaller builds. Their long versions, and any further long runs, are listed in
+Random runs in CI last 4,000 cycles in the default build and 4,000 to 15,000 cycles in the
+small build. Their long versions, and any further long runs, are listed in
 ``dv/regress.list``.
 
 Simulation speed
