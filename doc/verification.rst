@@ -129,6 +129,10 @@ An entry holds the tag in its low bits and a valid bit above it. The wrapper, it
 entry layout are the only facts of the design that the testbench uses besides the ports of
 ``cm_l2_top``. The sharer bit of an L1 copy is checked at the ports only: a write after a migration
 must invalidate every sharer, and the single-writer check above fails when a sharer bit was lost.
+The copy check also follows the migration slots from the locator's engine ports and reports the
+cycles in which every slot of one bankset holds a taken start as cover point
+``migration.all_slots_taken``. It is a report only. In seed 1, ``migration_source_nack_small``
+reaches it in 770 cycles and ``migration_move_queued`` in none.
 
 The top-level migration tests take their expected locations from the migration policy. After a
 private line has been served from another core's yard as often as the yard threshold, it must be
@@ -550,7 +554,8 @@ printed as ``cover migration.NAME``, and a test fails when one of its windows wa
        steps of 2, in 24 rounds. A request that reaches the locator before the commit cancels the
        move and is replayed after the Unlock, and the reference model checks every answer. When
        the line has left core 0's yard, a fill to the set must take the way that it left and
-       keep the other fifteen lines.
+       keep the other fifteen lines. In seed 1 of both builds only the round at delay 0 is
+       cancelled, and the move commits in the other 23 rounds.
      - both requests accepted before a cancellation that no Nack or victim report explains, both
        accepted before a commit as a move, a released way taken by a fill
    * - ``migration_delayed_probe``
