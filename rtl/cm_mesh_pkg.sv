@@ -114,4 +114,45 @@ package cm_mesh_pkg;
     return mask;
   endfunction
 
+  // A snoop carries no data and sets only these header fields, so its virtual channel stores
+  // them alone. The class is implied by the channel and every other field is zero.
+  typedef struct packed {
+    cm_router_t route;
+    cm_ep_t dst;
+    cm_ep_t src;
+    cm_op_e op;
+    cm_laddr_t addr;
+    cm_core_t core;
+    logic owner;
+    logic last;
+  } cm_snoop_entry_t;
+
+  function automatic cm_snoop_entry_t snoop_pack(input cm_flit_t flit);
+    cm_snoop_entry_t entry;
+    entry.route = flit.hdr.route;
+    entry.dst = flit.hdr.dst;
+    entry.src = flit.hdr.src;
+    entry.op = flit.hdr.op;
+    entry.addr = flit.hdr.addr;
+    entry.core = flit.hdr.core;
+    entry.owner = flit.hdr.owner;
+    entry.last = flit.hdr.last;
+    return entry;
+  endfunction
+
+  function automatic cm_flit_t snoop_unpack(input cm_snoop_entry_t entry);
+    cm_flit_t flit;
+    flit = '0;
+    flit.hdr.cls = CLASS_SNP;
+    flit.hdr.route = entry.route;
+    flit.hdr.dst = entry.dst;
+    flit.hdr.src = entry.src;
+    flit.hdr.op = entry.op;
+    flit.hdr.addr = entry.addr;
+    flit.hdr.core = entry.core;
+    flit.hdr.owner = entry.owner;
+    flit.hdr.last = entry.last;
+    return flit;
+  endfunction
+
 endpackage

@@ -2,6 +2,7 @@
 
 module cm_mesh_vc_buffer
   import cm_pkg::*;
+  import cm_mesh_pkg::*;
 #(
     parameter bit BYPASS = 1'b0
 ) (
@@ -22,7 +23,6 @@ module cm_mesh_vc_buffer
   typedef logic [COUNT_W-1:0] count_t;
 
   // one circular queue per virtual channel, at most one write per cycle
-  cm_flit_t entry_q[NUM_CLASSES][VC_DEPTH];
   pointer_t write_q[NUM_CLASSES];
   pointer_t read_q[NUM_CLASSES];
   count_t count_q[NUM_CLASSES];
@@ -31,6 +31,7 @@ module cm_mesh_vc_buffer
   logic [NUM_CLASSES-1:0] pop;
   logic [NUM_CLASSES-1:0] stored_valid;
   logic [NUM_CLASSES-1:0] credit_q;
+  cm_flit_t stored_flit[NUM_CLASSES];
 
   for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_vc
     assign arrive[vc] = link_valid_i && (link_flit_i.hdr.cls == cm_class_e'(vc));
@@ -41,11 +42,11 @@ module cm_mesh_vc_buffer
     if (BYPASS) begin : g_bypass
       assign push[vc] = arrive[vc] && !(head_pop_i[vc] && !stored_valid[vc]);
       assign head_valid_o[vc] = stored_valid[vc] || arrive[vc];
-      assign head_flit_o[vc] = stored_valid[vc] ? entry_q[vc][read_q[vc]] : link_flit_i;
+      assign head_flit_o[vc] = stored_valid[vc] ? stored_flit[vc] : link_flit_i;
     end else begin : g_registered
       assign push[vc] = arrive[vc];
       assign head_valid_o[vc] = stored_valid[vc];
-      assign head_flit_o[vc] = entry_q[vc][read_q[vc]];
+      assign head_flit_o[vc] = stored_flit[vc];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -64,16 +65,38 @@ module cm_mesh_vc_buffer
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (push[vc]) begin
-        entry_q[vc][write_q[vc]] <= link_flit_i;
+    // snoop entries hold the header fields of a snoop only
+    if (vc == int'(CLASS_SNP)) begin : g_snoop
+      cm_snoop_entry_t entry_q[VC_DEPTH];
+      logic fields_kept;
+
+      always_ff @(posedge clk_i) begin
+        if (push[vc]) begin
+          entry_q[write_q[vc]] <= snoop_pack(link_flit_i);
+        end
       end
+
+      assign stored_flit[vc] = snoop_unpack(entry_q[read_q[vc]]);
+
+      assign fields_kept = snoop_unpack(snoop_pack(link_flit_i)) == link_flit_i;
+
+      `CM_ASSERT(vc_buffer_snoop_fields, arrive[vc] |-> fields_kept)
+    end else begin : g_full
+      cm_flit_t entry_q[VC_DEPTH];
+
+      always_ff @(posedge clk_i) begin
+        if (push[vc]) begin
+          entry_q[write_q[vc]] <= link_flit_i;
+        end
+      end
+
+      assign stored_flit[vc] = entry_q[read_q[vc]];
     end
 
     `CM_ASSERT(vc_buffer_count_range, 32'(count_q[vc]) <= VC_DEPTH)
     `CM_ASSERT_NEVER(vc_buffer_overflow, push[vc] && 32'(count_q[vc]) == VC_DEPTH)
     `CM_ASSERT_NEVER(vc_buffer_pop_empty, head_pop_i[vc] && !head_valid_o[vc])
-    `CM_ASSERT(vc_buffer_head_known, stored_valid[vc] |-> !$isunknown(entry_q[vc][read_q[vc]].hdr))
+    `CM_ASSERT(vc_buffer_head_known, stored_valid[vc] |-> !$isunknown(stored_flit[vc].hdr))
   end
 
   // credits go back one cycle after the flit leaves

@@ -24,6 +24,7 @@ module tb_mesh_harness
   localparam longint unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned TAG_PORT_W = 8;
   localparam int unsigned TAG_SEQ_W = 32;
+  localparam int unsigned SNOOP_SEQ_W = 12;
 
   // budget from the accepted near probe, in cycles after the adapter's transfer
   localparam longint unsigned HUB_FORWARD_BUDGET = 4;
@@ -318,9 +319,18 @@ module tb_mesh_harness
       bits[word*32+:32] = $urandom;
     end
     flit = bits[FLIT_W-1:0];
+
+    // snoops are built as the coherence engine builds them, other fields zero
+    if (cls == CLASS_SNP) begin
+      flit = '0;
+      flit.hdr.addr = bits[LADDR_W-1:0];
+      flit.hdr.core = cm_core_t'($urandom);
+      flit.hdr.owner = 1'($urandom);
+      flit.hdr.last = 1'($urandom);
+    end
     flit.hdr.cls = cm_class_e'(cls);
     flit.hdr.src = port_endpoint(port);
-    flit.hdr.op = random_op(cls);
+    flit.hdr.op  = random_op(cls);
     flit.hdr.dst = destinations[$urandom%destinations.size()];
 
     // adapters send many near probes to their own yard banks
@@ -329,6 +339,35 @@ module tb_mesh_harness
       flit.hdr.dst = ep_yard(cm_core_t'(port), cm_bankset_t'($urandom % NUM_BANKSETS));
     end
     return flit;
+  endfunction
+
+  // source port and sequence number go in the data, or in the upper address bits of a snoop
+  function automatic cm_flit_t tag_flit(input cm_flit_t flit, input int unsigned port,
+                                        input int unsigned number);
+    cm_flit_t marked;
+    marked = flit;
+    if (flit.hdr.cls == CLASS_SNP) begin
+      marked.hdr.addr[LADDR_W-1-:TAG_PORT_W] = TAG_PORT_W'(port);
+      marked.hdr.addr[LADDR_W-TAG_PORT_W-1-:SNOOP_SEQ_W] = SNOOP_SEQ_W'(number);
+    end else begin
+      marked.data[TAG_PORT_W-1:0] = TAG_PORT_W'(port);
+      marked.data[TAG_PORT_W+:TAG_SEQ_W] = TAG_SEQ_W'(number);
+    end
+    return marked;
+  endfunction
+
+  function automatic int unsigned tag_port(input cm_flit_t flit);
+    if (flit.hdr.cls == CLASS_SNP) begin
+      return int'(flit.hdr.addr[LADDR_W-1-:TAG_PORT_W]);
+    end
+    return int'(flit.data[TAG_PORT_W-1:0]);
+  endfunction
+
+  function automatic int unsigned tag_sequence(input cm_flit_t flit);
+    if (flit.hdr.cls == CLASS_SNP) begin
+      return int'(flit.hdr.addr[LADDR_W-TAG_PORT_W-1-:SNOOP_SEQ_W]);
+    end
+    return int'(flit.data[TAG_PORT_W+:TAG_SEQ_W]);
   endfunction
 
   function automatic bit is_near_fork(input int unsigned port, input cm_flit_t flit);
@@ -388,8 +427,7 @@ module tb_mesh_harness
                    port, cls);
           end
           flit = random_flit(port, cls);
-          flit.data[TAG_PORT_W-1:0] = TAG_PORT_W'(port);
-          flit.data[TAG_PORT_W+:TAG_SEQ_W] = flit_sequence[port][cls];
+          flit = tag_flit(flit, port, flit_sequence[port][cls]);
           flit_sequence[port][cls]++;
           tx_valid[port][cls] <= 1'($urandom % 2);
           tx_flit[port][cls]  <= flit;
@@ -415,8 +453,7 @@ module tb_mesh_harness
             load = 1'b1;
           end
           if (load) begin
-            flit.data[TAG_PORT_W-1:0] = TAG_PORT_W'(port);
-            flit.data[TAG_PORT_W+:TAG_SEQ_W] = flit_sequence[port][cls];
+            flit = tag_flit(flit, port, flit_sequence[port][cls]);
             flit_sequence[port][cls]++;
             tx_flit[port][cls] <= flit;
           end
@@ -446,11 +483,11 @@ module tb_mesh_harness
           $fatal(1, "[%s] port %0d (endpoint %0d) received a flit for endpoint %0d", LABEL, port,
                  port_endpoint(port), flit.hdr.dst);
         end
-        source_port = int'(flit.data[TAG_PORT_W-1:0]);
+        source_port = tag_port(flit);
         key = flow_key(source_port, receive_key(port), flit.hdr.cls);
         if (!expected.exists(key) || expected[key].size() == 0) begin
           $fatal(1, "[%s] port %0d received an unexpected flit from port %0d class %0d seq %0d",
-                 LABEL, port, source_port, flit.hdr.cls, flit.data[TAG_PORT_W+:TAG_SEQ_W]);
+                 LABEL, port, source_port, flit.hdr.cls, tag_sequence(flit));
         end
         if (expected[key][0].flit !== flit) begin
           $display("[%s] expected %h", LABEL, expected[key][0].flit);
