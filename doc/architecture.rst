@@ -347,6 +347,44 @@ outside the hub region is routed to the destination's router. A flit into the hu
 to the source's center router and a flit out of it enters the mesh at the destination's center
 router. A flit between two hub endpoints passes through the switch only.
 
+Router buffers
+~~~~~~~~~~~~~~
+
+Every router input holds VC_DEPTH flits for each virtual channel in its own circular queue, and
+the credit for a flit returns to the sender one cycle after the flit leaves. The request and
+response queues store whole flits, because both classes carry lines. The response class carries
+read data, write-back, snoop and fill data and the locked line of a migration, and the request
+class carries OP_MEM_WRITE and OP_INSTALL. The snoop class never carries data. OP_SNP_INVALIDATE,
+OP_SNP_DOWNGRADE and OP_FENCE set only the fields listed below, so a snoop entry stores those
+fields alone (``cm_snoop_entry_t``). The buffer rebuilds the flit when it reads the entry, with
+the class set to CLASS_SNP and every other field zero, so a receiver sees the flit exactly as it
+was sent. An assertion in the buffer checks that every arriving snoop has zero in the fields that
+are not stored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 14 16
+
+   * - Class
+     - Stored per entry
+     - Bits
+     - Bits per input
+   * - request
+     - whole flit
+     - 361
+     - 1,444
+   * - snoop
+     - ``route``, ``dst``, ``src``, ``op``, ``addr``, ``core``, ``owner``, ``last``
+     - 61
+     - 244
+   * - response
+     - whole flit
+     - 361
+     - 1,444
+
+An input therefore holds 3,132 bits instead of 4,332. The same buffer serves the ejection ports
+of the edge nodes and mesh endpoints and the center inputs of the hub switch.
+
 Edge node
 ~~~~~~~~~
 

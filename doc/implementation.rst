@@ -10,12 +10,13 @@ Synthesis
 ---------
 
 The default build is too large to synthesize in one piece on a shared machine. Its 16 routers
-alone exceed two million cells, because every router buffers four flits of 361 bits for each of
-three virtual channels on each port. ``make synth`` therefore synthesizes every distinct unit of the
-default build once, at the parameters it has in the default build, and times it alone with its
-ports constrained as the top level drives and loads them. Instances that differ only in their
-identity inputs (core, bankset, bank, router and endpoint numbers) share one netlist. Both memory
-interfaces have the same logic, so only port 0 is synthesized.
+alone take about 2.07 million cells, because every router input buffers four flits of 361 bits
+for each of the request and response channels and four snoop entries of 61 bits. ``make synth``
+therefore synthesizes every distinct unit of the default build once, at the parameters it has in
+the default build, and times it alone with its ports constrained as the top level drives and
+loads them. Instances that differ only in their identity inputs (core, bankset, bank, router and
+endpoint numbers) share one netlist. Both memory interfaces have the same logic, so only port 0
+is synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -191,11 +192,23 @@ setup slack at the slow corner.
      - Slack (ps)
      - Worst path
    * - ``router_edge``
-     - 158,907
+     - 114,995
      - 0
-     - 21,315
-     - +615
-     - ``in_valid_i[0]`` to ``g_input[4].u_buffer.entry_q[0][241]_reg/D``
+     - 15,191
+     - +616
+     - ``in_valid_i[0]`` to ``g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
+   * - ``router_center``
+     - 156,438
+     - 0
+     - 19,984
+     - -418
+     - ``in_flit_i[706]`` to ``g_output[5].g_credit[1].credit_count[2]_reg/D``
+   * - ``router_corner``
+     - 147,561
+     - 0
+     - 19,047
+     - +608
+     - ``in_flit_i[720]`` to ``g_input[4].u_buffer.write_q[1]_reg/D``
    * - ``core_port``
      - 56,182
      - 5
@@ -257,9 +270,9 @@ setup slack at the slow corner.
      - -816
      - ``hub_tx_flit_i[2880]`` to ``hub_rx_flit_o[323]``
 
-Not every row is from the current RTL. ``router_edge`` and ``core_port`` contain none of the
-changed modules, and ``edge_node``, ``mesh_endpoint``, ``mem_if``, ``migration`` and ``maint``
-were run on the current RTL. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
+Not every row is from the current RTL. ``core_port`` contains none of the changed modules, and
+the three routers, ``edge_node``, ``mesh_endpoint``, ``mem_if``, ``migration`` and ``maint`` were
+run on the current RTL. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
 before the change to the flop RAMs, but its one-port RAMs are macros, so only the first change
 applies to it. The ``hub_subbank`` row is from the change to the tag address but before the change
 to the flop RAMs, and the ``locator`` row is from the first form of the parity selection, which still accumulated the tag in a chain of 144
@@ -267,17 +280,53 @@ gates. The ``hub_switch`` row is a netlist mapped with the ABC command ``map`` i
 in the shorter script, which stopped with an error on the locator. The run with the current
 script was still being timed when the work stopped.
 
-Units that did not finish are listed below.
+The snoop channel of every router input now stores 61 bits per entry in place of a whole flit
+(see Router buffers in the Architecture chapter). The table compares the router units synthesized
+on the RTL before and after that change.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 18 14 14 14 14 13 13
 
    * - Unit
-     - State
-   * - ``router_center``, ``router_corner``
-     - Not run to the end on the current RTL. ``router_center`` was in synthesis when the work
-       stopped and ``router_corner`` was waiting behind it.
+     - Cells before
+     - Cells after
+     - Area before (um2)
+     - Area after (um2)
+     - Slack before (ps)
+     - Slack after (ps)
+   * - ``router_edge``
+     - 158,907
+     - 114,995
+     - 21,315
+     - 15,191
+     - +615
+     - +616
+   * - ``router_center``
+     - 204,905
+     - 156,438
+     - 26,363
+     - 19,984
+     - -514
+     - -418
+   * - ``router_corner``
+     - 201,689
+     - 147,561
+     - 25,951
+     - 19,047
+     - +604
+     - +608
+
+The worst paths of ``router_edge`` and ``router_corner`` are the same before and after, from the
+valid input of the local port to its request queue and from the class bits of a local flit to a
+write pointer. The 16 routers of the default build went from 2.81 to 2.07 million cells.
+
+``router_center`` fails before and after the change on the path that a flit from the hub switch
+takes through the bypass of its local input. The flit arrives with 990 ps of the cycle left and
+passes the route, the channel choice, the output choice and then the credit counter or the output
+multiplexer, about 1,400 ps of logic. Before the change the worst endpoint was the output register
+(``in_flit_i[719]`` to ``out_flit_o[343]_reg/D``). The change does not alter the logic of this
+path, and the 96 ps between the two runs was not analyzed. No change was made to the path.
 
 The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
 (``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.
@@ -369,3 +418,9 @@ limit. The second run passed synthesis (24,406 cells, 3,332 um2), floorplan, glo
 the resizer, whose report gives a worst setup slack of +286 ps at the slow corner with parasitics
 estimated from placement. It was in detailed placement when the work stopped, so no clock tree,
 routed result, hold slack or DRC count exists.
+
+A routed run of one unit on a machine with 24 GB of memory is practical up to about 60,000
+cells. The router units take the same parameters in the small build as in the default build, so
+the small build's routers are the netlists above, and none of them fits. ``router_edge`` at
+114,995 cells is the smallest, about twice that size. The routers were not run through
+``make pnr``.
