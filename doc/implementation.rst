@@ -281,8 +281,9 @@ in the shorter script, which stopped with an error on the locator. The run with 
 script was still being timed when the work stopped.
 
 The snoop channel of every router input now stores 61 bits per entry in place of a whole flit
-(see Router buffers in the Architecture chapter). The table compares the router units synthesized
-on the RTL before and after that change.
+(see Router buffers in the Architecture chapter). The table compares the router units on the RTL
+before and after that change, each synthesized and timed by its own target of ``make synth``
+(``synth/router_edge.summary`` and the like in the build folder).
 
 .. list-table::
    :header-rows: 1

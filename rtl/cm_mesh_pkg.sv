@@ -127,7 +127,10 @@ package cm_mesh_pkg;
     logic last;
   } cm_snoop_entry_t;
 
+  // the fields a snoop leaves zero are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic cm_snoop_entry_t snoop_pack(input cm_flit_t flit);
+    /* verilator lint_on UNUSEDSIGNAL */
     cm_snoop_entry_t entry;
     entry.route = flit.hdr.route;
     entry.dst = flit.hdr.dst;
