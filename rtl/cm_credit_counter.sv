@@ -20,7 +20,7 @@ module cm_credit_counter #(
   count_t count_q;
   count_t count_d;
 
-  assign count_d = count_q + count_t'(return_i) - count_t'(take_i);
+  assign count_d = take_i ? count_q + count_t'(return_i) - count_t'(1) : count_q + count_t'(return_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -26,6 +26,8 @@ module cm_mesh_vc_buffer
   pointer_t write_q[NUM_CLASSES];
   pointer_t read_q[NUM_CLASSES];
   count_t count_q[NUM_CLASSES];
+  count_t count_arrived[NUM_CLASSES];
+  count_t count_d[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] arrive;
   logic [NUM_CLASSES-1:0] push;
   logic [NUM_CLASSES-1:0] pop;
@@ -49,6 +51,11 @@ module cm_mesh_vc_buffer
       assign head_flit_o[vc] = stored_flit[vc];
     end
 
+    // A pop that takes a bypassing flit cancels its arrival, so the count adds the arrival and
+    // subtracts every pop. The late pop then only selects between two counts.
+    assign count_arrived[vc] = count_q[vc] + count_t'(arrive[vc]);
+    assign count_d[vc] = head_pop_i[vc] ? count_arrived[vc] - count_t'(1) : count_arrived[vc];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_q[vc] <= '0;
@@ -61,17 +68,19 @@ module cm_mesh_vc_buffer
         if (pop[vc]) begin
           read_q[vc] <= read_q[vc] + pointer_t'(1);
         end
-        count_q[vc] <= count_q[vc] + count_t'(push[vc]) - count_t'(pop[vc]);
+        count_q[vc] <= count_d[vc];
       end
     end
 
-    // snoop entries hold the header fields of a snoop only
+    // Every arrival is written at the tail slot, which the credits keep free. A bypassing flit
+    // leaves the pointers alone, so the late pop decision never reaches the entry enables. Snoop
+    // entries hold the header fields of a snoop only.
     if (vc == int'(CLASS_SNP)) begin : g_snoop
       cm_snoop_entry_t entry_q[VC_DEPTH];
       logic fields_kept;
 
       always_ff @(posedge clk_i) begin
-        if (push[vc]) begin
+        if (arrive[vc]) begin
           entry_q[write_q[vc]] <= snoop_pack(link_flit_i);
         end
       end
@@ -85,7 +94,7 @@ module cm_mesh_vc_buffer
       cm_flit_t entry_q[VC_DEPTH];
 
       always_ff @(posedge clk_i) begin
-        if (push[vc]) begin
+        if (arrive[vc]) begin
           entry_q[write_q[vc]] <= link_flit_i;
         end
       end
@@ -94,6 +103,8 @@ module cm_mesh_vc_buffer
     end
 
     `CM_ASSERT(vc_buffer_count_range, 32'(count_q[vc]) <= VC_DEPTH)
+    `CM_ASSERT(vc_buffer_count_step,
+               count_d[vc] == count_q[vc] + count_t'(push[vc]) - count_t'(pop[vc]))
     `CM_ASSERT_NEVER(vc_buffer_overflow, push[vc] && 32'(count_q[vc]) == VC_DEPTH)
     `CM_ASSERT_NEVER(vc_buffer_pop_empty, head_pop_i[vc] && !head_valid_o[vc])
     `CM_ASSERT(vc_buffer_head_known, stored_valid[vc] |-> !$isunknown(stored_flit[vc].hdr))

@@ -19,56 +19,81 @@ module cm_router
     input  logic       [NUM_CLASSES-1:0] out_credit_i[PORTS]
 );
 
-  localparam int unsigned PORT_W = $clog2(PORTS);
-  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
+  localparam int unsigned COORDS = 1 << COORD_W;
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
 
-  typedef logic [PORT_W-1:0] port_t;
-  typedef logic [CLASS_W-1:0] class_index_t;
+  typedef logic [COORD_W-1:0] coord_t;
   typedef logic [PORTS-1:0] port_mask_t;
 
   logic [NUM_CLASSES-1:0] head_valid[PORTS];
   cm_flit_t head_flit[PORTS][NUM_CLASSES];
   logic [NUM_CLASSES-1:0] head_pop[PORTS];
-  port_t head_port[PORTS][NUM_CLASSES];
+  port_mask_t head_target[PORTS][NUM_CLASSES];
 
   logic [NUM_CLASSES-1:0] credit_available[PORTS];
+  port_mask_t credit_ready[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] credit_take[PORTS];
 
   logic [NUM_CLASSES-1:0] vc_request[PORTS];
   logic [NUM_CLASSES-1:0] vc_grant[PORTS];
-  class_index_t vc_index[PORTS];
-  port_t chosen_port[PORTS];
+  port_mask_t vc_granted[NUM_CLASSES];
+  port_mask_t chosen_target[PORTS];
+  cm_flit_t chosen_flit[PORTS];
 
   port_mask_t out_request[PORTS];
   port_mask_t out_grant[PORTS];
-  port_t out_index[PORTS];
   logic input_won[PORTS];
 
   logic out_valid_q[PORTS];
+  cm_flit_t out_flit_d[PORTS];
   cm_flit_t out_flit_q[PORTS];
 
-  // dimension order, x first
-  function automatic port_t route_port(input cm_router_t own, input cm_router_t route,
-                                       input cm_ep_t src);
-    logic [COORD_W:0] delta_x;
-    logic [COORD_W:0] delta_y;
-    port_t port;
-    delta_x = {1'b0, route[COORD_W-1:0]} - {1'b0, own[COORD_W-1:0]};
-    delta_y = {1'b0, route[ROUTER_W-1:COORD_W]} - {1'b0, own[ROUTER_W-1:COORD_W]};
-    if (delta_x[COORD_W]) begin
-      port = port_t'(PORT_WEST);
-    end else if (delta_x != '0) begin
-      port = port_t'(PORT_EAST);
-    end else if (delta_y[COORD_W]) begin
-      port = port_t'(PORT_NORTH);
-    end else if (delta_y != '0) begin
-      port = port_t'(PORT_SOUTH);
-    end else begin
-      port = port_t'(PORT_LOCAL) + port_t'(NUM_LOCAL > 1 && local_port(src));
+  // direction tables indexed by a route coordinate
+  logic [COORDS-1:0] x_lower;
+  logic [COORDS-1:0] x_higher;
+  logic [COORDS-1:0] y_lower;
+  logic [COORDS-1:0] y_higher;
+
+  always_comb begin
+    for (int unsigned coord = 0; coord < COORDS; coord++) begin
+      x_lower[coord]  = coord_t'(coord) < router_id_i[COORD_W-1:0];
+      x_higher[coord] = coord_t'(coord) > router_id_i[COORD_W-1:0];
+      y_lower[coord]  = coord_t'(coord) < router_id_i[ROUTER_W-1:COORD_W];
+      y_higher[coord] = coord_t'(coord) > router_id_i[ROUTER_W-1:COORD_W];
     end
-    return port;
+  end
+
+  // dimension order, x first
+  function automatic port_mask_t route_target(input cm_router_t route, input cm_ep_t src);
+    coord_t route_x;
+    coord_t route_y;
+    logic x_same;
+    logic here;
+    logic second_local;
+    port_mask_t target;
+    route_x = route[COORD_W-1:0];
+    route_y = route[ROUTER_W-1:COORD_W];
+    x_same = !x_lower[route_x] && !x_higher[route_x];
+    here = x_same && !y_lower[route_y] && !y_higher[route_y];
+    second_local = NUM_LOCAL > 1 && local_port(src);
+    target = '0;
+    target[PORT_WEST] = x_lower[route_x];
+    target[PORT_EAST] = x_higher[route_x];
+    target[PORT_NORTH] = x_same && y_lower[route_y];
+    target[PORT_SOUTH] = x_same && y_higher[route_y];
+    for (int unsigned slot = 0; slot < NUM_LOCAL; slot++) begin
+      target[PORT_LOCAL+slot] = here && (32'(second_local) == slot);
+    end
+    return target;
   endfunction
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      for (int unsigned out = 0; out < PORTS; out++) begin
+        credit_ready[vc][out] = credit_available[out][vc];
+      end
+    end
+  end
 
   // input buffers
   for (genvar port = 0; port < PORTS; port++) begin : g_input
@@ -88,9 +113,10 @@ module cm_router
     // each input offers one virtual channel whose output has a credit
     always_comb begin
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        head_port[port][vc] =
-            route_port(router_id_i, head_flit[port][vc].hdr.route, head_flit[port][vc].hdr.src);
-        vc_request[port][vc] = head_valid[port][vc] && credit_available[head_port[port][vc]][vc];
+        head_target[port][vc] =
+            route_target(head_flit[port][vc].hdr.route, head_flit[port][vc].hdr.src);
+        vc_request[port][vc] =
+            head_valid[port][vc] && ((head_target[port][vc] & credit_ready[vc]) != '0);
       end
     end
 
@@ -104,16 +130,17 @@ module cm_router
         .advance_i(input_won[port])
     );
 
+    // one-hot selects keep the grants off wide multiplexers
     always_comb begin
-      vc_index[port] = '0;
+      chosen_target[port] = '0;
+      chosen_flit[port]   = '0;
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         if (vc_grant[port][vc]) begin
-          vc_index[port] = vc_index[port] | class_index_t'(vc);
+          chosen_target[port] = chosen_target[port] | head_target[port][vc];
+          chosen_flit[port]   = chosen_flit[port] | head_flit[port][vc];
         end
       end
     end
-
-    assign chosen_port[port] = head_port[port][vc_index[port]];
 
     always_comb begin
       input_won[port] = 1'b0;
@@ -123,13 +150,24 @@ module cm_router
     end
 
     assign head_pop[port] = input_won[port] ? vc_grant[port] : '0;
+
+    `CM_ASSERT_ONEHOT0(router_target_onehot, chosen_target[port])
+    `CM_ASSERT(router_target_known, (vc_grant[port] != '0) |-> $onehot(chosen_target[port]))
+  end
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        vc_granted[vc][port] = vc_grant[port][vc];
+      end
+    end
   end
 
   // output allocation and link registers
   for (genvar out = 0; out < PORTS; out++) begin : g_output
     always_comb begin
       for (int unsigned port = 0; port < PORTS; port++) begin
-        out_request[out][port] = (vc_grant[port] != '0) && (chosen_port[port] == port_t'(out));
+        out_request[out][port] = chosen_target[port][out];
       end
     end
 
@@ -143,20 +181,10 @@ module cm_router
         .advance_i(1'b1)
     );
 
-    always_comb begin
-      out_index[out] = '0;
-      for (int unsigned port = 0; port < PORTS; port++) begin
-        if (out_grant[out][port]) begin
-          out_index[out] = out_index[out] | port_t'(port);
-        end
-      end
-    end
-
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
       logic [COUNT_W-1:0] credit_count;
 
-      assign credit_take[out][vc] = (out_grant[out] != '0) &&
-          vc_index[out_index[out]] == class_index_t'(vc);
+      assign credit_take[out][vc] = (out_grant[out] & vc_granted[vc]) != '0;
 
       cm_credit_counter #(
           .CREDITS(VC_DEPTH),
@@ -181,9 +209,18 @@ module cm_router
       end
     end
 
+    always_comb begin
+      out_flit_d[out] = '0;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (out_grant[out][port]) begin
+          out_flit_d[out] = out_flit_d[out] | chosen_flit[port];
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (out_grant[out] != '0) begin
-        out_flit_q[out] <= head_flit[out_index[out]][vc_index[out_index[out]]];
+        out_flit_q[out] <= out_flit_d[out];
       end
     end
 
