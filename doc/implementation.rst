@@ -198,11 +198,11 @@ setup slack at the slow corner.
      - +616
      - ``in_valid_i[0]`` to ``g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
    * - ``router_center``
-     - 156,438
+     - 110,729
      - 0
-     - 19,984
-     - -418
-     - ``in_flit_i[706]`` to ``g_output[5].g_credit[1].credit_count[2]_reg/D``
+     - 15,954
+     - -64
+     - ``in_flit_i[716]`` to ``g_input[4].u_buffer.count_q[2]_reg/D``
    * - ``router_corner``
      - 147,561
      - 0
@@ -270,9 +270,11 @@ setup slack at the slow corner.
      - -816
      - ``hub_tx_flit_i[2880]`` to ``hub_rx_flit_o[323]``
 
-Not every row is from the current RTL. ``core_port`` contains none of the changed modules, and
-the three routers, ``edge_node``, ``mesh_endpoint``, ``mem_if``, ``migration`` and ``maint`` were
-run on the current RTL. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
+Not every row is from the current RTL. ``mem_if``, ``migration`` and ``maint`` were run on the
+current RTL. ``router_edge``, ``router_corner``, ``core_port``, ``edge_node``, ``mesh_endpoint``,
+``hub_switch`` and ``locator`` were run before the change to the router bypass, which also rewrote the count
+update of the credit counter and of the router input buffer without changing the counts, and they
+were not run again. ``router_center`` was run on the first form of that change. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
 before the change to the flop RAMs, but its one-port RAMs are macros, so only the first change
 applies to it. The ``hub_subbank`` row is from the change to the tag address but before the change
 to the flop RAMs, and the ``locator`` row is from the first form of the parity selection, which still accumulated the tag in a chain of 144
@@ -322,12 +324,24 @@ The worst paths of ``router_edge`` and ``router_corner`` are the same before and
 valid input of the local port to its request queue and from the class bits of a local flit to a
 write pointer. The 16 routers of the default build went from 2.81 to 2.07 million cells.
 
-``router_center`` fails before and after the change on the path that a flit from the hub switch
+``router_center`` failed before and after that change on the path that a flit from the hub switch
 takes through the bypass of its local input. The flit arrives with 990 ps of the cycle left and
-passes the route, the channel choice, the output choice and then the credit counter or the output
-multiplexer, about 1,400 ps of logic. Before the change the worst endpoint was the output register
-(``in_flit_i[719]`` to ``out_flit_o[343]_reg/D``). The change does not alter the logic of this
-path, and the 96 ps between the two runs was not analyzed. No change was made to the path.
+passed the route, the channel choice, the output choice and then the credit counter or the output
+multiplexer, about 1,400 ps of logic. Before the snoop change the worst endpoint was the output
+register (``in_flit_i[719]`` to ``out_flit_o[343]_reg/D``). The snoop change does not alter the
+logic of this path, and the 96 ps between the two runs was not analyzed.
+
+The router now decides the same grants in every cycle with less logic after the local input. Four
+tables of its own coordinates give the direction for each value of a route coordinate, so a flit
+only selects a table entry with its route field. The route, the channel grant and the output grant
+stay one-hot, so the credit check, the credit decrement and the flit selection are AND-OR trees in
+place of binary multiplexers. The input buffer writes every arriving flit to its tail slot and
+the credit counter precomputes both counts, so the late grant no longer reaches the entry enables
+or a carry chain. The first form of the change measured -64 ps (110,729 cells) on
+``in_flit_i[716]`` to ``g_input[4].u_buffer.count_q[2]_reg/D``, the count of a local buffer, which
+still added the pop in its carry chain. The buffer count now also selects between two precomputed
+values. That last form was not synthesized before the work stopped, so the row of the table above
+is from the first form.
 
 The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
 (``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.

@@ -34,9 +34,8 @@ Features not complete
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``
-     - Eleven of the thirteen units are measured (Implementation chapter), and six of them miss
-       333 MHz (see Targets not met). ``router_center`` and ``router_corner`` were not run to the
-       end on the current RTL. Not every measured row is from the current RTL, as the
+     - Eleven of the thirteen units are measured (Implementation chapter), and seven of them miss
+       333 MHz (see Targets not met). Not every measured row is from the current RTL, as the
        Implementation chapter states per unit. Timing has no wire load and no repair step other
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
@@ -74,7 +73,7 @@ Targets not met
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
      - ``hub_subbank`` -74, ``locator`` -3,536, ``hub_switch`` -816, ``mem_if`` -420,
-       ``migration`` -752, ``maint`` -638
+       ``migration`` -752, ``maint`` -638, ``router_center`` -64
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -91,6 +90,12 @@ lines each core keeps at most 16 misses in flight, so the supply of misses from 
 figure. About 185 of those cycles lie outside the miss register and are not yet split into the
 near probe, the far trip, the fill delivery, the install and the in-order response. Reaching 85%
 needs that latency near 150 cycles. Two attempts were made at this target.
+
+``router_center`` misses on the local bypass, from ``in_flit_i[716]`` to the count of a local
+input buffer (``g_input[4].u_buffer.count_q[2]_reg/D``). Its first change, route tables of the
+router's own coordinates and one-hot grants in place of binary multiplexers, moved it from -418
+to -64 ps. A second change, which selects the buffer count with the late pop, was not
+synthesized before the work stopped.
 
 Of the units that miss 333 MHz, ``hub_subbank`` and ``locator`` had one RTL change each measured
 and a second change in the RTL that was not synthesized again (registered read address of the
