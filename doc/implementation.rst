@@ -198,11 +198,11 @@ setup slack at the slow corner.
      - +616
      - ``in_valid_i[0]`` to ``g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
    * - ``router_center``
-     - 110,729
+     - 113,907
      - 0
-     - 15,954
-     - -64
-     - ``in_flit_i[716]`` to ``g_input[4].u_buffer.count_q[2]_reg/D``
+     - 16,179
+     - -22
+     - ``in_flit_i[356]`` to ``g_input[2].u_buffer.count_q[8]_reg/D``
    * - ``router_corner``
      - 147,561
      - 0
@@ -270,11 +270,11 @@ setup slack at the slow corner.
      - -816
      - ``hub_tx_flit_i[2880]`` to ``hub_rx_flit_o[323]``
 
-Not every row is from the current RTL. ``mem_if``, ``migration`` and ``maint`` were run on the
-current RTL. ``router_edge``, ``router_corner``, ``core_port``, ``edge_node``, ``mesh_endpoint``,
+Not every row is from the current RTL. ``router_center``, ``mem_if``, ``migration`` and
+``maint`` were run on the current RTL. ``router_edge``, ``router_corner``, ``core_port``, ``edge_node``, ``mesh_endpoint``,
 ``hub_switch`` and ``locator`` were run before the change to the router bypass, which also rewrote the count
 update of the credit counter and of the router input buffer without changing the counts, and they
-were not run again. ``router_center`` was run on the first form of that change. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
+were not run again. ``bank_yard`` was synthesized before the change to the sub-bank tag address and
 before the change to the flop RAMs, but its one-port RAMs are macros, so only the first change
 applies to it. The ``hub_subbank`` row is from the change to the tag address but before the change
 to the flop RAMs, and the ``locator`` row is from the first form of the parity selection, which still accumulated the tag in a chain of 144
@@ -340,8 +340,9 @@ the credit counter precomputes both counts, so the late grant no longer reaches 
 or a carry chain. The first form of the change measured -64 ps (110,729 cells) on
 ``in_flit_i[716]`` to ``g_input[4].u_buffer.count_q[2]_reg/D``, the count of a local buffer, which
 still added the pop in its carry chain. The buffer count now also selects between two precomputed
-values. That last form was not synthesized before the work stopped, so the row of the table above
-is from the first form.
+values. This form measured -22 ps (113,907 cells), from a local flit to the count of the south
+input buffer (``in_flit_i[356]`` to ``g_input[2].u_buffer.count_q[8]_reg/D``), and the output
+registers fail by 20 ps on the same start.
 
 The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
 (``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.

@@ -73,7 +73,7 @@ Targets not met
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
      - ``hub_subbank`` -74, ``locator`` -3,536, ``hub_switch`` -816, ``mem_if`` -420,
-       ``migration`` -752, ``maint`` -638, ``router_center`` -64
+       ``migration`` -752, ``maint`` -638, ``router_center`` -22
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -91,11 +91,11 @@ figure. About 185 of those cycles lie outside the miss register and are not yet 
 near probe, the far trip, the fill delivery, the install and the in-order response. Reaching 85%
 needs that latency near 150 cycles. Two attempts were made at this target.
 
-``router_center`` misses on the local bypass, from ``in_flit_i[716]`` to the count of a local
-input buffer (``g_input[4].u_buffer.count_q[2]_reg/D``). Its first change, route tables of the
-router's own coordinates and one-hot grants in place of binary multiplexers, moved it from -418
-to -64 ps. A second change, which selects the buffer count with the late pop, was not
-synthesized before the work stopped.
+``router_center`` misses on the local bypass, from a local flit (``in_flit_i[356]``) to the
+count of the south input buffer (``g_input[2].u_buffer.count_q[8]_reg/D``) and by 20 ps to the
+output registers. Route tables of the router's own coordinates and one-hot grants in place of
+binary multiplexers moved it from -418 to -64 ps, and a buffer count selected by the late pop
+brought it to -22 ps. Two attempts were made at this target.
 
 Of the units that miss 333 MHz, ``hub_subbank`` and ``locator`` had one RTL change each measured
 and a second change in the RTL that was not synthesized again (registered read address of the
