@@ -10,12 +10,13 @@ Synthesis
 ---------
 
 The default build is too large to synthesize in one piece on a shared machine. Its 16 routers
-alone exceed two million cells, because every router buffers four flits of 361 bits for each of
-three virtual channels on each port. ``make synth`` therefore synthesizes every distinct unit of the
-default build once, at the parameters it has in the default build, and times it alone with its
-ports constrained as the top level drives and loads them. Instances that differ only in their
-identity inputs (core, bankset, bank, router and endpoint numbers) share one netlist. Both memory
-interfaces have the same logic, so only port 0 is synthesized.
+alone take about 2.07 million cells, because every router input buffers four flits of 361 bits
+for each of the request and response channels and four snoop entries of 61 bits. ``make synth``
+therefore synthesizes every distinct unit of the default build once, at the parameters it has in
+the default build, and times it alone with its ports constrained as the top level drives and
+loads them. Instances that differ only in their identity inputs (core, bankset, bank, router and
+endpoint numbers) share one netlist. Both memory interfaces have the same logic, so only port 0
+is synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -233,12 +234,26 @@ minutes for ``maint``,
      - Worst path
      - Measured by
    * - ``router_edge``
-     - 158,907
+     - 114,995
      - 0
-     - 21,315
-     - +615
-     - ``in_valid_i[0]`` to ``g_input[4].u_buffer.entry_q[0][241]_reg/D``
-     - ``make synth``
+     - 15,191
+     - +616
+     - ``in_valid_i[0]`` to ``g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
+     - ``make build/synth/router_edge.summary``
+   * - ``router_center``
+     - 113,907
+     - 0
+     - 16,179
+     - -22
+     - ``in_flit_i[356]`` to ``g_input[2].u_buffer.count_q[8]_reg/D``
+     - ``make build/synth/router_center.summary``
+   * - ``router_corner``
+     - 147,561
+     - 0
+     - 19,047
+     - +608
+     - ``in_flit_i[720]`` to ``g_input[4].u_buffer.write_q[1]_reg/D``
+     - ``make build/synth/router_corner.summary``
    * - ``core_port``
      - 56,182
      - 5
@@ -310,24 +325,78 @@ minutes for ``maint``,
      - ``hub_rx_ready_i[24]`` to ``migration_rx_flit_o[667]``
      - ``make build/synth/hub_switch.summary``
 
-Not every row is from the current RTL. ``router_edge`` and ``core_port`` contain none of the
-changed modules, and ``edge_node`` and ``mesh_endpoint`` were run on the current RTL. The rows of
-``migration``, ``maint``, ``mem_if``, ``hub_subbank``, ``bank_yard`` and ``locator`` were run on
-the RTL with every timing change above. The ``hub_switch`` row is from the turn registers but
-before the balanced OR tree of the intake flit, which was not measured because its run was
-stopped in synthesis after 36 minutes.
+Not every row is from the current RTL. ``router_center`` was run on the current RTL, and
+``mem_if``, ``migration``, ``maint``, ``hub_subbank``, ``bank_yard`` and ``locator`` on the RTL
+with every timing change above except the change to the router bypass, which does not reach them
+but for the count update of the credit counter that the locator contains. ``router_edge`` and
+``router_corner`` were run after the narrowing of the snoop channel and before the change to the
+router bypass, which also rewrote the count update of the credit counter and of the router input
+buffer without changing the counts. ``core_port``, ``edge_node`` and ``mesh_endpoint`` were run
+before both router changes and were not run again. The ``hub_switch`` row is from the turn
+registers but before the balanced OR tree of the intake flit, which was not measured because its
+run was stopped in synthesis after 36 minutes.
 
-Units that did not finish are listed below.
+The snoop channel of every router input now stores 61 bits per entry in place of a whole flit
+(see Router buffers in the Architecture chapter). The table compares the router units on the RTL
+before and after that change, each synthesized and timed by its own target of ``make synth``
+(``synth/router_edge.summary`` and the like in the build folder).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 18 14 14 14 14 13 13
 
    * - Unit
-     - State
-   * - ``router_center``, ``router_corner``
-     - Not run to the end on the current RTL. ``router_center`` was in synthesis when the work
-       stopped and ``router_corner`` was waiting behind it.
+     - Cells before
+     - Cells after
+     - Area before (um2)
+     - Area after (um2)
+     - Slack before (ps)
+     - Slack after (ps)
+   * - ``router_edge``
+     - 158,907
+     - 114,995
+     - 21,315
+     - 15,191
+     - +615
+     - +616
+   * - ``router_center``
+     - 204,905
+     - 156,438
+     - 26,363
+     - 19,984
+     - -514
+     - -418
+   * - ``router_corner``
+     - 201,689
+     - 147,561
+     - 25,951
+     - 19,047
+     - +604
+     - +608
+
+The worst paths of ``router_edge`` and ``router_corner`` are the same before and after, from the
+valid input of the local port to its request queue and from the class bits of a local flit to a
+write pointer. The 16 routers of the default build went from 2.81 to 2.07 million cells.
+
+``router_center`` failed before and after that change on the path that a flit from the hub switch
+takes through the bypass of its local input. The flit arrives with 990 ps of the cycle left and
+passed the route, the channel choice, the output choice and then the credit counter or the output
+multiplexer, about 1,400 ps of logic. Before the snoop change the worst endpoint was the output
+register (``in_flit_i[719]`` to ``out_flit_o[343]_reg/D``). The snoop change does not alter the
+logic of this path, and the 96 ps between the two runs was not analyzed.
+
+The router now decides the same grants in every cycle with less logic after the local input. Four
+tables of its own coordinates give the direction for each value of a route coordinate, so a flit
+only selects a table entry with its route field. The route, the channel grant and the output grant
+stay one-hot, so the credit check, the credit decrement and the flit selection are AND-OR trees in
+place of binary multiplexers. The input buffer writes every arriving flit to its tail slot and
+the credit counter precomputes both counts, so the late grant no longer reaches the entry enables
+or a carry chain. The first form of the change measured -64 ps (110,729 cells) on
+``in_flit_i[716]`` to ``g_input[4].u_buffer.count_q[2]_reg/D``, the count of a local buffer, which
+still added the pop in its carry chain. The buffer count now also selects between two precomputed
+values. This form measured -22 ps (113,907 cells), from a local flit to the count of the south
+input buffer (``in_flit_i[356]`` to ``g_input[2].u_buffer.count_q[8]_reg/D``), and the output
+registers fail by 20 ps on the same start.
 
 The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
 (``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.
@@ -389,3 +458,9 @@ limit. The second run passed synthesis (24,406 cells, 3,332 um2), floorplan, glo
 the resizer, whose report gives a worst setup slack of +286 ps at the slow corner with parasitics
 estimated from placement. It was in detailed placement when the work stopped, so no clock tree,
 routed result, hold slack or DRC count exists.
+
+A routed run of one unit on a machine with 24 GB of memory is practical up to about 60,000
+cells. The router units take the same parameters in the small build as in the default build, so
+the small build's routers are the netlists above, and none of them fits. ``router_edge`` at
+114,995 cells is the smallest, about twice that size. The routers were not run through
+``make pnr``.

@@ -34,9 +34,8 @@ Features not complete
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``
-     - Eleven of the thirteen units are measured (Implementation chapter), and five of them miss
-       333 MHz (see Targets not met). ``router_center`` and ``router_corner`` were not run to the
-       end on the current RTL. Not every measured row is from the current RTL, as the
+     - Thirteen of the thirteen units are measured (Implementation chapter), and three of them miss
+       333 MHz (see Targets not met). Not every measured row is from the current RTL, as the
        Implementation chapter states per unit. Timing has no wire load and no repair step other
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
@@ -76,7 +75,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_switch`` -593, ``migration`` -351, ``router_center`` -418
+     - ``hub_switch`` -593, ``migration`` -351, ``router_center`` -22
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -202,6 +201,12 @@ into its command flit in the same cycle, so the path meets a 1500 ps sideband bu
 and leaves no time inside the engine, where the read multiplexer takes 351 ps. Meeting it needs
 the locator to present the read address one cycle ahead so that the engine can register the word,
 which changes the locator's migration sequencer and was not done.
+
+``router_center`` misses on the local bypass, from a local flit (``in_flit_i[356]``) to the
+count of the south input buffer (``g_input[2].u_buffer.count_q[8]_reg/D``) and by 20 ps to the
+output registers. Route tables of the router's own coordinates and one-hot grants in place of
+binary multiplexers moved it from -418 to -64 ps, and a buffer count selected by the late pop
+brought it to -22 ps. Two attempts were made at this target.
 
 Failing tests
 -------------

@@ -2,6 +2,7 @@
 
 module cm_mesh_vc_buffer
   import cm_pkg::*;
+  import cm_mesh_pkg::*;
 #(
     parameter bit BYPASS = 1'b0
 ) (
@@ -22,15 +23,17 @@ module cm_mesh_vc_buffer
   typedef logic [COUNT_W-1:0] count_t;
 
   // one circular queue per virtual channel, at most one write per cycle
-  cm_flit_t entry_q[NUM_CLASSES][VC_DEPTH];
   pointer_t write_q[NUM_CLASSES];
   pointer_t read_q[NUM_CLASSES];
   count_t count_q[NUM_CLASSES];
+  count_t count_arrived[NUM_CLASSES];
+  count_t count_d[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] arrive;
   logic [NUM_CLASSES-1:0] push;
   logic [NUM_CLASSES-1:0] pop;
   logic [NUM_CLASSES-1:0] stored_valid;
   logic [NUM_CLASSES-1:0] credit_q;
+  cm_flit_t stored_flit[NUM_CLASSES];
 
   for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_vc
     assign arrive[vc] = link_valid_i && (link_flit_i.hdr.cls == cm_class_e'(vc));
@@ -41,12 +44,17 @@ module cm_mesh_vc_buffer
     if (BYPASS) begin : g_bypass
       assign push[vc] = arrive[vc] && !(head_pop_i[vc] && !stored_valid[vc]);
       assign head_valid_o[vc] = stored_valid[vc] || arrive[vc];
-      assign head_flit_o[vc] = stored_valid[vc] ? entry_q[vc][read_q[vc]] : link_flit_i;
+      assign head_flit_o[vc] = stored_valid[vc] ? stored_flit[vc] : link_flit_i;
     end else begin : g_registered
       assign push[vc] = arrive[vc];
       assign head_valid_o[vc] = stored_valid[vc];
-      assign head_flit_o[vc] = entry_q[vc][read_q[vc]];
+      assign head_flit_o[vc] = stored_flit[vc];
     end
+
+    // A pop that takes a bypassing flit cancels its arrival, so the count adds the arrival and
+    // subtracts every pop. The late pop then only selects between two counts.
+    assign count_arrived[vc] = count_q[vc] + count_t'(arrive[vc]);
+    assign count_d[vc] = head_pop_i[vc] ? count_arrived[vc] - count_t'(1) : count_arrived[vc];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -60,20 +68,46 @@ module cm_mesh_vc_buffer
         if (pop[vc]) begin
           read_q[vc] <= read_q[vc] + pointer_t'(1);
         end
-        count_q[vc] <= count_q[vc] + count_t'(push[vc]) - count_t'(pop[vc]);
+        count_q[vc] <= count_d[vc];
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (push[vc]) begin
-        entry_q[vc][write_q[vc]] <= link_flit_i;
+    // Every arrival is written at the tail slot, which the credits keep free. A bypassing flit
+    // leaves the pointers alone, so the late pop decision never reaches the entry enables. Snoop
+    // entries hold the header fields of a snoop only.
+    if (vc == int'(CLASS_SNP)) begin : g_snoop
+      cm_snoop_entry_t entry_q[VC_DEPTH];
+      logic fields_kept;
+
+      always_ff @(posedge clk_i) begin
+        if (arrive[vc]) begin
+          entry_q[write_q[vc]] <= snoop_pack(link_flit_i);
+        end
       end
+
+      assign stored_flit[vc] = snoop_unpack(entry_q[read_q[vc]]);
+
+      assign fields_kept = snoop_unpack(snoop_pack(link_flit_i)) == link_flit_i;
+
+      `CM_ASSERT(vc_buffer_snoop_fields, arrive[vc] |-> fields_kept)
+    end else begin : g_full
+      cm_flit_t entry_q[VC_DEPTH];
+
+      always_ff @(posedge clk_i) begin
+        if (arrive[vc]) begin
+          entry_q[write_q[vc]] <= link_flit_i;
+        end
+      end
+
+      assign stored_flit[vc] = entry_q[read_q[vc]];
     end
 
     `CM_ASSERT(vc_buffer_count_range, 32'(count_q[vc]) <= VC_DEPTH)
+    `CM_ASSERT(vc_buffer_count_step,
+               count_d[vc] == count_q[vc] + count_t'(push[vc]) - count_t'(pop[vc]))
     `CM_ASSERT_NEVER(vc_buffer_overflow, push[vc] && 32'(count_q[vc]) == VC_DEPTH)
     `CM_ASSERT_NEVER(vc_buffer_pop_empty, head_pop_i[vc] && !head_valid_o[vc])
-    `CM_ASSERT(vc_buffer_head_known, stored_valid[vc] |-> !$isunknown(entry_q[vc][read_q[vc]].hdr))
+    `CM_ASSERT(vc_buffer_head_known, stored_valid[vc] |-> !$isunknown(stored_flit[vc].hdr))
   end
 
   // credits go back one cycle after the flit leaves
