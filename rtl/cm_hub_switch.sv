@@ -381,33 +381,21 @@ module cm_hub_switch
         .advance_i(1'b1)
     );
 
-    // The flits are ORed as a balanced tree, because the quick mapping keeps a chain of ORs as
-    // written. Node 1 is the root and node i takes nodes 2i and 2i+1.
-    localparam int unsigned LEAVES = 2 ** $clog2(INTAKE_REQUESTERS);
-
-    cm_flit_t node[2*LEAVES];
-
     always_comb begin
-      node[0] = '0;
-      for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
-        node[LEAVES+leaf] = '0;
-      end
+      intake_flit[target] = '0;
       for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
-        node[LEAVES+port] = intake_grant[target][port] ? center_chosen_flit[port] : '0;
+        if (intake_grant[target][port]) begin
+          intake_flit[target] = intake_flit[target] | center_chosen_flit[port];
+        end
       end
       for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
         for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-          node[LEAVES+CENTER_PORTS+slot*NUM_CLASSES+vc] =
-              intake_grant[target][CENTER_PORTS+slot*NUM_CLASSES+vc] ?
-              turn_flit_q[BANKSET*GROUP_SIZE+slot][vc] : '0;
+          if (intake_grant[target][CENTER_PORTS+slot*NUM_CLASSES+vc]) begin
+            intake_flit[target] = intake_flit[target] | turn_flit_q[BANKSET*GROUP_SIZE+slot][vc];
+          end
         end
       end
-      for (int unsigned index = LEAVES - 1; index > 0; index--) begin
-        node[index] = node[2*index] | node[2*index+1];
-      end
     end
-
-    assign intake_flit[target]  = node[1];
 
     assign intake_valid[target] = intake_grant[target] != '0;
 
