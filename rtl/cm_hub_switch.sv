@@ -48,8 +48,8 @@ module cm_hub_switch
   localparam cm_endpoint_mask_t PRESENT = present_table(NUM_CORES, NUM_BANKSETS);
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
 
-  // hub intake: the center ports, then the turn registers of the own group by slot and class
-  localparam int unsigned INTAKE_REQUESTERS = CENTER_PORTS + GROUP_SIZE * NUM_CLASSES;
+  // hub intake: the center ports, then the endpoints of the own group
+  localparam int unsigned INTAKE_REQUESTERS = CENTER_PORTS + GROUP_SIZE;
 
   // center injection: the endpoints on the same side, which alternates through every group
   localparam int unsigned SIDE_SOURCES = HUB_PORTS / MAX_LOCAL;
@@ -93,16 +93,9 @@ module cm_hub_switch
   logic [NUM_CLASSES-1:0] source_grant[HUB_PORTS];
   cm_flit_t source_chosen_flit[HUB_PORTS];
   logic chosen_direct[HUB_PORTS];
+  hub_index_t chosen_hub_target[HUB_PORTS];
   center_port_t chosen_center_target[HUB_PORTS];
   logic [HUB_PORTS-1:0] source_won;
-
-  // traffic that turns inside the hub region, one register per endpoint and class
-  logic [NUM_CLASSES-1:0] turn_valid_q[HUB_PORTS];
-  logic [NUM_CLASSES-1:0] turn_valid_d[HUB_PORTS];
-  cm_flit_t turn_flit_q[HUB_PORTS][NUM_CLASSES];
-  hub_index_t turn_target_q[HUB_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] turn_load[HUB_PORTS];
-  logic [NUM_CLASSES-1:0] turn_pop[HUB_PORTS];
 
   logic [INTAKE_REQUESTERS-1:0] intake_request[HUB_PORTS];
   logic [INTAKE_REQUESTERS-1:0] intake_grant[HUB_PORTS];
@@ -256,7 +249,8 @@ module cm_hub_switch
         end
         source_center_target[source][vc] = {center_index(center), SIDE};
         source_request[source][vc] = source_valid[source][vc] && (source_direct[source][vc] ?
-            !turn_valid_q[source][vc] : credit_available[source_center_target[source][vc]][vc]);
+            intake_ready[source_hub_target[source][vc]][vc] :
+            credit_available[source_center_target[source][vc]][vc]);
       end
     end
 
@@ -273,20 +267,22 @@ module cm_hub_switch
     always_comb begin
       source_chosen_flit[source] = '0;
       chosen_direct[source] = 1'b0;
+      chosen_hub_target[source] = '0;
       chosen_center_target[source] = '0;
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         if (source_grant[source][vc]) begin
           source_chosen_flit[source] = source_chosen_flit[source] | source_routed_flit[source][vc];
           chosen_direct[source] = chosen_direct[source] | source_direct[source][vc];
+          chosen_hub_target[source] = chosen_hub_target[source] | source_hub_target[source][vc];
           chosen_center_target[source] =
               chosen_center_target[source] | source_center_target[source][vc];
         end
       end
     end
 
-    // a direct flit is granted only into an empty turn register, so it is always taken
     always_comb begin
-      source_won[source] = chosen_direct[source];
+      source_won[source] = chosen_direct[source] &&
+          intake_grant[chosen_hub_target[source]][CENTER_PORTS+source%GROUP_SIZE];
       for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
         if (port % MAX_LOCAL == 32'(SIDE) && inject_grant[port][source/MAX_LOCAL]) begin
           source_won[source] = 1'b1;
@@ -295,40 +291,6 @@ module cm_hub_switch
     end
 
     assign source_ready[source] = source_won[source] ? source_grant[source] : '0;
-
-    // turn register
-    always_comb begin
-      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        turn_load[source][vc] = source_grant[source][vc] && source_direct[source][vc];
-        turn_pop[source][vc]  = 1'b0;
-        for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
-          turn_pop[source][vc] = turn_pop[source][vc] |
-              intake_grant[(source/GROUP_SIZE)*GROUP_SIZE+slot][CENTER_PORTS+
-              (source%GROUP_SIZE)*NUM_CLASSES+vc];
-        end
-      end
-      turn_valid_d[source] = (turn_valid_q[source] & ~turn_pop[source]) | turn_load[source];
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        turn_valid_q[source] <= '0;
-      end else begin
-        turn_valid_q[source] <= turn_valid_d[source];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        if (turn_load[source][vc]) begin
-          turn_flit_q[source][vc]   <= source_routed_flit[source][vc];
-          turn_target_q[source][vc] <= source_hub_target[source][vc];
-        end
-      end
-    end
-
-    `CM_ASSERT_NEVER(turn_overwrite, (turn_load[source] & turn_valid_q[source]) != '0)
-    `CM_ASSERT_NEVER(turn_pop_empty, (turn_pop[source] & ~turn_valid_q[source]) != '0)
 
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
       cm_mesh_tx_check #(
@@ -362,12 +324,10 @@ module cm_hub_switch
             center_target[port] == hub_index_t'(target);
       end
       for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
-        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-          intake_request[target][CENTER_PORTS+slot*NUM_CLASSES+vc] =
-              turn_valid_q[BANKSET*GROUP_SIZE+slot][vc] &&
-              turn_target_q[BANKSET*GROUP_SIZE+slot][vc] == hub_index_t'(target) &&
-              intake_ready[target][vc];
-        end
+        intake_request[target][CENTER_PORTS+slot] =
+            source_grant[BANKSET*GROUP_SIZE+slot] != '0 &&
+            chosen_direct[BANKSET*GROUP_SIZE+slot] &&
+            chosen_hub_target[BANKSET*GROUP_SIZE+slot] == hub_index_t'(target);
       end
     end
 
@@ -389,10 +349,8 @@ module cm_hub_switch
         end
       end
       for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
-        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-          if (intake_grant[target][CENTER_PORTS+slot*NUM_CLASSES+vc]) begin
-            intake_flit[target] = intake_flit[target] | turn_flit_q[BANKSET*GROUP_SIZE+slot][vc];
-          end
+        if (intake_grant[target][CENTER_PORTS+slot]) begin
+          intake_flit[target] = intake_flit[target] | source_chosen_flit[BANKSET*GROUP_SIZE+slot];
         end
       end
     end
