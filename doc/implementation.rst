@@ -193,18 +193,9 @@ register. The register starts the fill when its port is ready, in the same cycle
 would have presented the line. The write data path leaves the buffer's read port to a fill in the
 cycle that reads it.
 
-The hub switch passed a flit between two endpoints of one hub group (a locator and a hub
-sub-bank, or a hub sub-bank and the migration engine) within the cycle, through the source's class
-arbiter, the target's intake arbiter and the flit selection. Such a flit now enters a turn register
-of its source and class, and the target's intake arbiter takes it from there in a later cycle. A
-turn register is loaded only while it is empty, so a source sends at most one such flit of a class
-every second cycle. Traffic between a center router and the hub region keeps its single cycle.
-Each target's flit is selected through a balanced OR tree of the granted candidates, because the
-quick ABC script keeps a chain of ORs as the RTL writes it.
-
-Only the turn registers of the hub switch add a cycle, and only to traffic inside a hub group, so
-the hit latencies stay at 6 cycles in the yard and 13 in the hub (test ``latency``). The fatal
-report of an error in the locator table leaves the locator one cycle later than before.
+None of these changes adds a cycle to a request, so the hit latencies stay at 6 cycles in the
+yard and 13 in the hub (test ``latency``). The fatal report of an error in the locator table
+leaves the locator one cycle later than before.
 
 Results
 -------
@@ -219,8 +210,7 @@ a time on a shared machine whose load stayed between 20 and 35 on its eight core
 minutes each. The other rows were run one Yosys job at a time at a load between 20 and 30.
 Synthesis and timing together took 1 minute for ``migration``, 2 to 4 minutes for ``locator``, 4
 minutes for ``maint``,
-5 minutes for ``mem_if``, 15 minutes for ``bank_yard`` and 20 minutes for ``hub_subbank``. The
-``hub_switch`` netlist took 31 minutes to synthesize and 9 minutes to time.
+5 minutes for ``mem_if``, 15 minutes for ``bank_yard`` and 20 minutes for ``hub_subbank``.
 
 .. list-table::
    :header-rows: 1
@@ -318,12 +308,12 @@ minutes for ``maint``,
      - ``ep_rx_flit_i[337]`` to ``u_table.g_bank[8].g_way[15].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]``
      - ``make build/synth/locator.summary``
    * - ``hub_switch``
-     - 537,035
+     - 399,424
      - 0
-     - 69,845
-     - -593
-     - ``hub_rx_ready_i[24]`` to ``migration_rx_flit_o[667]``
-     - ``make build/synth/hub_switch.summary``
+     - 49,344
+     - -816
+     - ``hub_tx_flit_i[2880]`` to ``hub_rx_flit_o[323]``
+     - ``make synth``
 
 Not every row is from the current RTL. ``router_center`` was run on the current RTL, and
 ``mem_if``, ``migration``, ``maint``, ``hub_subbank``, ``bank_yard`` and ``locator`` on the RTL
@@ -332,9 +322,9 @@ but for the count update of the credit counter that the locator contains. ``rout
 ``router_corner`` were run after the narrowing of the snoop channel and before the change to the
 router bypass, which also rewrote the count update of the credit counter and of the router input
 buffer without changing the counts. ``core_port``, ``edge_node`` and ``mesh_endpoint`` were run
-before both router changes and were not run again. The ``hub_switch`` row is from the turn
-registers but before the balanced OR tree of the intake flit, which was not measured because its
-run was stopped in synthesis after 36 minutes.
+before both router changes and were not run again. The ``hub_switch`` row is from the current
+switch logic, but from a netlist mapped with the ABC command ``map`` in place of ``&nf`` in the
+shorter script.
 
 The snoop channel of every router input now stores 61 bits per entry in place of a whole flit
 (see Router buffers in the Architecture chapter). The table compares the router units on the RTL
@@ -418,16 +408,18 @@ encoded as well it meets the target. The compare stage then has +173 ps of slack
 copy error stage +326 ps, and the worst path runs from the endpoint input through the request
 decode and the issue choice to the read address of the table RAMs.
 
-The hub switch failed by -816 ps from a hub port's request input to another hub port's output in
-the same cycle, where the switch logic took about 1,840 ps of the 1,020 ps left between the two
-client budgets. With the turn registers it fails by -593 ps. The worst path now runs from a hub sub-bank's ready
-input (``hub_rx_ready_i``) through a center port's choice of flit, the intake arbiter of another
-target and that target's flit selection to its output (``migration_rx_flit_o``). All of it lies on
-the path from a center router into the hub region, which keeps its cycle. The flit selection was a
-chain of 13 ``AO221`` gates (about 600 ps), because the quick ABC script keeps the chain of ORs
-that the RTL wrote. The turn registers hold 72 flits (24 sources in three classes) and raise the
-area of the switch to 69,845 um2. The earlier figures of -816 ps and 49,344 um2 are from a netlist
-mapped with the ABC command ``map`` in place of ``&nf``.
+The hub switch fails by -816 ps from a hub port's request input to another hub port's output in
+the same cycle, where the switch logic takes about 1,840 ps of the 1,020 ps left between the two
+client budgets. A register for every flit that turns inside a hub group (locator to hub sub-bank,
+hub sub-bank to locator and migration engine traffic) was tried, with the path from a center
+router to a sub-bank and back kept in its cycle. It measured -593 ps (537,035 cells, 69,845 um2,
+run for 31 minutes of synthesis and 9 of timing, ``make build/synth/hub_switch.summary``), with
+the worst path from a sub-bank's ready input (``hub_rx_ready_i``) through a center port's choice
+of flit, the intake arbiter of another target and a chain of 13 ``AO221`` gates of the flit
+selection to that target's output. A balanced OR tree for that selection was written but its
+synthesis was stopped before mapping. With the turn registers, ``migration_random_small`` seed 1
+failed the copy check at the end of a migration commit, and the cause was not found, so the
+change was withdrawn and the switch is the single-cycle form measured in the table.
 
 The memory interface failed by -420 ps from the endpoint's ready input (``ep_tx_ready_i``) to the
 read address of the write-back buffer's register files, through about twenty gates of the launch

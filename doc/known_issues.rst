@@ -75,7 +75,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_switch`` -593, ``migration`` -351, ``router_center`` -22
+     - ``hub_switch`` -816, ``migration`` -351, ``router_center`` -22
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -185,14 +185,12 @@ the locator are the changes that the figures point to. Neither was made.
 The ``locator`` meets 333 MHz with +115 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions.
 
-The hub switch misses by -593 ps after its traffic inside a hub group was moved into turn
-registers, which took it from -816 ps. The worst path now runs from a hub sub-bank's ready input
-(``hub_rx_ready_i``) through the choice of a center port's flit, the intake arbiter of another
-target and the flit selection to that target's output (``migration_rx_flit_o``), all on the path
-from a center router into the hub region, which must keep its cycle. The flit selection after the
-intake arbiter was a chain of 13 ``AO221`` gates (about 600 ps), because the quick ABC script keeps
-the chain of ORs that the RTL wrote. The RTL now selects it through a balanced OR tree, which was
-not measured. Its run was stopped in synthesis after 36 minutes, before mapping.
+The hub switch misses by -816 ps from a hub port's request input to another hub port's output in
+the same cycle. A register for every flit that turns inside a hub group took it to -593 ps, and a
+balanced OR tree of its flit selection was written but not measured. With those registers
+``migration_random_small`` seed 1 failed the copy check at the end of a migration commit (a bank
+way held a line of the same set that the locator table did not name), the cause was not found,
+and the change was withdrawn. Two attempts were made at this unit.
 
 The migration engine misses by -351 ps after its drop event was registered, which took it from
 -752 ps. The worst path is now the read port of its line buffers, from ``read_line_i`` to
@@ -224,16 +222,6 @@ Failing tests
        its one flush round in the default build starts the flush before the migration of that
        round has started, so the window ``flush.waits_for_migration`` is not reached. The small
        build runs six flush rounds and reaches it.
-   * - ``random_small`` (seed 2), ``migration_random_small`` (seed 1)
-     - Cause not found. Both runs fail the copy check at the end of a migration commit (cycles
-       2687 and 11617), with way 3 of yard bank 2, the source way of the migration, holding a line
-       of the same set that the locator table does not name in that way. ``random_small`` seed 2 passes
-       with the hub switch of the previous RTL, so the failure follows the turn registers of the
-       hub switch, which delay traffic between the locator, the hub sub-banks and the migration
-       engine by a cycle and let a source send only every second cycle in each class. Whether
-       that exposes an existing race, such as the LockVictim race above, or breaks an ordering
-       that the locator relies on was not established. ``random_small`` seed 1 and
-       ``migration_random_small`` seed 2 pass.
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
@@ -251,6 +239,12 @@ Failing tests
 Weaknesses
 ----------
 
+- With a register for every flit that turns inside the hub switch (one more cycle between the
+  locator, the hub sub-banks and the migration engine), ``migration_random_small`` seed 1 failed
+  the copy check at the end of a migration commit of another line of the same set: way 15 of yard
+  bank 2 held a line that the locator table did not name. The change was withdrawn and the run
+  passes without it, but the cause was not found, so a race that the present timing does not reach
+  may remain in the migration or fill path.
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. At most 15 writes of a port wait for B in the small build, 14 where two locators
