@@ -90,6 +90,8 @@ class tb_test_maint_migration extends tb_test_migration_top_base;
       if (kind == KIND_FLUSH && round / 3 >= flush_rounds) kind = KIND_OTHER_WAY;
       maint_op = (round % 2 == 0) ? MAINT_CLEAN : MAINT_CLEAN_INVALIDATE;
       delay = (round / 3) * 6;
+      // the one flush of the default build must start behind a migration that has started
+      if (kind == KIND_FLUSH && flush_rounds == 1) delay = 6;
       bankset = round % cfg.num_banksets;
       set_index = (7 + round * 3) % cfg.bank_kb;
 
