@@ -62,8 +62,10 @@ target took about 90 minutes.
 make -j$(nproc) lint test elab
 ```
 
-This is the test command. CI (`.ci/run`) runs it together with `mutants` in one make, so that
-every build, test run and mutant shares one job server sized from `nproc`. Tests that share a
+This is the test command. CI (`.ci/run`) runs its targets and `mutants` in two makes side by
+side. Every build, test run and mutant shares one job server sized from `nproc`, and lint and
+elaboration run in a second make with two jobs, because each of them holds its job while it waits
+for a front-end slot and would otherwise keep the test runs from starting. Tests that share a
 build configuration share one Verilator build, and the C++ is compiled through ccache when it is
 installed, so a mutant recompiles only the files its fault changes. The model of `tb_top` is
 compiled at `-O2` and the unit testbenches and their mutants at `-O0` (`OPT_FAST` and
