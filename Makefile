@@ -92,17 +92,28 @@ lint-regs: $(REGS_GEN)
 	diff -u $(REGS_HEADER) $(BUILD)/regs/cm_l2_regs.h
 	scripts/regs_doc.sh check doc/registers.rst $(BUILD)/regs/chapter.txt
 
+# The three-bankset build has the widest tag, so there the casts of a tag to MAX_TAG_W and of a
+# computed tag to TAG_W keep its width, which slang reports as useless. The casts are needed in
+# every other build.
+SLANG_WAIVERS_three := -Wno-useless-cast
+
 $(addprefix lint-,$(CONFIGS)): lint-%: check-top
 	scripts/sim.sh slot verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) \
 	  --top-module $(TOP) $(addprefix -G,$(PARAMS_$*))
-	slang -q -Werror -f rtl/lint/slang.f -f $(RTL_F) --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
+	slang -q -Werror -f rtl/lint/slang.f $(SLANG_WAIVERS_$*) -f $(RTL_F) --top $(TOP) \
+	  $(addprefix -G ,$(PARAMS_$*))
 
 elab: $(addprefix elab-,$(CONFIGS))
+
+# The tag compare of the locator's lookup unrolls to more than the 4,000 iterations that
+# read_slang allows by default in the three-bankset build, whose tags are wider.
+ELAB_UNROLL_LIMIT := 16384
 
 $(addprefix elab-,$(CONFIGS)): elab-%: check-top
 	mkdir -p $(BUILD)
 	TMPDIR=/tmp scripts/sim.sh slot yosys -q -l $(BUILD)/elab-$*.log -p "read_slang -DSYNTHESIS \
-	  -DCM_MACRO_BLACKBOX -f $(RTL_F) $(MACRO_MODELS) --top $(TOP) $(addprefix -G ,$(PARAMS_$*)); \
+	  -DCM_MACRO_BLACKBOX --unroll-limit $(ELAB_UNROLL_LIMIT) -f $(RTL_F) $(MACRO_MODELS) \
+	  --top $(TOP) $(addprefix -G ,$(PARAMS_$*)); \
 	  hierarchy -check -top $(TOP); script syn/elab.ys; write_rtlil $(BUILD)/elab-$*.il"
 	@# read_slang ties an undriven net to a constant X, which check cannot see
 	@if grep -nE "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab-$*.il; then \
