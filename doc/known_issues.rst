@@ -78,10 +78,9 @@ Targets not met
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
-     - 60.1 minutes on 6 cores with an empty compiler cache, beside a 2-core run that shared its
-       front-end slots (249 minutes of user CPU time).
-       A 2-core run started with it had finished 108 of its 150 test runs after 82 minutes and
-       was not measured to the end.
+     - 108.7 minutes on 2 cores (``taskset -c 0,1``) with an empty compiler cache, on the shared
+       machine under a load average of 3 to 33, with 140 minutes of CPU time. The 8-core time
+       was not measured and is estimated at about 25 minutes.
      - ``.ci/run``
 
 The miss registers no longer limit the bandwidth. In the bandwidth test each locator has 7.8 of
@@ -185,10 +184,15 @@ Weaknesses
   operation by way follow the Install, and the RTL sends that operation before the bank answers
   the Install. The answers match anyway, because the first OP_CMD_DONE of that bank, set and way
   goes to the slot. One of the two sentences needs rewording.
-- Each mutant of the locator recompiles the whole locator testbench (about 9.5 CPU-minutes),
-  because that testbench inlines the locator into the model's root class, whose header the fault
-  changes. Building unit testbenches without inlining made the locator testbench fail its reset
-  check at time 0, so it was not adopted.
+- A mutant of the locator can recompile most of the locator testbench, because that testbench
+  inlines the locator into the model's root class, whose header the fault changes. At ``-O0`` the
+  six locator mutants took 378 CPU seconds to build in all. Building unit testbenches without
+  inlining made the locator testbench fail its reset check at time 0, so it was not adopted.
+- The lint of the three-bankset build waives slang's useless-cast warning, because that build has
+  the widest tag and there the casts of a tag to ``MAX_TAG_W`` and to ``TAG_W`` keep its width.
+  The lint of every other build keeps the warning.
+- The three-bankset and four-bankset builds are simulated only by ``make regress``, which was not
+  run as a whole. CI lints and elaborates them and runs their tests in the small build.
 - Yosys elaboration of the default build (``make elab``) needs about 8.5 GB, so a CI machine
   with less memory cannot run it.
 - The overall cycle watchdog of 2,000,000 cycles takes longer than the 7,200-second wall-clock

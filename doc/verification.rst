@@ -1087,6 +1087,12 @@ front-end slot, one per 8 GiB of memory (``FRONT_END_SLOTS`` sets another count,
 ``LOCK_DIR`` shares the slots between builds on one machine). A build keeps its make job while it
 waits for a slot.
 
+In a run of ``.ci/run`` on 2 cores with an empty compiler cache, which took 8,430 CPU seconds in
+all, the builds of ``tb_top`` took 2,152, the builds of the 42 mutants 1,920, the runs of
+``tb_top`` 1,086, the unit testbench builds 628 and the Verilator lint 600. Elaboration was not
+timed in that run. The README gives the wall times, and the Known Issues chapter the CI time
+target.
+
 Each mutant is applied to its own copy of the RTL and built and run against the test in the test
 column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
 that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to 41 (the

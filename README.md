@@ -126,7 +126,8 @@ Results are listed with the target that measured them.
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| `.ci/run` on 6 cores (`taskset -c 2-7`), empty compiler cache, beside a 2-core run that shared its front-end slots | 60.1 minutes (249 minutes of user and 16 of system CPU time), missed | under 30 on 8 cores | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, on the shared 8-core machine (load average 3 to 33, mean 16), front-end slots shared with other builds | 108.7 minutes (126 minutes of user and 14 of system CPU time), missed | under 100 on 2 cores | `.ci/run` |
+| `.ci/run` on 8 cores | not measured, about 25 minutes estimated from the CPU times of the 2-core run | under 30 on 8 cores | estimate from `.ci/run` |
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
 Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
@@ -135,27 +136,53 @@ well above Equation 1, which counts only bank access and hops.
 
 The flush figures were taken after the change that makes DONE wait for the write responses of
 the write-backs an operation caused. The flush with 2,048 resident lines (`make flush-time`) was
-not run again after that change. A run of `.ci/run` on 2 cores (`taskset -c 0,1`, empty compiler cache), started with the 6-core run, had finished 108 of its 150 test runs after 82 minutes and had not ended when this was written, so its time is not measured to the end.
+not run again after that change.
+
+The 2-core run of `.ci/run` used 64% of its two cores, largely because its front ends, lint and
+elaboration waited for the two front-end slots of the machine while other builds held them (the
+default build waited about 24 minutes for its front end). It ended with two failures of checks
+that it ran for the first time, slang's useless-cast warning in the lint of the three-bankset
+build and read_slang's unroll limit in the elaboration of that build. Both were corrected after
+the run in the Makefile, and `make lint-three` and `make elab-three` then passed on their own. The
+elaboration stopped early in the run, so a passing run needs about 280 CPU seconds more. The
+8-core figure is an estimate. The run needs about 140 CPU minutes in all, which is 18 minutes on
+8 cores, and about 45 CPU minutes of front ends, lint and elaboration, which run at most two at a
+time on a machine with 23 GiB, so they alone take about 23 minutes.
 
 ## Build and simulation speed
 
-The figures below come from the `.ci/run` on 6 cores above, with an empty compiler cache, so its
-C++ compile times are those of a clean machine. Rates divide the cycles that the testbench counts
-(reset and drain included) by the CPU time of the simulator, as `scripts/sim.sh run` prints them.
+The figures below come from the 2-core run of `.ci/run` above, with an empty compiler cache, so
+its C++ compile times are those of a clean machine. CPU times are the user and system time of
+each step with its children, as `scripts/sim.sh` prints them. Rates divide the cycles that the
+testbench counts (reset and drain included) by the CPU time of the simulator.
 
 | result | measured | measured by |
 |---|---|---|
-| Verilator front end and C++ compile of `tb_top`, default build | 328 s and 937 s wall | `.ci/run` |
-| the same, build of the small tests | 123 s and 738 s wall | `.ci/run` |
-| simulation speed, default build, all 57 of its runs | 445 cycles per CPU second (812,673 cycles) | `.ci/run`, `make test` |
-| simulation speed, build of the small tests, all its runs | 1,850 cycles per CPU second (702,048 cycles) | `.ci/run`, `make test` |
-| simulation speed, three-bankset build | 395 cycles per CPU second (104,009 cycles) | `.ci/run`, `make test` |
+| Verilator front end and C++ compile of `tb_top`, default build, at `-O2` | 268 s and 1,125 s CPU | `.ci/run` |
+| the same, build of the small tests | 103 s and 656 s CPU | `.ci/run` |
+| the same, all eleven unit testbench builds at `-O0` | 84 s and 544 s CPU | `.ci/run` |
+| builds of the 42 mutants, front end and C++ | 952 s and 968 s CPU, of which the 7 mutants of the small build 633 s and 116 s | `.ci/run`, `make mutants` |
+| simulation speed, default build, all 55 of its runs | 756 cycles per CPU second (558,457 cycles in 739 s) | `.ci/run`, `make test` |
+| simulation speed, build of the small tests, all 65 of its runs | 2,173 cycles per CPU second (753,751 cycles in 347 s) | `.ci/run`, `make test` |
+| unit testbench runs at `-O0`, all 26 | 124 s CPU | `.ci/run`, `make test` |
+| Verilator lint of the five builds | 600 s CPU, of which the default build 196 s | `.ci/run`, `make lint` |
+| Yosys elaboration of the default build | 410 s CPU and 8.9 GB, on a machine under a load average of about 25 | `make elab-default` |
+| Yosys elaboration of the three-bankset build, after the run | 282 s CPU and 7.1 GB | `make elab-three` |
+| Verilator lint and slang of the three-bankset build, after the run | 162 s CPU | `make lint-three` |
+| C++ compile of the locator testbench at `-O0`, `-O1` and `-O2`, without the compiler cache | 160, 308 and 702 s CPU | `make run.locator.1` with `UNIT_OPT_FAST` |
+| run of that testbench, seed 1, at the same three levels | 27.9, 4.8 and 5.0 s CPU | `make run.locator.1` with `UNIT_OPT_FAST` |
 
-The builds inline the modules into one model class (no `-fno-inline`) and compile it at `-O2`,
-which about doubled the speed of the default build against the earlier `-fno-inline` build at
-`-O1` (Verification chapter, section Simulation speed). The rest of the time is spread thinly over
-the design's logic. About 12% goes to sampling values for concurrent assertions and 4% to
-Verilator's assertion enable checks.
+The builds of `tb_top` inline the modules into one model class (no `-fno-inline`) and compile it
+at `-O2`, which about doubled the speed of the default build against the earlier `-fno-inline`
+build at `-O1` (Verification chapter, section Simulation speed). The rest of the time is spread
+thinly over the design's logic. About 12% goes to sampling values for concurrent assertions and 4%
+to Verilator's assertion enable checks. The unit testbenches run for seconds, so they and their
+mutants are compiled at `-O0`, which costs the locator testbench 23 s more per run and saves
+542 s per compile.
+
+CI before these changes ran the three-bankset and four-bankset builds and three more flush tests of
+the default build, and compiled the unit testbenches at `-O2`. Its run on 6 cores took 60.1
+minutes with 265 CPU minutes, against 140 now.
 
 ## Status
 
