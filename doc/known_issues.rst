@@ -80,8 +80,9 @@ Targets not met
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
      - 108.7 minutes on 2 cores (``taskset -c 0,1``) with an empty compiler cache, on the shared
-       machine under a load average of 3 to 33, with 140 minutes of CPU time. The 8-core time
-       was not measured and is estimated at about 25 minutes.
+       machine under a load average of 3 to 33, with 140 minutes of CPU time, before lint and
+       elaboration moved to a make of their own. The 2-core time of the present form was not
+       measured. 25.3 minutes on 8 cores (met), with 156 minutes of CPU time.
      - ``.ci/run``
 
 The miss registers do not limit the bandwidth. In the bandwidth test each locator has 7.9 of its

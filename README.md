@@ -129,7 +129,7 @@ Results are listed with the target that measured them.
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, on the shared 8-core machine (load average 3 to 33, mean 16), front-end slots shared with other builds | 108.7 minutes (126 minutes of user and 14 of system CPU time), missed | under 100 on 2 cores | `.ci/run` |
-| `.ci/run` on 8 cores | not measured, about 25 minutes estimated from the CPU times of the 2-core run | under 30 on 8 cores | estimate from `.ci/run` |
+| `.ci/run` on 8 cores, empty compiler cache, lint and elaboration in a make of their own | 25.3 minutes (138 minutes of user and 18 of system CPU time) | under 30 on 8 cores | `.ci/run` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
@@ -168,10 +168,15 @@ default build waited about 24 minutes for its front end). It ended with two fail
 that it ran for the first time, slang's useless-cast warning in the lint of the three-bankset
 build and read_slang's unroll limit in the elaboration of that build. Both were corrected after
 the run in the Makefile, and `make lint-three` and `make elab-three` then passed on their own. The
-elaboration stopped early in the run, so a passing run needs about 280 CPU seconds more. The
-8-core figure is an estimate. The run needs about 140 CPU minutes in all, which is 18 minutes on
-8 cores, and about 45 CPU minutes of front ends, lint and elaboration, which run at most two at a
-time on a machine with 23 GiB, so they alone take about 23 minutes.
+elaboration stopped early in the run, so a passing run needs about 280 CPU seconds more. In that
+run lint and elaboration shared the make of the tests, and the ten of them waited for a front-end
+slot while holding a job each, which kept the test runs from starting. `.ci/run` now runs them in
+a make of their own with two jobs.
+
+The 8-core run was made on that form of `.ci/run`, on a machine with no other build running but a
+short diagnosis run, with the three-bankset lint and elaboration still failing early as above (the
+corrected form was not run again as a whole). It took 25.3 minutes and 156 CPU minutes. The
+2-core time of the present form was not measured. Its CPU time alone is 78 minutes on two cores.
 
 ## Build and simulation speed
 
