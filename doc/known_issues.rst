@@ -85,10 +85,10 @@ Targets not met
        measured. 25.3 minutes on 8 cores (met), with 156 minutes of CPU time.
      - ``.ci/run``
 
-The miss registers do not limit the bandwidth. In the bandwidth test each locator has 7.9 of its
-16 registers in use on average, no miss waits for one, and a register is held 63.1 cycles from
-allocation to free. A load takes 241.2 cycles from acceptance to completion. The reorder buffer
-holds 29.9 of its 32 entries on average. The L1 keeps at most 16 loads in flight, so at least 13.9
+The miss registers do not limit the bandwidth. In the bandwidth test each locator has 8.0 of its
+16 registers in use on average, no miss waits for one, and a register is held 64.6 cycles from
+allocation to free. A load takes 245.9 cycles from acceptance to completion. The reorder buffer
+holds 29.8 of its 32 entries on average. The L1 keeps at most 16 loads in flight, so at least 13.9
 of those entries are Evicts and WriteBacks, which also finish in request order. Each core keeps
 about 15 loads in flight and the load latency sets the figure. Reaching 85% needs it near 140
 cycles. The test splits every load into the steps below (``make run.bandwidth.1``, loads accepted
@@ -103,78 +103,78 @@ in its 6,000-cycle window, far request credits at 4).
      - 90th percentile
      - Budget
    * - acceptance to near probe sent
-     - 10.1
-     - 24
+     - 10.0
+     - 27
      - 1
    * - acceptance to yard answer
-     - 21.5
+     - 22.1
      - 53
      - 6
    * - acceptance to hub answer
-     - 42.3
-     - 72
+     - 41.3
+     - 74
      - 13
    * - later near answer to far request sent
-     - 22.4
-     - 61
+     - 21.6
+     - 59
      -
    * - far request sent to locator input queue
-     - 18.9
-     - 40
+     - 19.5
+     - 41
      -
    * - input queue to lookup
-     - 1.4
-     - 2
+     - 1.8
+     - 4
      -
    * - lookup to miss register allocation
-     - 2.4
-     - 2
+     - 2.6
+     - 3
      - 3
    * - allocation to AR handshake
-     - 7.9
-     - 14
+     - 8.8
+     - 16
      - 3
    * - AR to first R beat
-     - 50.4
+     - 50.3
      - 51
      - 50
    * - first R beat to fill flit at the bank
-     - 13.2
-     - 21
+     - 14.0
+     - 23
      -
    * - fill flit at the bank to install (data response sent)
-     - 18.6
-     - 39
+     - 19.6
+     - 41
      -
    * - install to first beat at the adapter
-     - 10.9
-     - 20
+     - 11.0
+     - 19
      -
    * - arrival at the adapter to release in order
-     - 47.7
-     - 121
+     - 49.4
+     - 127
      -
    * - acceptance to release
-     - 239.1
-     - 327
+     - 243.8
+     - 335
      - about 110
    * - Evict or WriteBack, acceptance to release
-     - 230.3
-     - 317
+     - 234.7
+     - 328
      -
    * - far request credit, request sent to OP_CREDIT back
-     - 68.5
-     - 120
+     - 68.3
+     - 119
      -
 
 The fabric is the step that queues. An edge node sends all of its outgoing traffic through the
 one local port of its edge router: the hub copy of every near probe, the far requests, and the
 data responses, credits and acknowledgments that its four yard banks send to other cores. On
-average 0.64 requesters of that port are refused in every cycle, the adapter's request register
-is held 29% of cycles and a yard bank's response output 23%. This wait appears in the near probe,
+average 0.63 requesters of that port are refused in every cycle, the adapter's request register
+is held 29% of cycles and a yard bank's response output 22%. This wait appears in the near probe,
 the far request, the install and the response to the adapter. A locator sends its bank commands
 and its far request credits through one source of the hub switch. Its response output is held
-66% of cycles, so a credit waits there and comes back 68.5 cycles after its request was sent. The
+65% of cycles, so a credit waits there and comes back 68.3 cycles after its request was sent. The
 in-order release adds 47.7 cycles because each load waits for the slower loads and evictions ahead
 of it. Raising the far request credits from 2 to 4 cut the wait for a credit from 41.2 to 22.4
 cycles, but the near probes and the far request waited longer in the fabric, and the load latency
