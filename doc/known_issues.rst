@@ -71,7 +71,7 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
        (default build)
      - at least 85%
-     - 50.2% (port 0), 50.2% (port 1)
+     - 49.8% (port 0), 49.6% (port 1)
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
@@ -178,7 +178,8 @@ and its far request credits through one source of the hub switch. Its response o
 in-order release adds 47.7 cycles because each load waits for the slower loads and evictions ahead
 of it. Raising the far request credits from 2 to 4 cut the wait for a credit from 41.2 to 22.4
 cycles, but the near probes and the far request waited longer in the fabric, and the load latency
-fell only from 245.8 to 239.1 cycles. With 2 credits the same test measured 49.9% and 49.7%. A
+fell only from 245.8 to 239.1 cycles in runs before the last changes of other units, where 4 credits
+measured 50.2% on both ports and 2 credits 49.9% and 49.7%. A
 second local port at each edge router, as the memory corners have, and a second switch source for
 the locator are the changes that the figures point to. Neither was made.
 
