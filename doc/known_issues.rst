@@ -218,11 +218,6 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
-   * - ``maint_migration``
-     - The test does not reach one of its race windows. It passes every data and copy check, but
-       its one flush round in the default build starts the flush before the migration of that
-       round has started, so the window ``flush.waits_for_migration`` is not reached. The small
-       build runs six flush rounds and reaches it.
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
