@@ -218,6 +218,17 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
+   * - ``random_default_migration`` (seed 1)
+     - The copy check is too strict. A move into an empty way of the hub ends with a Release of
+       its source way in bank 5, the only free way of a full set. An Allocate that reached the
+       bank just after the Release chooses that way as its victim (an invalid victim, reported to
+       the locator with OP_VICTIM) and installs its line one cycle after the slot ends, as the
+       Protocol chapter (sections Fill and eviction and Migration) allows. The check at the end of
+       the slot runs two cycles after it, before the victim report has reached the locator table,
+       and finds a line in the source way that the table does not name yet. Seeds 2 to 22 pass.
+       The check should accept such a line when the table names it there within the request
+       bound. The test passed on the previous release, and the change of timing that exposes the
+       window was not identified.
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
