@@ -250,8 +250,9 @@ Weaknesses
   locator, the hub sub-banks and the migration engine), ``migration_random_small`` seed 1 failed
   the copy check at the end of a migration commit of another line of the same set: way 15 of yard
   bank 2 held a line that the locator table did not name. The change was withdrawn and the run
-  passes without it, but the cause was not found, so a race that the present timing does not reach
-  may remain in the migration or fill path.
+  passes without it. The message is the one of ``random_default_migration`` seed 1 (see Failing
+  tests), whose cause is a fill into the way that a Release emptied, so the same too-strict check
+  is the likely cause, but that run was not traced.
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. At most 15 writes of a port wait for B in the small build, 14 where two locators
@@ -323,7 +324,10 @@ Weaknesses
   the widest tag and there the casts of a tag to ``MAX_TAG_W`` and to ``TAG_W`` keep its width.
   The lint of every other build keeps the warning.
 - The three-bankset and four-bankset builds are simulated only by ``make regress``, which was not
-  run as a whole. CI lints and elaborates them and runs their tests in the small build.
+  run as a whole. CI lints and elaborates them and runs their tests in the small build. On the
+  released RTL, ``migration_random_three``, ``migration_delayed_probe_three``, ``alias_three``
+  and ``migration_random_quad`` (seed 1 each, ``make LIST=regress run.NAME.1``) pass; the other
+  runs of those builds were not made.
 - Yosys elaboration of the default build (``make elab``) needs about 8.5 GB, so a CI machine
   with less memory cannot run it.
 - The overall cycle watchdog of 2,000,000 cycles takes longer than the 7,200-second wall-clock
