@@ -1091,12 +1091,13 @@ the Known Issues chapter.
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` runs ``make test mutants elab lint`` in one make with one job per core (``nproc``),
-and adds ``coverage`` and ``formal`` once they exist. Builds, runs, mutants, elaboration and lint
-share the make job server, and every run waits only for its own build, so runs of one build start
-while the others are still compiled. The runs named in ``LONG_TESTS`` of the Makefile start first,
-longest first, so that no long run is left for the end. Elaboration and lint come last and fill the
-cores while the first builds run their front ends.
+``.ci/run`` runs ``make test mutants`` with one job per core (``nproc``) and, beside it,
+``make elab lint`` with two jobs. Builds, runs and mutants share the job server of the first make,
+and every run waits only for its own build, so runs of one build start while the others are still
+compiled. The runs named in ``LONG_TESTS`` of the Makefile start first, longest first, so that no
+long run is left for the end. Elaboration and lint have a make of their own because each of them
+waits for a front-end slot while holding its job, and in the first make they would hold the jobs
+that the test runs need.
 
 Tests with the same file list, top and build options share one build. CI builds ``tb_top`` in the
 default and the small build and each unit testbench once, and lints and elaborates every build of
