@@ -128,7 +128,7 @@ Results are listed with the target that measured them.
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, on the shared 8-core machine (load average 3 to 33, mean 16), front-end slots shared with other builds | 108.7 minutes (126 minutes of user and 14 of system CPU time), missed | under 100 on 2 cores | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds and syntheses used the other six cores of the machine and its memory | 82.2 minutes, 149 runs passed, 2 failed (both known issues), 43 mutants (41 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
 | `.ci/run` on 8 cores, empty compiler cache, lint and elaboration in a make of their own | 25.3 minutes (138 minutes of user and 18 of system CPU time) | under 30 on 8 cores | `.ci/run` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
@@ -162,25 +162,18 @@ The flush figures were taken after the change that makes DONE wait for the write
 the write-backs an operation caused. The flush with 2,048 resident lines (`make flush-time`) was
 not run again after that change.
 
-The 2-core run of `.ci/run` used 64% of its two cores, largely because its front ends, lint and
-elaboration waited for the two front-end slots of the machine while other builds held them (the
-default build waited about 24 minutes for its front end). It ended with two failures of checks
-that it ran for the first time, slang's useless-cast warning in the lint of the three-bankset
-build and read_slang's unroll limit in the elaboration of that build. Both were corrected after
-the run in the Makefile, and `make lint-three` and `make elab-three` then passed on their own. The
-elaboration stopped early in the run, so a passing run needs about 280 CPU seconds more. In that
-run lint and elaboration shared the make of the tests, and the ten of them waited for a front-end
-slot while holding a job each, which kept the test runs from starting. `.ci/run` now runs them in
-a make of their own with two jobs.
+The 2-core run was made on the present form of `.ci/run`, with lint and elaboration in a make of
+their own, pinned to two cores by `taskset -c 0,1` while other builds, test runs and syntheses
+kept the other six cores busy (load average 12 to 25) and at times used all but 3 GB of the
+memory. It kept the two front-end slots of its own build folder.
 
-The 8-core run was made on that form of `.ci/run`, on a machine with no other build running but a
-short diagnosis run, with the three-bankset lint and elaboration still failing early as above (the
-corrected form was not run again as a whole). It took 25.3 minutes and 156 CPU minutes. The
-2-core time of the present form was not measured. Its CPU time alone is 78 minutes on two cores.
+The 8-core run was made on the same form of `.ci/run`, on a machine with no other build running
+but a short diagnosis run, before the Makefile correction that lets the lint and elaboration of the
+three-bankset build pass, so those two stopped early. It took 25.3 minutes and 156 CPU minutes.
 
 ## Build and simulation speed
 
-The figures below come from the 2-core run of `.ci/run` above, with an empty compiler cache, so
+The figures below come from an earlier 2-core run of `.ci/run`, with an empty compiler cache, so
 its C++ compile times are those of a clean machine. CPU times are the user and system time of
 each step with its children, as `scripts/sim.sh` prints them. Rates divide the cycles that the
 testbench counts (reset and drain included) by the CPU time of the simulator.
