@@ -218,17 +218,6 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
-   * - ``random_default_migration`` (seed 1)
-     - The copy check is too strict. A move into an empty way of the hub ends with a Release of
-       its source way in bank 5, the only free way of a full set. An Allocate that reached the
-       bank just after the Release chooses that way as its victim (an invalid victim, reported to
-       the locator with OP_VICTIM) and installs its line one cycle after the slot ends, as the
-       Protocol chapter (sections Fill and eviction and Migration) allows. The check at the end of
-       the slot runs two cycles after it, before the victim report has reached the locator table,
-       and finds a line in the source way that the table does not name yet. Seeds 2 to 22 pass.
-       The check should accept such a line when the table names it there within the request
-       bound. The test passed on the previous release, and the change of timing that exposes the
-       window was not identified.
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
@@ -249,10 +238,10 @@ Weaknesses
 - With a register for every flit that turns inside the hub switch (one more cycle between the
   locator, the hub sub-banks and the migration engine), ``migration_random_small`` seed 1 failed
   the copy check at the end of a migration commit of another line of the same set: way 15 of yard
-  bank 2 held a line that the locator table did not name. The change was withdrawn and the run
-  passes without it. The message is the one of ``random_default_migration`` seed 1 (see Failing
-  tests), whose cause is a fill into the way that a Release emptied, so the same too-strict check
-  is the likely cause, but that run was not traced.
+  bank 2 held a line that the locator table did not name. A fill that installs into a way emptied
+  by a Release before its victim report reaches the table gave the same message, and the check
+  now accepts it while the table names the line there within the request bound. The change was
+  withdrawn, so that run was not repeated with the present check.
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. At most 15 writes of a port wait for B in the small build, 14 where two locators
@@ -265,7 +254,10 @@ Weaknesses
   adapter's cover signal and reorder-buffer valid bits by hierarchical reference.
 - The copy check does not see locks. It allows a second bank copy of a line in the two ways of
   a committed migration, until two cycles after the slot ends, and in a fill's victim way while
-  the locator table names the new line there, for at most the request bound (20,000 cycles). A
+  the locator table names the new line there, for at most the request bound (20,000 cycles).
+  At the end of a migration slot it also allows a line in one of the slot's ways that the table
+  does not name there yet, for at most the request bound, because a fill may install into the
+  way that the slot's Release emptied before its victim report reaches the table. A
   stale copy in such a way that the bank could still serve is not told from a locked one, and a
   fill installed in the wrong way leaves the old copy allowed until that bound. Outside
   migrations, a bank copy that the locator table does not name (a victim being evicted, a fill)

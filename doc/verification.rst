@@ -154,7 +154,11 @@ maintenance invalidation or a parity eviction that follows the Install or the Un
 way before its OP_CMD_DONE reaches the locator. A way that the bank emptied of the expected line
 after the commit (after the start, for a cancelled slot) is therefore accepted while the table
 still names the line, and the table must then clear that entry within the request bound and before
-the test ends.
+the test ends. A fill can also choose a way that the slot's Release emptied as its invalid victim
+and install its line there before its victim report reaches the locator table. A way that holds
+another line than the one expected, which the table does not name there, is therefore accepted at
+the end of the slot, and the table must then name that line in that way within the request bound
+and before the test ends. A second copy of the line is still found by the checks above.
 
 The copy check also follows the migration slots from the locator's engine ports and reports the
 cycles in which every slot of one bankset holds a taken start as cover point

@@ -65,6 +65,13 @@ class tb_copy;
   static longint unsigned clear_deadline[longint unsigned];
   static longint unsigned clears_awaited;
 
+  // ways of ended slots filled by the bank ahead of the table, by place, with the line held and
+  // the cycle by which the locator table must name it there
+  static longint unsigned fill_line[longint unsigned];
+  static longint unsigned fill_deadline[longint unsigned];
+  static longint unsigned fills_awaited;
+  static longint unsigned most_fill_wait;
+
   // migration slots by bankset and slot, and ended slots kept for END_CYCLES
   static slot_t slots[int unsigned];
   static slot_t ended[$];
@@ -218,6 +225,14 @@ class tb_copy;
                 line_name(entry_line(key, entry)), place_text(key)));
       end
       clear_deadline.delete(key);
+    end
+    if (fill_deadline.exists(key) && entry_valid(entry) &&
+        entry_line(key, entry) == fill_line[key]) begin
+      longint unsigned wait_cycles;
+      wait_cycles = tb_cycle + 64'(request_bound()) - fill_deadline[key];
+      if (wait_cycles > most_fill_wait) most_fill_wait = wait_cycles;
+      fill_line.delete(key);
+      fill_deadline.delete(key);
     end
     locator_writes++;
   endfunction
@@ -402,7 +417,13 @@ class tb_copy;
     ended.delete();
     locked_victims.delete();
     clear_deadline.delete();
+    fill_line.delete();
+    fill_deadline.delete();
     flipped.delete();
+  endfunction
+
+  static function int unsigned request_bound();
+    return (ref_model != null) ? ref_model.cfg.request_bound : 20000;
   endfunction
 
   static function bit slot_holds(slot_t entry, longint unsigned line);
@@ -446,7 +467,7 @@ class tb_copy;
     if (!entry_valid(named)) return 0;
     filling = entry_line(place, named);
     if (filling == line) return 0;
-    bound = (ref_model != null) ? ref_model.cfg.request_bound : 20000;
+    bound = request_bound();
     if (tb_cycle > locator_cycle[place] + 64'(bound)) return 0;
     holders = places_of(filling);
     foreach (holders[index]) if (named_here(holders[index], filling)) return 0;
@@ -596,9 +617,17 @@ class tb_copy;
       if (expected_valid && !entry_valid(held) && emptied_line.exists(place) &&
           emptied_line[place] == expected_line &&
           emptied_cycle[place] > (entry.committed ? entry.commit_cycle : entry.start_cycle)) begin
-        clear_deadline[place] = tb_cycle +
-            64'((ref_model != null) ? ref_model.cfg.request_bound : 20000);
+        clear_deadline[place] = tb_cycle + 64'(request_bound());
         clears_awaited++;
+        continue;
+      end
+      // A fill may take a way that the slot's Release emptied as its invalid victim and install
+      // there before its victim report reaches the table. The table must then name the held
+      // line in that way within the request bound.
+      if (entry_valid(held) && (!expected_valid || entry_line(place, held) != expected_line)) begin
+        fill_line[place] = entry_line(place, held);
+        fill_deadline[place] = tb_cycle + 64'(request_bound());
+        fills_awaited++;
         continue;
       end
       if (entry_valid(held) != expected_valid ||
@@ -652,6 +681,13 @@ class tb_copy;
         tb_fail($sformatf(
                 "%s was emptied by the bank at the end of a migration, and the locator table still names its line after the request bound",
                 place_text(place)));
+      end
+    end
+    foreach (fill_deadline[place]) begin
+      if (tb_cycle > fill_deadline[place]) begin
+        tb_fail($sformatf(
+                "%s holds line %s since the end of a migration, and the locator table does not name it there after the request bound",
+                place_text(place), line_name(fill_line[place])));
       end
     end
     foreach (locked_victims[line]) touched_bank[line] = 1;
@@ -737,10 +773,16 @@ class tb_copy;
               "%s was emptied by the bank at the end of a migration, and the locator table still names its line at the end of the test",
               place_text(place)));
     end
+    foreach (fill_deadline[place]) begin
+      tb_fail($sformatf(
+              "%s holds line %s since the end of a migration, and the locator table does not name it there at the end of the test",
+              place_text(place), line_name(fill_line[place])));
+    end
     tb_note($sformatf(
-            "copy check: %0d bank and %0d locator tag writes, %0d migrations ended (%0d committed), %0d checks of a swap's two copies, %0d locked fill victims, %0d ways emptied before the table, %0d sharer checks, %0d parity faults taken",
+            "copy check: %0d bank and %0d locator tag writes, %0d migrations ended (%0d committed), %0d checks of a swap's two copies, %0d locked fill victims, %0d ways emptied before the table, %0d ways filled before the table (named after at most %0d cycles), %0d sharer checks, %0d parity faults taken",
             bank_writes, locator_writes, slots_ended, slots_committed, swaps_checked,
-            victims_allowed, clears_awaited, sharer_checks, flips_seen));
+            victims_allowed, clears_awaited, fills_awaited, most_fill_wait, sharer_checks,
+            flips_seen));
     tb_note($sformatf(
             "error events: %0d tag parity, %0d correctable, %0d uncorrectable", parity_events,
             correctable_events, uncorrectable_events));
