@@ -61,7 +61,7 @@ $(foreach entry,$(PLAN),$(foreach seed,$(call plan_seeds,$(entry)),\
   $(eval $(call run_rule,$(call plan_name,$(entry)),$(call plan_key,$(entry)),$(seed)))))
 
 .PHONY: all lint test elab regress flush-time model format format-check mutants clean synth pnr regs
-.PHONY: lint-regs
+.PHONY: lint-regs formal formal-faults
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
 all: lint test elab
@@ -154,6 +154,20 @@ $(foreach entry,$(MUTANT_PLAN),$(eval $(call mutant_rule,$(call plan_name,$(entr
 
 model:
 	$(MAKE) -C model BUILD_DIR=$(BUILD)/model
+
+# SymbiYosys proofs of dv/formal, one job each, and their deliberate faults outside CI
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+
+.PHONY: $(addprefix formal.,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal.,$(FORMAL_PROOFS))
+	@scripts/formal.sh summary $(FORMAL_PROOFS)
+
+$(addprefix formal.,$(FORMAL_PROOFS)): formal.%:
+	@scripts/formal.sh prove $*
+
+formal-faults:
+	scripts/formal.sh faults
 
 # synthesis and timing of every distinct unit of the default build, ASAP7 slow corner
 SYN_DIR := $(BUILD)/synth
