@@ -31,8 +31,15 @@ Features not complete
      - An OP_MAINT_WAY waits while any migration of a line with the same set index is in flight,
        which is wider than the rule (a LockVictim pending in that bank and set). Test
        ``maint_migration`` runs operations by way and flushes beside a migration of the same set.
-   * - ``make coverage``, ``make formal``
-     - Not written. No coverage figure or SymbiYosys proof exists.
+   * - ``make coverage``
+     - Not written. No coverage figure exists.
+   * - ``make formal``
+     - Proves the FIFO, the credit counter, the round-robin arbiter and both forms of the mesh
+       VC buffer (Verification chapter, section Formal proofs). There is no proof of the core
+       port's reorder buffer, whose 32 slots are fixed by the package, nor of the locator, the
+       bank, the migration engine or the coherence protocol at the RTL level. The VC buffer proof
+       checks the fields that its sender sets rather than every bit of a flit, and the arbiter's
+       bound holds only for a user that advances it.
    * - ``make synth``
      - Thirteen of the thirteen units are measured (Implementation chapter), and three of them miss
        333 MHz (see Targets not met). Not every measured row is from the current RTL, as the

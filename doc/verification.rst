@@ -1038,6 +1038,122 @@ agents and the AXI memory model reset at the same time as the Interface chapter 
   ``maint_reset`` also writes MAINT_CMD with START in the first cycle after reset, and the flush
   then runs to completion.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, one per ``.sby`` file. Each proof
+reads the unit and a formal harness through Yosys ``read_slang`` with ``FORMAL`` defined, so the
+units' own ``CM_ASSERT`` macros are compiled out and only the harness properties are proved. The
+harness drives every input of the unit from a free stimulus vector, plays a legal neighbour where
+the unit has an obligation on its user, and keeps a scoreboard. Every item pushed carries its
+number in its queue, so a pop that returns another number is a lost, duplicated or reordered
+item. One item, chosen freely in reset by its queue and number, also keeps its payload, which must
+come out unchanged. A proof starts in reset, and the reset is free afterwards, so every property
+also holds across a reset under traffic. All proofs use ABC's property-directed reachability and
+are unbounded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 10 9 9
+
+   * - Proof (unit, size)
+     - Properties
+     - Engine
+     - Result
+     - Seconds
+   * - ``cm_fifo`` (``cm_fifo``, DEPTH 4, 2-bit payload)
+     - Items leave in push order, each exactly once (``fifo_order``), with their payload
+       (``fifo_payload``). The count equals pushes minus pops and never exceeds DEPTH
+       (``fifo_count``), and valid and ready follow it (``fifo_valid``, ``fifo_ready``).
+     - abc pdr
+     - pass
+     - 8
+   * - ``cm_credit_counter`` (CREDITS 5, MAX_RETURN 2)
+     - With a sink that holds every credit taken and returns up to MAX_RETURN a cycle, the count
+       plus the credits held by the sink always equals CREDITS (``credit_conserved``), the count
+       never exceeds CREDITS (``credit_range``), and a credit is available exactly when the sink
+       holds fewer than CREDITS (``credit_available``).
+     - abc pdr
+     - pass
+     - 3
+   * - ``cm_rr_arbiter`` (N 4)
+     - The grant is one-hot or zero (``arbiter_onehot``), only to a requester
+       (``arbiter_requested``), and present whenever a request is (``arbiter_any``). A request
+       held without being granted sees at most N-1 advancing grants to others
+       (``arbiter_bound``), so it is granted within N arbitrations that advance.
+     - abc pdr
+     - pass
+     - 3
+   * - ``cm_mesh_vc_buffer`` (registered form, three channels of VC_DEPTH 4)
+     - A sender that sends only with a credit of the flit's channel, and a receiver that pops any
+       valid head. Per channel, flits leave in arrival order, each exactly once, with their class
+       (``vc_order``), and the watched flit keeps its class, number, ``core``, ``poison`` and low
+       data bit (``vc_payload``). The sender's credits, the flits held and the credit on its way
+       back always add up to VC_DEPTH (``vc_credits``). A head is valid exactly when the channel
+       holds a flit (``vc_valid``).
+     - abc pdr
+     - pass
+     - 42
+   * - ``cm_mesh_vc_buffer_bypass`` (bypass form, otherwise as above)
+     - The same properties, with a flit that arrives at an empty channel visible at the head in
+       the same cycle (``vc_valid``) and a bypassing flit checked against its own payload.
+     - abc pdr
+     - pass
+     - 119
+
+The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
+five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
+beside a Verilator build. The bypass form takes most of it. ``make formal`` runs in CI in the
+make of elaboration and lint.
+
+Every property of a harness is written once, as a concurrent assertion
+(``assert property (@(posedge clk_i) disable iff (!rst_ni) ...)``) of one expression, which both
+SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
+stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
+``formal_rr_arbiter``, ``formal_vc_buffer`` and ``formal_vc_buffer_bypass``) for 200,000 cycles
+with a rare reset under traffic, with the harness properties and the units' own assertions on.
+
+``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
+runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, one per
+proof, and never part of the product. Each was caught by both the proof and the simulation test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 34 30
+
+   * - Row
+     - Fault
+     - Proof fails
+     - Simulation fails
+   * - 1
+     - ``cm_fifo`` shifts no entry on a pop
+     - ``fifo_order`` at step 5
+     - ``fifo_order``
+   * - 2
+     - ``cm_credit_counter`` drops a return in a cycle without a take
+     - ``credit_conserved`` at step 4
+     - ``credit_conserved``
+   * - 3
+     - ``cm_rr_arbiter`` keeps the granted requester at the highest priority
+     - ``arbiter_bound`` at step 9
+     - ``arbiter_bound``
+   * - 4
+     - ``cm_mesh_vc_buffer`` writes an arrival at the read pointer
+     - ``vc_order`` at step 4
+     - ``vc_order``
+   * - 5
+     - the bypass form also stores a flit that bypasses
+     - ``vc_order`` at step 4
+     - the unit's ``vc_buffer_count_step`` first
+
+The proofs cover these four units alone. There is no proof of the core port's reorder buffer
+(``cm_core_port_rob``), whose 32 slots are fixed by the package and cannot be made small, nor of
+the locator, the bank, the migration engine or the coherence protocol at the RTL level. The
+protocol is model-checked by the Murphi models of ``make model`` instead. The mesh VC buffer
+proof checks the header fields and data bit that the sender sets, not every bit of the flit, and
+the arbiter bound counts arbitrations that advance, so a user that never advances can still
+starve a requester.
+
 Make targets
 ------------
 
@@ -1061,10 +1177,10 @@ Make targets
      - the tests with coverage enabled. It requires 90% of RTL lines and branches and every cover
        point above, and every exclusion carries its reason.
    * - ``formal``
-     - SymbiYosys on one locator with two banks. It proves that a migrating line is never lost or
-       duplicated, that ownership stays exclusive and that each request makes progress within a
-       bound. A bounded proof states its depth, and each property also runs as a concurrent
-       assertion in simulation.
+     - the SymbiYosys proofs of ``dv/formal`` (section Formal proofs). It prints one line per
+       proof with its engine, depth or "unbounded", result and seconds, and fails if any proof
+       fails, is undecided or cannot run. ``make formal-faults`` runs the proofs against their
+       deliberate faults, outside CI.
    * - ``mutants``
      - 30 one-line faults drawn across the units, half in control logic, each applied to a copy of
        the RTL and run against the test named in the mutant table. A surviving fault gets a new
@@ -1091,12 +1207,12 @@ the Known Issues chapter.
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` runs ``make test mutants elab lint`` in one make with one job per core (``nproc``),
-and adds ``coverage`` and ``formal`` once they exist. Builds, runs, mutants, elaboration and lint
-share the make job server, and every run waits only for its own build, so runs of one build start
-while the others are still compiled. The runs named in ``LONG_TESTS`` of the Makefile start first,
-longest first, so that no long run is left for the end. Elaboration and lint come last and fill the
-cores while the first builds run their front ends.
+``.ci/run`` runs ``make test mutants`` in one make with one job per core (``nproc``), and
+``make elab lint formal`` beside it in a second make with two jobs, because elaboration and lint
+hold their job while they wait for a front-end slot. Builds, runs and mutants share the job server
+of the first make, and every run waits only for its own build, so runs of one build start while
+the others are still compiled. The runs named in ``LONG_TESTS`` of the Makefile start first,
+longest first, so that no long run is left for the end. ``make coverage`` is not part of CI.
 
 Tests with the same file list, top and build options share one build. CI builds ``tb_top`` in the
 default and the small build and each unit testbench once, and lints and elaborates every build of

@@ -14,12 +14,12 @@ module cm_credit_counter_formal #(
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  logic                want;
-  logic [RETURN_W-1:0] give_back;
-  logic                take;
-  logic [RETURN_W-1:0] returned;
-  logic                available;
-  count_t              count;
+  logic                  want;
+  logic   [RETURN_W-1:0] give_back;
+  logic                  take;
+  logic   [RETURN_W-1:0] returned;
+  logic                  available;
+  count_t                count;
 
   assign {want, give_back} = stimulus_i;
 
@@ -39,7 +39,7 @@ module cm_credit_counter_formal #(
   count_t held_q;
   count_t limit;
 
-  assign take  = want && available;
+  assign take = want && available;
   assign limit = (32'(held_q) < MAX_RETURN) ? held_q : count_t'(MAX_RETURN);
   assign returned = (32'(give_back) < 32'(limit)) ? give_back : RETURN_W'(limit);
 

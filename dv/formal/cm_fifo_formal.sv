@@ -19,15 +19,15 @@ module cm_fifo_formal #(
     payload_t  payload;
   } item_t;
 
-  logic                          in_valid;
-  logic                          in_ready;
-  item_t                         in_item;
-  logic                          out_valid;
-  logic                          out_ready;
-  item_t                         out_item;
-  logic     [$clog2(DEPTH+1)-1:0] count;
-  payload_t                      in_payload;
-  sequence_t                     watch;
+  logic                            in_valid;
+  logic                            in_ready;
+  item_t                           in_item;
+  logic                            out_valid;
+  logic                            out_ready;
+  item_t                           out_item;
+  logic      [$clog2(DEPTH+1)-1:0] count;
+  payload_t                        in_payload;
+  sequence_t                       watch;
 
   assign {in_valid, out_ready, in_payload, watch} = stimulus_i;
 
@@ -106,6 +106,6 @@ module cm_fifo_formal #(
   fifo_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready == (32'(held) < DEPTH));
 
-`CM_FORMAL_START_IN_RESET
+  `CM_FORMAL_START_IN_RESET
 
 endmodule

@@ -3,11 +3,11 @@ module cm_formal_sim;
   localparam int unsigned STIMULUS_W = 1024;
   localparam int unsigned CYCLES = 200000;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic [STIMULUS_W-1:0] stimulus;
-  int unsigned           seed;
-  int unsigned           resets;
+  logic                         clk;
+  logic                         rst_n;
+  logic        [STIMULUS_W-1:0] stimulus;
+  int unsigned                  seed;
+  int unsigned                  resets;
 
   /* verilator lint_off WIDTHTRUNC */
   `CM_FORMAL_HARNESS u_harness (

@@ -26,21 +26,21 @@ module cm_mesh_vc_buffer_formal
   typedef logic [SEQUENCE_W-1:0] sequence_t;
   typedef logic [CREDIT_W-1:0] credit_t;
 
-  logic                   send_wanted;
-  logic [CLASS_W-1:0]     send_class;
-  logic [PAYLOAD_W-1:0]   payload;
-  logic [NUM_CLASSES-1:0] pop_wanted;
-  logic [CLASS_W-1:0]     watch_class;
-  sequence_t              watch_number;
+  logic                        send_wanted;
+  logic      [    CLASS_W-1:0] send_class;
+  logic      [  PAYLOAD_W-1:0] payload;
+  logic      [NUM_CLASSES-1:0] pop_wanted;
+  logic      [    CLASS_W-1:0] watch_class;
+  sequence_t                   watch_number;
 
   assign {send_wanted, send_class, payload, pop_wanted, watch_class, watch_number} = stimulus_i;
 
-  logic                   link_valid;
-  cm_flit_t               link_flit;
-  logic [NUM_CLASSES-1:0] link_credit;
-  logic [NUM_CLASSES-1:0] head_valid;
-  cm_flit_t               head_flit   [NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] head_pop;
+  logic                       link_valid;
+  cm_flit_t                   link_flit;
+  logic     [NUM_CLASSES-1:0] link_credit;
+  logic     [NUM_CLASSES-1:0] head_valid;
+  cm_flit_t                   head_flit   [NUM_CLASSES];
+  logic     [NUM_CLASSES-1:0] head_pop;
 
   cm_mesh_vc_buffer #(
       .BYPASS(BYPASS)
@@ -56,9 +56,9 @@ module cm_mesh_vc_buffer_formal
   );
 
   // sender with one credit counter per channel, receiver popping any valid head
-  credit_t   credits_q  [NUM_CLASSES];
-  sequence_t in_count_q [NUM_CLASSES];
-  sequence_t out_count_q[NUM_CLASSES];
+  credit_t   credits_q   [NUM_CLASSES];
+  sequence_t in_count_q  [NUM_CLASSES];
+  sequence_t out_count_q [NUM_CLASSES];
   sequence_t send_number;
   logic      class_valid;
 
@@ -81,18 +81,23 @@ module cm_mesh_vc_buffer_formal
 
   // the fields that the sender sets
   function automatic logic [CLASS_W+SEQUENCE_W+2*PAYLOAD_W:0] carried(input cm_flit_t flit);
-    return {flit.hdr.cls, sequence_t'(flit.hdr.addr), PAYLOAD_W'(flit.hdr.core),
-            PAYLOAD_W'(flit.data), flit.hdr.poison};
+    return {
+      flit.hdr.cls,
+      sequence_t'(flit.hdr.addr),
+      PAYLOAD_W'(flit.hdr.core),
+      PAYLOAD_W'(flit.data),
+      flit.hdr.poison
+    };
   endfunction
 
   // one watched flit, chosen in reset by channel and number
-  logic      [CLASS_W-1:0] watch_class_q;
-  sequence_t               watch_number_q;
-  logic                    armed_q;
-  cm_flit_t                watched_q;
-  logic                    watched_arrival;
-  cm_flit_t                watched;
-  logic [NUM_CLASSES-1:0]  watched_pop;
+  logic      [    CLASS_W-1:0] watch_class_q;
+  sequence_t                   watch_number_q;
+  logic                        armed_q;
+  cm_flit_t                    watched_q;
+  logic                        watched_arrival;
+  cm_flit_t                    watched;
+  logic      [NUM_CLASSES-1:0] watched_pop;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -134,8 +139,11 @@ module cm_mesh_vc_buffer_formal
         !head_pop[vc] || (head_flit[vc].hdr.cls == cm_class_e'(vc) &&
         sequence_t'(head_flit[vc].hdr.addr) == out_count_q[vc]));
     vc_payload :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !watched_pop[vc] || carried(head_flit[vc]) == carried(watched));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !watched_pop[vc] || carried(
+        head_flit[vc]
+    ) == carried(
+        watched
+    ));
     vc_credits :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(credits_q[vc]) + 32'(held) + 32'(link_credit[vc]) == VC_DEPTH);

@@ -51,8 +51,8 @@ verification plan, design review and known issues.
 
 ## Building and testing
 
-The flow needs Verilator 5.052, slang, Yosys with `read_slang` and Verible on the PATH, and GNU
-make. The protocol models need rumur (Debian package `rumur`) and `flock` (util-linux).
+The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with ABC
+(`yosys-abc`) and Verible on the PATH, and GNU make. The protocol models need rumur (Debian package `rumur`) and `flock` (util-linux).
 `make model` is not part of CI. Each of its 12 message model runs compiles an 8 MB generated
 verifier, which takes 2.5 to 4.5 minutes of processor time at `-O2`, and the runs compile one at a
 time, so the compilations alone take at least half an hour. On a machine loaded by other builds the
@@ -62,9 +62,9 @@ target took about 90 minutes.
 make -j$(nproc) lint test elab
 ```
 
-This is the test command. CI (`.ci/run`) runs its targets and `mutants` in two makes side by
-side. Every build, test run and mutant shares one job server sized from `nproc`, and lint and
-elaboration run in a second make with two jobs, because each of them holds its job while it waits
+This is the test command. CI (`.ci/run`) runs its targets, `mutants` and `formal` in two makes
+side by side. Every build, test run and mutant shares one job server sized from `nproc`, and lint,
+elaboration and the proofs run in a second make with two jobs, because each of them holds its job while it waits
 for a front-end slot and would otherwise keep the test runs from starting. Tests that share a
 build configuration share one Verilator build, and the C++ is compiled through ccache when it is
 installed, so a mutant recompiles only the files its fault changes. The model of `tb_top` is
@@ -79,6 +79,8 @@ build runs their tests in CI.
 | `make regs` | prints the C register header `sw/include/cm_l2_regs.h` from `cm_reg_pkg` with `sw/cm_l2_regs_gen.sv` |
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of every build in the table below, failing on latches, loops, undriven and multiply driven nets |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer), all unbounded, one result line per proof |
+| `make formal-faults` | each deliberate fault of `dv/formal/faults.tsv` on a copy of the RTL against its proof and simulation test, outside CI |
 | `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
 | `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
 | `make regress` | the long random runs, the three-bankset and four-bankset builds and the full forms of shortened tests, all from `dv/regress.list`, outside CI |
