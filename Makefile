@@ -61,7 +61,7 @@ $(foreach entry,$(PLAN),$(foreach seed,$(call plan_seeds,$(entry)),\
   $(eval $(call run_rule,$(call plan_name,$(entry)),$(call plan_key,$(entry)),$(seed)))))
 
 .PHONY: all lint test elab regress flush-time model format format-check mutants clean synth pnr regs
-.PHONY: lint-regs formal formal-faults
+.PHONY: lint-regs formal formal-faults coverage
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
 all: lint test elab
@@ -168,6 +168,19 @@ $(addprefix formal.,$(FORMAL_PROOFS)): formal.%:
 
 formal-faults:
 	scripts/formal.sh faults
+
+# line and branch coverage of the small-build tests of dv/coverage.list, in a build folder of its
+# own because a coverage build has the key of the plain one
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_TESTS = $(shell sed -e 's/#.*//' dv/coverage.list)
+
+coverage:
+	rm -rf $(COVERAGE_BUILD)/data $(COVERAGE_BUILD)/results
+	status=0; COVERAGE_DIR=$(COVERAGE_BUILD)/data $(MAKE) --no-print-directory \
+	  BUILD=$(COVERAGE_BUILD) TESTS="$(COVERAGE_TESTS)" test || status=1; \
+	scripts/coverage_report.sh $(COVERAGE_BUILD)/data $(COVERAGE_BUILD)/tests/*/run.*.log || \
+	  status=1; \
+	exit $$status
 
 # synthesis and timing of every distinct unit of the default build, ASAP7 slow corner
 SYN_DIR := $(BUILD)/synth

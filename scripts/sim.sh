@@ -39,7 +39,9 @@ the current directory), LIST (tests or regress, default tests), SEEDS (default "
 default -O2), UNIT_OPT_FAST (the same for every other top, default -O0), OUTPUT_GROUPS (C++ files
 of a build, default 32), CCACHE_DIR (default BUILD_DIR/ccache), SKIP_TESTS (names of tests to
 report as skipped), LOCK_DIR (front-end slot locks, shared by builds that share a machine, default
-BUILD_DIR/locks) and FRONT_END_SLOTS (front ends at once, default one per 8 GiB).
+BUILD_DIR/locks), FRONT_END_SLOTS (front ends at once, default one per 8 GiB) and COVERAGE_DIR
+(when set, every build takes line and branch coverage and every run writes its coverage data to
+COVERAGE_DIR/NAME.SEED.dat).
 USAGE
   exit 2
 }
@@ -167,6 +169,7 @@ case ${1:-} in
     file_list=$(field "$name" 2)
     top=$(field "$name" 3)
     options=$(field "$name" 4)
+    [[ -z ${COVERAGE_DIR:-} ]] || options="$options --coverage-line"
     echo "build $key"
     status=0
     if [[ $top == tb_top ]]; then
@@ -223,6 +226,10 @@ case ${1:-} in
     fi
     top=$(cat "$dir/build.ok")
     options=$(field "$name" 5)
+    if [[ -n ${COVERAGE_DIR:-} ]]; then
+      mkdir -p "$COVERAGE_DIR"
+      options="$options +verilator+coverage+file+$COVERAGE_DIR/$name.$seed.dat"
+    fi
     status=0
     # the testbench prints the cycles it simulated, and bash times the run in CPU seconds
     TIMEFORMAT='%U %S %R'
