@@ -32,7 +32,10 @@ Features not complete
        which is wider than the rule (a LockVictim pending in that bank and set). Test
        ``maint_migration`` runs operations by way and flushes beside a migration of the same set.
    * - ``make coverage``
-     - Not written. No coverage figure exists.
+     - Not part of CI, because its build and runs take about 35 minutes of CPU time on top of the
+       CI time budget. It covers the small build alone, and it fails because the cover point
+       ``full.axi_writes`` is not reached (see Weaknesses). Lines and branches meet the target
+       (Verification chapter, section Coverage).
    * - ``make formal``
      - Proves the FIFO, the credit counter, the round-robin arbiter and both forms of the mesh
        VC buffer (Verification chapter, section Formal proofs). There is no proof of the core

@@ -1154,6 +1154,103 @@ proof checks the header fields and data bit that the sender sets, not every bit 
 the arbiter bound counts arbitrations that advance, so a user that never advances can still
 starve a requester.
 
+Coverage
+--------
+
+``make coverage`` builds ``tb_top`` in the small build of the tests (4 cores, 2 banksets, 32 KiB
+banks, 4 miss registers) with Verilator line coverage, runs the tests named in
+``dv/coverage.list`` on their seeds of ``dv/tests.list``, and merges the data with
+``verilator_coverage``. The list holds every test of that build except
+``migration_cancel_cases_small``, which is left out for its run time. The build and the runs are
+those of ``scripts/sim.sh`` with ``COVERAGE_DIR`` set, in a build folder of their own. The target
+prints the lines and branches hit for every file of ``rtl/`` and for ``rtl/`` as a whole, and
+fails when the whole is below 90% of its lines or of its branches. It then adds up the cover points
+that each run prints and fails when a point was hit by no run. The merged data, an lcov file and
+an annotated copy of the sources are written to ``build/coverage/data``.
+
+Lines and branches are counted as Verilator counts them. A line point is a statement in a
+procedural block or function, and a branch point is each arm of an ``if``, ``case`` or ``?:``
+in such a block. Continuous assignments carry no point. The packages, whose functions Verilator
+does not instrument, and ``cm_bank_buffer``, ``cm_ram_shape_1p``, ``cm_ram_shape_1r1w``,
+``cm_secded_beat_decode`` and ``cm_secded_beat_encode``, which hold only assignments and
+instances, have no point. The macro wrappers ``cm_ram_macro_1p`` and ``cm_ram_macro_1r1w`` are
+built for synthesis only and are not in the simulated design.
+
+The run below passed all 69 runs. It took 130 s of CPU time for the front end, 1,062 s for the
+C++ and 906 s for the runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines hit
+     - Branches hit
+   * - ``rtl/`` as a whole
+     - 4,219/4,251 (99.2%)
+     - 5,821/5,900 (98.7%)
+   * - ``cm_bank_decide.sv``
+     - 532/532 (100.0%)
+     - 1183/1202 (98.4%)
+   * - ``cm_bank_event.sv``
+     - 21/22 (95.5%)
+     - 58/64 (90.6%)
+   * - ``cm_bank_txn_table.sv``
+     - 91/93 (97.8%)
+     - 232/242 (95.9%)
+   * - ``cm_fifo.sv``
+     - 25/25 (100.0%)
+     - 640/646 (99.1%)
+   * - ``cm_locator_conflict.sv``
+     - 103/105 (98.1%)
+     - 38/39 (97.4%)
+   * - ``cm_locator_lookup.sv``
+     - 319/322 (99.1%)
+     - 118/121 (97.5%)
+   * - ``cm_locator_mshr.sv``
+     - 87/90 (96.7%)
+     - 48/50 (96.0%)
+   * - ``cm_locator_parity.sv``
+     - 53/62 (85.5%)
+     - 15/18 (83.3%)
+   * - ``cm_maint.sv``
+     - 137/143 (95.8%)
+     - 47/54 (87.0%)
+   * - ``cm_maint_counters.sv``
+     - 36/39 (92.3%)
+     - 25/30 (83.3%)
+   * - ``cm_maint_errors.sv``
+     - 76/77 (98.7%)
+     - 56/57 (98.2%)
+   * - ``cm_mem_if.sv``
+     - 73/73 (100.0%)
+     - 174/176 (98.9%)
+   * - ``cm_mem_if_wb.sv``
+     - 207/209 (99.0%)
+     - 488/502 (97.2%)
+
+Every other file of ``rtl/`` with a point is at 100% of its lines and branches (43 files). The
+misses include the locator's parity hold waits for a victim of a miss register and for a
+migration slot, the maintenance unit's reads of the error records and the clear of the event
+counters. Of the 52 cover points, 51 were hit. ``full.axi_writes`` was not (see the Known Issues
+chapter, section Weaknesses), so ``make coverage`` fails.
+
+Lines left out of the count are listed in ``dv/coverage_exclusions.txt``, each with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lines
+     - Reason
+   * - ``cm_mesh.sv`` 73 to 97
+     - constant functions of the router grid, evaluated only when the mesh is elaborated
+   * - ``cm_locator_parity.sv`` 86 to 91
+     - the line rebuilt for three banksets, which the two-bankset build never runs
+
+``make coverage`` is not part of CI, because its build and runs take about 35 minutes of CPU time
+on top of the CI time budget.
+
 Make targets
 ------------
 
@@ -1174,8 +1271,9 @@ Make targets
      - Yosys reads the whole design for each shipped build and fails on an unintended latch, a
        combinational loop, or an undriven or multiply driven net.
    * - ``coverage``
-     - the tests with coverage enabled. It requires 90% of RTL lines and branches and every cover
-       point above, and every exclusion carries its reason.
+     - the small-build tests of ``dv/coverage.list`` with Verilator line coverage (section
+       Coverage). It requires 90% of the lines and branches of ``rtl/`` and every sampled cover
+       point, and every exclusion carries its reason. It runs outside CI.
    * - ``formal``
      - the SymbiYosys proofs of ``dv/formal`` (section Formal proofs). It prints one line per
        proof with its engine, depth or "unbounded", result and seconds, and fails if any proof

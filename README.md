@@ -81,6 +81,7 @@ build runs their tests in CI.
 | `make elab` | Yosys elaboration of every build in the table below, failing on latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer), all unbounded, one result line per proof |
 | `make formal-faults` | each deliberate fault of `dv/formal/faults.tsv` on a copy of the RTL against its proof and simulation test, outside CI |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points over the small-build tests of `dv/coverage.list`, outside CI |
 | `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
 | `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
 | `make regress` | the long random runs, the three-bankset and four-bankset builds and the full forms of shortened tests, all from `dv/regress.list`, outside CI |
@@ -132,6 +133,9 @@ Results are listed with the target that measured them.
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, on the shared 8-core machine (load average 3 to 33, mean 16), front-end slots shared with other builds | 108.7 minutes (126 minutes of user and 14 of system CPU time), missed | under 100 on 2 cores | `.ci/run` |
 | `.ci/run` on 8 cores, empty compiler cache, lint and elaboration in a make of their own | 25.3 minutes (138 minutes of user and 18 of system CPU time) | under 30 on 8 cores | `.ci/run` |
+| RTL lines and branches hit by the small-build tests of `dv/coverage.list` | 99.2% and 98.7% | at least 90% | `make coverage` |
+| cover points hit by those runs | 51 of 52 (`full.axi_writes` missed) | every point | `make coverage` |
+| SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter and mesh VC buffer | 5 of 5 pass, all unbounded, 112 to 142 s of CPU time | every proof passes | `make formal` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
