@@ -1114,8 +1114,9 @@ stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter`
 with a rare reset under traffic, with the harness properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
-runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, one per
-proof, and never part of the product. Each was caught by both the proof and the simulation test.
+runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, at least
+one per proof, and never part of the product. Each was caught by both the proof and the simulation
+test.
 
 .. list-table::
    :header-rows: 1
@@ -1145,6 +1146,14 @@ proof, and never part of the product. Each was caught by both the proof and the 
      - the bypass form also stores a flit that bypasses
      - ``vc_order`` at step 4
      - the unit's ``vc_buffer_count_step`` first
+   * - 6
+     - ``cm_mesh_vc_buffer`` stores the data of a request or response inverted
+     - ``vc_payload`` at step 3
+     - ``vc_payload``
+   * - 7
+     - ``cm_mesh_vc_buffer`` returns no credit for the second of two pops in a row
+     - ``vc_credits`` at step 5
+     - ``vc_credits``
 
 The proofs cover these four units alone. There is no proof of the core port's reorder buffer
 (``cm_core_port_rob``), whose 32 slots are fixed by the package and cannot be made small, nor of
