@@ -115,12 +115,13 @@ module cm_mesh_vc_buffer_formal
   for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_vc
     logic      send;
     sequence_t held;
+    logic      payload_kept;
 
     assign send = link_valid && (send_class == CLASS_W'(vc));
     assign held = in_count_q[vc] - out_count_q[vc];
     assign watched_pop[vc] = head_pop[vc] && (armed_q || watched_arrival) &&
-                             (watch_class_q == CLASS_W'(vc)) &&
-                         (out_count_q[vc] == watch_number_q);
+                             (watch_class_q == CLASS_W'(vc)) && (out_count_q[vc] == watch_number_q);
+    assign payload_kept = carried(head_flit[vc]) == carried(watched);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -139,11 +140,7 @@ module cm_mesh_vc_buffer_formal
         !head_pop[vc] || (head_flit[vc].hdr.cls == cm_class_e'(vc) &&
         sequence_t'(head_flit[vc].hdr.addr) == out_count_q[vc]));
     vc_payload :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !watched_pop[vc] || carried(
-        head_flit[vc]
-    ) == carried(
-        watched
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !watched_pop[vc] || payload_kept);
     vc_credits :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(credits_q[vc]) + 32'(held) + 32'(link_credit[vc]) == VC_DEPTH);
