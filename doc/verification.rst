@@ -1042,6 +1042,228 @@ agents and the AXI memory model reset at the same time as the Interface chapter 
   ``maint_reset`` also writes MAINT_CMD with START in the first cycle after reset, and the flush
   then runs to completion.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, one per ``.sby`` file. Each proof
+reads the unit and a formal harness through Yosys ``read_slang`` with ``FORMAL`` defined, so the
+units' own ``CM_ASSERT`` macros are compiled out and only the harness properties are proved. The
+harness drives every input of the unit from a free stimulus vector, plays a legal neighbour where
+the unit has an obligation on its user, and keeps a scoreboard. Every item pushed carries its
+number in its queue, so a pop that returns another number is a lost, duplicated or reordered
+item. One item, chosen freely in reset by its queue and number, also keeps its payload, which must
+come out unchanged. A proof starts in reset, and the reset is free afterwards, so every property
+also holds across a reset under traffic. All proofs use ABC's property-directed reachability and
+are unbounded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 10 9 9
+
+   * - Proof (unit, size)
+     - Properties
+     - Engine
+     - Result
+     - Seconds
+   * - ``cm_fifo`` (``cm_fifo``, DEPTH 4, 2-bit payload)
+     - Items leave in push order, each exactly once (``fifo_order``), with their payload
+       (``fifo_payload``). The count equals pushes minus pops and never exceeds DEPTH
+       (``fifo_count``), and valid and ready follow it (``fifo_valid``, ``fifo_ready``).
+     - abc pdr
+     - pass
+     - 8
+   * - ``cm_credit_counter`` (CREDITS 5, MAX_RETURN 2)
+     - With a sink that holds every credit taken and returns up to MAX_RETURN a cycle, the count
+       plus the credits held by the sink always equals CREDITS (``credit_conserved``), the count
+       never exceeds CREDITS (``credit_range``), and a credit is available exactly when the sink
+       holds fewer than CREDITS (``credit_available``).
+     - abc pdr
+     - pass
+     - 3
+   * - ``cm_rr_arbiter`` (N 4)
+     - The grant is one-hot or zero (``arbiter_onehot``), only to a requester
+       (``arbiter_requested``), and present whenever a request is (``arbiter_any``). A request
+       held without being granted sees at most N-1 advancing grants to others
+       (``arbiter_bound``), so it is granted within N arbitrations that advance.
+     - abc pdr
+     - pass
+     - 3
+   * - ``cm_mesh_vc_buffer`` (registered form, three channels of VC_DEPTH 4)
+     - A sender that sends only with a credit of the flit's channel, and a receiver that pops any
+       valid head. Per channel, flits leave in arrival order, each exactly once, with their class
+       (``vc_order``), and the watched flit keeps its class, number, ``core``, ``poison`` and low
+       data bit (``vc_payload``). The sender's credits, the flits held and the credit on its way
+       back always add up to VC_DEPTH (``vc_credits``). A head is valid exactly when the channel
+       holds a flit (``vc_valid``).
+     - abc pdr
+     - pass
+     - 42
+   * - ``cm_mesh_vc_buffer_bypass`` (bypass form, otherwise as above)
+     - The same properties, with a flit that arrives at an empty channel visible at the head in
+       the same cycle (``vc_valid``) and a bypassing flit checked against its own payload.
+     - abc pdr
+     - pass
+     - 119
+
+The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
+five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
+beside a Verilator build. The bypass form takes most of it. ``make formal`` runs in CI in the
+make of elaboration and lint.
+
+Every property of a harness is written once, as a concurrent assertion
+(``assert property (@(posedge clk_i) disable iff (!rst_ni) ...)``) of one expression, which both
+SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
+stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
+``formal_rr_arbiter``, ``formal_vc_buffer`` and ``formal_vc_buffer_bypass``) for 200,000 cycles
+with a rare reset under traffic, with the harness properties and the units' own assertions on.
+
+``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
+runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, at least
+one per proof, and never part of the product. Each was caught by both the proof and the simulation
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 34 30
+
+   * - Row
+     - Fault
+     - Proof fails
+     - Simulation fails
+   * - 1
+     - ``cm_fifo`` shifts no entry on a pop
+     - ``fifo_order`` at step 5
+     - ``fifo_order``
+   * - 2
+     - ``cm_credit_counter`` drops a return in a cycle without a take
+     - ``credit_conserved`` at step 4
+     - ``credit_conserved``
+   * - 3
+     - ``cm_rr_arbiter`` keeps the granted requester at the highest priority
+     - ``arbiter_bound`` at step 9
+     - ``arbiter_bound``
+   * - 4
+     - ``cm_mesh_vc_buffer`` writes an arrival at the read pointer
+     - ``vc_order`` at step 4
+     - ``vc_order``
+   * - 5
+     - the bypass form also stores a flit that bypasses
+     - ``vc_order`` at step 4
+     - the unit's ``vc_buffer_count_step`` first
+   * - 6
+     - ``cm_mesh_vc_buffer`` stores the data of a request or response inverted
+     - ``vc_payload`` at step 3
+     - ``vc_payload``
+   * - 7
+     - ``cm_mesh_vc_buffer`` returns no credit for the second of two pops in a row
+     - ``vc_credits`` at step 5
+     - ``vc_credits``
+
+The proofs cover these four units alone. There is no proof of the core port's reorder buffer
+(``cm_core_port_rob``), whose 32 slots are fixed by the package and cannot be made small, nor of
+the locator, the bank, the migration engine or the coherence protocol at the RTL level. The
+protocol is model-checked by the Murphi models of ``make model`` instead. The mesh VC buffer
+proof checks the header fields and data bit that the sender sets, not every bit of the flit, and
+the arbiter bound counts arbitrations that advance, so a user that never advances can still
+starve a requester.
+
+Coverage
+--------
+
+``make coverage`` builds ``tb_top`` in the small build of the tests (4 cores, 2 banksets, 32 KiB
+banks, 4 miss registers) with Verilator line coverage, runs the tests named in
+``dv/coverage.list`` on their seeds of ``dv/tests.list``, and merges the data with
+``verilator_coverage``. The list holds every test of that build except
+``migration_cancel_cases_small``, which is left out for its run time. The build and the runs are
+those of ``scripts/sim.sh`` with ``COVERAGE_DIR`` set, in a build folder of their own. The target
+prints the lines and branches hit for every file of ``rtl/`` and for ``rtl/`` as a whole, and
+fails when the whole is below 90% of its lines or of its branches. It then adds up the cover points
+that each run prints and fails when a point was hit by no run. The merged data, an lcov file and
+an annotated copy of the sources are written to ``build/coverage/data``.
+
+Lines and branches are counted as Verilator counts them. A line point is a statement in a
+procedural block or function, and a branch point is each arm of an ``if``, ``case`` or ``?:``
+in such a block. Continuous assignments carry no point. The packages, whose functions Verilator
+does not instrument, and ``cm_bank_buffer``, ``cm_ram_shape_1p``, ``cm_ram_shape_1r1w``,
+``cm_secded_beat_decode`` and ``cm_secded_beat_encode``, which hold only assignments and
+instances, have no point. The macro wrappers ``cm_ram_macro_1p`` and ``cm_ram_macro_1r1w`` are
+built for synthesis only and are not in the simulated design.
+
+The run below passed all 69 runs. It took 130 s of CPU time for the front end, 1,062 s for the
+C++ and 906 s for the runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines hit
+     - Branches hit
+   * - ``rtl/`` as a whole
+     - 4,219/4,251 (99.2%)
+     - 5,821/5,900 (98.7%)
+   * - ``cm_bank_decide.sv``
+     - 532/532 (100.0%)
+     - 1183/1202 (98.4%)
+   * - ``cm_bank_event.sv``
+     - 21/22 (95.5%)
+     - 58/64 (90.6%)
+   * - ``cm_bank_txn_table.sv``
+     - 91/93 (97.8%)
+     - 232/242 (95.9%)
+   * - ``cm_fifo.sv``
+     - 25/25 (100.0%)
+     - 640/646 (99.1%)
+   * - ``cm_locator_conflict.sv``
+     - 103/105 (98.1%)
+     - 38/39 (97.4%)
+   * - ``cm_locator_lookup.sv``
+     - 319/322 (99.1%)
+     - 118/121 (97.5%)
+   * - ``cm_locator_mshr.sv``
+     - 87/90 (96.7%)
+     - 48/50 (96.0%)
+   * - ``cm_locator_parity.sv``
+     - 53/62 (85.5%)
+     - 15/18 (83.3%)
+   * - ``cm_maint.sv``
+     - 137/143 (95.8%)
+     - 47/54 (87.0%)
+   * - ``cm_maint_counters.sv``
+     - 36/39 (92.3%)
+     - 25/30 (83.3%)
+   * - ``cm_maint_errors.sv``
+     - 76/77 (98.7%)
+     - 56/57 (98.2%)
+   * - ``cm_mem_if.sv``
+     - 73/73 (100.0%)
+     - 174/176 (98.9%)
+   * - ``cm_mem_if_wb.sv``
+     - 207/209 (99.0%)
+     - 488/502 (97.2%)
+
+Every other file of ``rtl/`` with a point is at 100% of its lines and branches (43 files). The
+misses include the locator's parity hold waits for a victim of a miss register and for a
+migration slot, the maintenance unit's reads of the error records and the clear of the event
+counters. Of the 52 cover points, 51 were hit. ``full.axi_writes`` was not (see the Known Issues
+chapter, section Weaknesses), so ``make coverage`` fails.
+
+Lines left out of the count are listed in ``dv/coverage_exclusions.txt``, each with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lines
+     - Reason
+   * - ``cm_mesh.sv`` 73 to 97
+     - constant functions of the router grid, evaluated only when the mesh is elaborated
+   * - ``cm_locator_parity.sv`` 86 to 91
+     - the line rebuilt for three banksets, which the two-bankset build never runs
+
+``make coverage`` is not part of CI, because its build and runs take about 35 minutes of CPU time
+on top of the CI time budget.
+
 Make targets
 ------------
 
@@ -1062,13 +1284,14 @@ Make targets
      - Yosys reads the whole design for each shipped build and fails on an unintended latch, a
        combinational loop, or an undriven or multiply driven net.
    * - ``coverage``
-     - the tests with coverage enabled. It requires 90% of RTL lines and branches and every cover
-       point above, and every exclusion carries its reason.
+     - the small-build tests of ``dv/coverage.list`` with Verilator line coverage (section
+       Coverage). It requires 90% of the lines and branches of ``rtl/`` and every sampled cover
+       point, and every exclusion carries its reason. It runs outside CI.
    * - ``formal``
-     - SymbiYosys on one locator with two banks. It proves that a migrating line is never lost or
-       duplicated, that ownership stays exclusive and that each request makes progress within a
-       bound. A bounded proof states its depth, and each property also runs as a concurrent
-       assertion in simulation.
+     - the SymbiYosys proofs of ``dv/formal`` (section Formal proofs). It prints one line per
+       proof with its engine, depth or "unbounded", result and seconds, and fails if any proof
+       fails, is undecided or cannot run. ``make formal-faults`` runs the proofs against their
+       deliberate faults, outside CI.
    * - ``mutants``
      - 30 one-line faults drawn across the units, half in control logic, each applied to a copy of
        the RTL and run against the test named in the mutant table. A surviving fault gets a new
@@ -1095,13 +1318,12 @@ the Known Issues chapter.
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` runs ``make test mutants`` with one job per core (``nproc``) and, beside it,
-``make elab lint`` with two jobs. Builds, runs and mutants share the job server of the first make,
-and every run waits only for its own build, so runs of one build start while the others are still
-compiled. The runs named in ``LONG_TESTS`` of the Makefile start first, longest first, so that no
-long run is left for the end. Elaboration and lint have a make of their own because each of them
-waits for a front-end slot while holding its job, and in the first make they would hold the jobs
-that the test runs need.
+``.ci/run`` runs ``make test mutants`` in one make with one job per core (``nproc``), and
+``make elab lint formal`` beside it in a second make with two jobs, because elaboration and lint
+hold their job while they wait for a front-end slot. Builds, runs and mutants share the job server
+of the first make, and every run waits only for its own build, so runs of one build start while
+the others are still compiled. The runs named in ``LONG_TESTS`` of the Makefile start first,
+longest first, so that no long run is left for the end. ``make coverage`` is not part of CI.
 
 Tests with the same file list, top and build options share one build. CI builds ``tb_top`` in the
 default and the small build and each unit testbench once, and lints and elaborates every build of
