@@ -451,7 +451,9 @@ Some signals travel on registered point-to-point wires instead of the mesh.
      - migration enables, thresholds, rate limiter, armed error injections
    * - migration control
      - migration engine and its locator
-     - start, commit and cancellation of a migration (see the Protocol chapter, section Migration)
+     - start, commit and cancellation of a migration, and the line-buffer read of the Installs,
+       whose address leads the word by one cycle because the engine registers the word (see the
+       Protocol chapter, section Migration)
    * - initialization done
      - every bank and locator to the top level
      - tag sweep ended, combined into ``init_done_o``

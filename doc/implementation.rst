@@ -121,7 +121,9 @@ gets a third of it. A sideband between two units is split in half.
    * - local input ports of a router
      - 2010 ps
      - they arrive from a client through the fabric
-   * - sidebands (error reports, injection controls, event counts, fill and write-back credits)
+   * - sidebands (error reports, injection controls, event counts, fill and write-back credits,
+       the ports of the migration engine to its locator, and the locator's line-buffer read
+       address)
      - 1500 ps
      - logic on both sides
    * - ports of a hub sub-bank other than its endpoint channel
@@ -175,7 +177,11 @@ source in a fixed order, which is the choice the former loop made.
 
 The migration engine drove its drop event (``drop_o``) from the endpoint input through the
 candidate decode and the rate limiter, and the two port budgets of that path add up to more than
-the cycle. The event is now registered.
+the cycle. The event is now registered. The read port of its line buffers was combinational, and
+the locator took the word into its command flit in the cycle that it presented the address. The
+locator now presents the address one cycle ahead and the engine registers the word. The address
+names the beat that the next flit needs if the current one is taken, so the command ready stays
+out of it, and a flit that waits keeps its word in a hold register of the locator.
 
 The maintenance unit counted the error events of each kind and took the address of the lowest
 source in the cycle in which the banks reported them, through a chain over the 36 bank sources.
@@ -195,7 +201,10 @@ cycle that reads it.
 
 None of these changes adds a cycle to a request, so the hit latencies stay at 6 cycles in the
 yard and 13 in the hub (test ``latency``). The fatal report of an error in the locator table
-leaves the locator one cycle later than before.
+leaves the locator one cycle later than before. A migration commit starts only when the engine's
+read register holds the first beat of its moving line, which the locator reads ahead while the
+slot waits for its commit, so a slot that becomes ready to commit while the register holds
+another word commits one cycle later. The Install flits still leave one per cycle.
 
 Results
 -------
@@ -280,11 +289,11 @@ minutes for ``maint``,
      - ``ep_tx_ready_i[5]`` to ``ep_tx_flit_o[2114]_reg/D``
      - ``make build/synth/mem_if.summary``
    * - ``migration``
-     - 26,103
+     - 26,412
      - 0
-     - 3,607
-     - -351
-     - ``read_line_i`` to ``read_o[250]``
+     - 3,723
+     - +282
+     - ``ep_rx_flit_i[341]`` to ``tokens_q[0]_reg/D``
      - ``make build/synth/migration.summary``
    * - ``maint``
      - 31,762
@@ -301,11 +310,11 @@ minutes for ``maint``,
      - ``rx_flit_i[342]`` to ``u_tag_path.g_way[7].u_tag.g_flop.memory_q[22][10]_reg/D``
      - ``make build/synth/hub_subbank.summary``
    * - ``locator``
-     - 116,744
+     - 123,275
      - 144
-     - 62,686
-     - +115
-     - ``ep_rx_flit_i[337]`` to ``u_table.g_bank[8].g_way[15].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]``
+     - 63,569
+     - +164
+     - ``response_q[55]_reg/Q`` to ``u_lookup.s2_wait_q[0]_reg/D``
      - ``make build/synth/locator.summary``
    * - ``hub_switch``
      - 399,424
@@ -427,11 +436,21 @@ choice. With the line registers it meets the clock with +475 ps, and its worst p
 ready input to the output flit register.
 
 The migration engine failed by -752 ps from its endpoint input (``ep_rx_flit_i``) to the ``drop_o``
-sideband. With the event registered it fails by -351 ps on the read port of its line buffers, from
-``read_line_i`` to ``read_o``. The locator drives that address from its migration sequencer and
-takes the word into its command flit in the same cycle, so the path meets a sideband budget of
-1500 ps on each side and leaves the read multiplexer no time. Meeting it needs the locator to
-present the address a cycle ahead, so that the engine can register the word.
+sideband. With the event registered it failed by -351 ps on the read port of its line buffers,
+from ``read_line_i`` to ``read_o``, because the locator drove that address from its migration
+sequencer and took the word into its command flit in the same cycle, so the path met a sideband
+budget of 1500 ps on each side and left the read multiplexer no time. With the address presented a
+cycle ahead and the word registered, the engine meets the clock with +282 ps. Its worst path runs
+from the endpoint input to the token count of the rate limiter. A report of the paths from the read
+address on the same netlist gives +1,149 ps to the word register. The locator's read address outputs were given the sideband
+budget with this change. A first form took the next beat from the command ready, which the
+locator's command queue gives only for a flit that is valid, so the pick among the slots reached
+the address and left it +17 ps. With the beat taken as if the flit is accepted and the hold
+register for a flit that waits, the read address outputs have +301 ps in a report of those ports on
+the same netlist, and the locator meets the clock with +164 ps, its worst path still in the lookup.
+The RTL before this change measured 121,851 cells and +135 ps with the same target (the former row of 116,744 cells and +115 ps was measured on an
+earlier RTL), so the change adds 1,424 cells, mostly the hold register of about 300 bits and its
+multiplexer.
 
 The maintenance unit failed by -638 ps from the error sideband of a bank
 (``bank_ecc_uncorrectable_i``) through about forty gates to the error log register. With the

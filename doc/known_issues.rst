@@ -75,7 +75,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_switch`` -816, ``migration`` -351, ``router_center`` -22
+     - ``hub_switch`` -816, ``router_center`` -22
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -183,8 +183,11 @@ measured 50.2% on both ports and 2 credits 49.9% and 49.7%. A
 second local port at each edge router, as the memory corners have, and a second switch source for
 the locator are the changes that the figures point to. Neither was made.
 
-The ``locator`` meets 333 MHz with +115 ps on the current RTL, after its copy error selection was
-given two stages of its own and its hit and wait encodes were written as OR reductions.
+The ``locator`` meets 333 MHz with +164 ps on the current RTL, after its copy error selection was
+given two stages of its own and its hit and wait encodes were written as OR reductions. The
+``migration`` engine meets it with +282 ps since the locator presents the read address of its line
+buffers one cycle ahead and the engine registers the word (``make build/synth/migration.summary``
+and ``make build/synth/locator.summary``).
 
 The hub switch misses by -816 ps from a hub port's request input to another hub port's output in
 the same cycle. A register for every flit that turns inside a hub group took it to -593 ps, and a
@@ -192,14 +195,6 @@ balanced OR tree of its flit selection was written but not measured. With those 
 ``migration_random_small`` seed 1 failed the copy check at the end of a migration commit (a bank
 way held a line of the same set that the locator table did not name), the cause was not found,
 and the change was withdrawn. Two attempts were made at this unit.
-
-The migration engine misses by -351 ps after its drop event was registered, which took it from
--752 ps. The worst path is now the read port of its line buffers, from ``read_line_i`` to
-``read_o``. The locator chooses the slot and line in its migration sequencer and puts the word
-into its command flit in the same cycle, so the path meets a 1500 ps sideband budget on each side
-and leaves no time inside the engine, where the read multiplexer takes 351 ps. Meeting it needs
-the locator to present the read address one cycle ahead so that the engine can register the word,
-which changes the locator's migration sequencer and was not done.
 
 ``router_center`` misses on the local bypass, from a local flit (``in_flit_i[356]``) to the
 count of the south input buffer (``g_input[2].u_buffer.count_q[8]_reg/D``) and by 20 ps to the

@@ -854,7 +854,12 @@ is free, and the engine asks the locator to start in queue order.
 The migration engine takes only response-class messages from the mesh and sends none. Its Install
 data reaches the banks through the locator. When the locator commits, it reads the directory fields
 and both beats of each line from the engine's line buffer on the direct ports below and sends them
-in the Install flits.
+in the Install flits. The engine registers the word it reads, so the locator presents each address
+one cycle before the flit that carries the word. The address names the beat that the next flit
+needs if the current one is taken, and a flit that waits keeps its word in the locator. While a
+slot waits to commit, the locator keeps beat 0 of that slot's A in the engine's read register, and a
+commit whose beat is there goes ahead of the commands of other slots. A slot that becomes ready to
+commit while the register holds another word starts one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -884,15 +889,16 @@ in the Install flits.
        slot first, and each stays migrating until its own answer.
    * - buffer read
      - locator from engine
-     - slot, line (moving line or victim) and beat in, lock data fields, beat data and poison out,
-       without a register
+     - slot, line (moving line or victim) and beat in, lock data fields, beat data and poison out
+       of a register in the engine in the next cycle
 
 The locator sends OP_LOCK and OP_LOCK_VICTIM back to back once no victim choice is pending in the
 set of X or of Z and command credits for X and Z are available. A slot that is cancelled before
-then sends neither and is done at once. The locator commits a slot when the engine has reported it locked with OP_LOCK_DATA from X, the
-victim report of its LockVictim has arrived, the slot is not cancelled, and command credits for X
-and Z are available. A slot whose victim report names a line that is transient or migrating in
-another slot is cancelled. A cancelled slot waits for its locked report, then sends OP_UNLOCK to Z
+then sends neither and is done at once. The locator commits a slot when the engine has reported it
+locked with OP_LOCK_DATA from X, the victim report of its LockVictim has arrived, the slot is not
+cancelled, command credits for X and Z are available, and the engine's read register holds beat 0
+of A. A slot whose victim report names a line that is transient or migrating in another slot is
+cancelled. A cancelled slot waits for its locked report, then sends OP_UNLOCK to Z
 when Z answered OP_LOCK_DATA and to X when X answered OP_LOCK_DATA.
 
 Maintenance operations

@@ -824,7 +824,7 @@ Targets
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 54.1 cycles disabled and 24.6 enabled, 54.5% lower (seed 1)
+     - 54.1 cycles disabled and 24.8 enabled, 54.3% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``

@@ -161,6 +161,7 @@ module cm_locator_migration
   cm_mig_mask_t done_destination_match;
   cm_mig_mask_t lock_ready;
   cm_mig_mask_t end_ready;
+  cm_mig_mask_t commit_wait;
   cm_mig_mask_t quiet_end;
   logic         victim_transient;
   logic         pick_any;
@@ -184,6 +185,19 @@ module cm_locator_migration
   logic         done_valid_q;
   cm_mig_slot_t done_slot_q;
   logic         done_committed_q;
+  logic         commit_go;
+  cm_mig_slot_t commit_next;
+  logic         running_last;
+  step_t        running_step;
+  cm_mig_slot_t read_slot;
+  cm_mig_line_e read_line;
+  logic         read_beat;
+  cm_mig_slot_t read_slot_q;
+  cm_mig_line_e read_line_q;
+  logic         read_beat_q;
+  logic         holding_q;
+  cm_mig_beat_t hold_q;
+  cm_mig_beat_t word;
 
   function automatic set_t line_set(input cm_laddr_t line);
     return set_t'(addr_set(line, NUM_BANKSETS, BANK_KB));
@@ -330,23 +344,31 @@ module cm_locator_migration
       quiet_end[index] = (phase_q[index] == PHASE_TAKEN && cancelled_q[index]) ||
           (phase_q[index] == PHASE_LOCKING && locked_q[index] && reported_q[index] &&
            !source_locked_q[index] && !destination_locked_q[index]);
+      // an ending slot that will commit, before credits and the table are free
+      commit_wait[index] = phase_q[index] == PHASE_LOCKING && locked_q[index] &&
+          reported_q[index] && source_locked_q[index] && !cancelled_q[index];
     end
   end
 
+  // A commit starts only when the engine's read register already holds beat 0 of the moving
+  // line, and it then goes ahead of the other slots. This keeps the read address free of the
+  // pick among slots.
+  assign commit_go = !sequence_q && read_line_q == LINE_MOVING && !read_beat_q &&
+      commit_wait[read_slot_q] && end_ready[read_slot_q];
+
   // command sequencer, one slot at a time
   always_comb begin
-    pick_any  = 1'b0;
-    pick_slot = '0;
-    pick_kind = SEQUENCE_LOCK;
-    for (int unsigned index = MIGRATION_SLOTS; index > 0; index--) begin
-      if (lock_ready[index-1] || end_ready[index-1]) begin
-        pick_any  = 1'b1;
-        pick_slot = cm_mig_slot_t'(index - 1);
-        if (end_ready[index-1]) begin
-          pick_kind = (cancelled_q[index-1] || !source_locked_q[index-1]) ? SEQUENCE_UNLOCK :
-              SEQUENCE_COMMIT;
-        end else begin
-          pick_kind = SEQUENCE_LOCK;
+    pick_any  = commit_go;
+    pick_slot = read_slot_q;
+    pick_kind = SEQUENCE_COMMIT;
+    if (!commit_go) begin
+      pick_slot = '0;
+      pick_kind = SEQUENCE_LOCK;
+      for (int unsigned index = MIGRATION_SLOTS; index > 0; index--) begin
+        if (lock_ready[index-1] || (end_ready[index-1] && !commit_wait[index-1])) begin
+          pick_any  = 1'b1;
+          pick_slot = cm_mig_slot_t'(index - 1);
+          pick_kind = end_ready[index-1] ? SEQUENCE_UNLOCK : SEQUENCE_LOCK;
         end
       end
     end
@@ -379,9 +401,67 @@ module cm_locator_migration
     endcase
   end
 
-  assign read_slot_o = slot;
-  assign read_line_o = to_source ? LINE_VICTIM : LINE_MOVING;
-  assign read_beat_o = step[0];
+  // next commit to prefetch, the one already in the read register while it waits
+  always_comb begin
+    commit_next = '0;
+    for (int unsigned index = MIGRATION_SLOTS; index > 0; index--) begin
+      if (commit_wait[index-1]) begin
+        commit_next = cm_mig_slot_t'(index - 1);
+      end
+    end
+    if (commit_wait[read_slot_q]) begin
+      commit_next = read_slot_q;
+    end
+  end
+
+  // The engine registers the word, so the address names the beat that the next flit needs if
+  // this one is taken. It comes from the registered sequence and the commit start, and the
+  // command ready stays out of it.
+  assign running_step = sequence_step_q + 1'b1;
+  assign running_last = sequence_step_q == 2'd3 ||
+      (sequence_step_q == 2'd2 && !victim_valid_q[sequence_slot_q]);
+
+  always_comb begin
+    read_slot = commit_next;
+    read_line = LINE_MOVING;
+    read_beat = commit_go;
+    if (sequence_q && sequence_kind_q == SEQUENCE_COMMIT && !running_last) begin
+      read_slot = sequence_slot_q;
+      read_line = running_step[1] ? LINE_VICTIM : LINE_MOVING;
+      read_beat = running_step[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_slot_q <= '0;
+      read_line_q <= LINE_MOVING;
+      read_beat_q <= 1'b0;
+    end else begin
+      read_slot_q <= read_slot;
+      read_line_q <= read_line;
+      read_beat_q <= read_beat;
+    end
+  end
+
+  assign read_slot_o = read_slot;
+  assign read_line_o = read_line;
+  assign read_beat_o = read_beat;
+
+  // a flit that waits keeps its word, because the engine has moved on to the next beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holding_q <= 1'b0;
+    end else begin
+      holding_q <= cmd_valid_o && !cmd_ready_i;
+    end
+  end
+
+  assign word = holding_q ? hold_q : read_i;
+
+  always_ff @(posedge clk_i) begin
+    hold_q <= word;
+  end
 
   always_comb begin
     cm_hdr_t hdr;
@@ -405,15 +485,15 @@ module cm_locator_migration
           hdr.op = OP_RELEASE;
         end else begin
           hdr.op = OP_INSTALL;
-          hdr.addr = read_i.lock.addr;
-          hdr.state = read_i.lock.state;
-          hdr.sharers = read_i.lock.sharers;
-          hdr.dirty = read_i.lock.dirty;
+          hdr.addr = word.lock.addr;
+          hdr.state = word.lock.state;
+          hdr.sharers = word.lock.sharers;
+          hdr.dirty = word.lock.dirty;
           hdr.valid_line = 1'b1;
           hdr.beat = step[0];
           hdr.last = step[0];
-          hdr.poison = read_i.poison;
-          cmd_flit_o.data = read_i.data;
+          hdr.poison = word.poison;
+          cmd_flit_o.data = word.data;
         end
       end
       default: begin
@@ -665,7 +745,12 @@ module cm_locator_migration
       migration_victim_meets_take,
       victim_i && answer_valid_line_i && decide_valid_i && decide_taken_i && decide_line_i == answer_addr_i)
   `CM_ASSERT_HANDSHAKE(migration_cmd, cmd_valid_o, cmd_ready_i, cmd_flit_o)
+  `CM_ASSERT(
+      migration_read_ahead,
+      (cmd_valid_o && cmd_flit_o.hdr.op == OP_INSTALL && !holding_q) |-> (read_slot_q == slot && read_line_q == (to_source ? LINE_VICTIM : LINE_MOVING) && read_beat_q == step[0]))
   `CM_COVER(migration_commit, commit_o)
+  `CM_COVER(migration_commit_waits_read,
+            !sequence_q && (end_ready & commit_wait) != '0 && !commit_go)
   `CM_COVER(migration_commit_move, commit_o && !commit_victim_valid_o)
   `CM_COVER(migration_unlock, sequence_start && pick_kind == SEQUENCE_UNLOCK)
   `CM_COVER(migration_access_cancel, access_cancel_i)

@@ -397,14 +397,22 @@ module cm_migration_engine
     end
   end
 
-  assign locked_valid_o = locked_valid_q;
-  assign locked_slot_o = locked_slot_q;
+  assign locked_valid_o  = locked_valid_q;
+  assign locked_slot_o   = locked_slot_q;
   assign locked_source_o = locked_source_q;
   assign locked_victim_o = locked_victim_q;
 
-  assign read_o.lock = lock_q[read_slot_i][read_line_i];
-  assign read_o.poison = poison_q[read_slot_i][read_line_i][read_beat_i];
-  assign read_o.data = data_q[read_slot_i][read_line_i][read_beat_i];
+  // The locator presents the read address a cycle ahead, so the word is registered here and no
+  // path crosses the read port in either direction.
+  cm_mig_beat_t read_q;
+
+  always_ff @(posedge clk_i) begin
+    read_q.lock   <= lock_q[read_slot_i][read_line_i];
+    read_q.poison <= poison_q[read_slot_i][read_line_i][read_beat_i];
+    read_q.data   <= data_q[read_slot_i][read_line_i][read_beat_i];
+  end
+
+  assign read_o = read_q;
 
   // the committed flag matters to the locator only
   logic unused_done;

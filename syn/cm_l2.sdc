@@ -61,6 +61,8 @@ switch $unit {
   locator {
     budget $client {ep_*}
     budget $sideband {fill_sent_i* wb_credit_i* init_done_o parity_fatal_*}
+    # the engine's read multiplexer takes the other half before its word register
+    budget $sideband {mig_read_slot_o* mig_read_line_o* mig_read_beat_o}
   }
   migration {
     budget $client {ep_*}

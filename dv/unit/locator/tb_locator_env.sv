@@ -113,11 +113,12 @@ module tb_locator_env
       .parity_fatal_addr_o (fatal_addr)
   );
 
-  // engine buffer and the engine's view of the migration ports
-  always_comb begin
-    mig_read.lock = mig_lock_fields[mig_read_slot][mig_read_line];
-    mig_read.data = mig_data[mig_read_slot][mig_read_line][mig_read_beat];
-    mig_read.poison = mig_read_beat;
+  // engine buffer, read through the engine's word register, and the engine's view of the
+  // migration ports
+  always_ff @(posedge clk_i) begin
+    mig_read.lock <= mig_lock_fields[mig_read_slot][mig_read_line];
+    mig_read.data <= mig_data[mig_read_slot][mig_read_line][mig_read_beat];
+    mig_read.poison <= mig_read_beat;
   end
 
   always @(posedge clk_i) begin

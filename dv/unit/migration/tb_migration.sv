@@ -343,12 +343,25 @@ module tb_migration;
 
   task automatic check_buffer(input cm_mig_slot_t slot, input cm_mig_line_e which,
                               input line_t expected);
+    cm_mig_beat_t held;
     read_port.get(1);
+    // the word of an address comes out of a register after the next clock edge
     for (int beat = 0; beat < BEATS; beat++) begin
       @(negedge clk);
+      held = read_data;
       read_slot = slot;
       read_line = which;
       read_beat = beat[0];
+      #1;
+      if (read_data !== held) begin
+        fail($sformatf(
+             "slot %0d line %0d beat %0d read word follows its address before the clock",
+             slot,
+             which,
+             beat
+             ));
+      end
+      @(posedge clk);
       #1;
       if (read_data.lock != expected.lock) begin
         fail($sformatf(
