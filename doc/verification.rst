@@ -98,11 +98,12 @@ token-bucket model under a steady stream of candidates (within one token, becaus
 is not specified), checks that starts follow accepted candidates in order and name a free slot, and
 runs migrations with every order of the two lock answers, interleaved beats, a Nack, an empty
 victim way and a cancellation. The line buffers must return the lock fields, data and poison that
-the banks sent, and a fifth candidate must wait until one of four open slots is freed. A Nack
+the banks sent in the cycle after the address, and the word must not change with the address before
+the clock edge. A fifth candidate must wait until one of four open slots is freed. A Nack
 from the destination bank must be reported as a lock with the victim way not locked.
 
-The locator's testbench plays the engine and answers the migration commands for the banks. It
-checks that a start of an absent line or of a line named at the wrong way is refused, that Lock
+The locator's testbench plays the engine, whose line-buffer word it returns from a register in the
+cycle after the address, and answers the migration commands for the banks. It checks that a start of an absent line or of a line named at the wrong way is refused, that Lock
 and LockVictim carry the slot, line, bank and way, that nothing else is sent before both lock
 answers, that a commit sends the Installs with the buffered fields and data and a Release for a
 move, and that later requests are forwarded to the new ways. A request for a migrating line must
