@@ -829,7 +829,7 @@ Targets
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
-     - 60.8 cycles disabled and 18.3 enabled, 70.0% lower (seed 1)
+     - 60.8 cycles disabled and 18.2 enabled, 70.2% lower (seed 1)
 
 The bandwidth test also prints where a miss register spends its life, from the locators, the
 memory interfaces and the AXI ports, and how full the locators are. The figures below are from

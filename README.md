@@ -114,9 +114,9 @@ Results are listed with the target that measured them.
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 285 cycles | at most 600 | `make test`, test `bounded_wait` |
 | the same with the migration registers at their reset values (default build) | 299 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
-| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.1 and 24.6 cycles, 54.5% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.1 and 24.8 cycles, 54.3% lower | at least 20% lower | `make test`, test `payoff_apache` |
 | Equation 1 of the reference document for the same two runs | 25.9 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
-| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.8 and 18.3 cycles, 70.0% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.8 and 18.2 cycles, 70.2% lower | reported without a threshold | `make test`, test `payoff_ocean` |
 | Equation 1 for the ocean-shaped runs | 26.0 and 8.3 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
 | AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 49.8% and 49.6% | at least 85% (missed) | `make run.bandwidth.1` |
 | miss register lifetime from allocation to reuse in that run | 119.8 cycles, of which 64.6 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
