@@ -222,6 +222,9 @@ synth: $(SYN_UNITS:%=$(SYN_DIR)/%.summary)
 	syn/report.sh $(SYN_DIR) $(SYN_UNITS) > $(SYN_DIR)/report.txt
 	cat $(SYN_DIR)/report.txt
 
+# one unit alone, as synth.UNIT
+$(foreach unit,$(SYN_UNITS),$(eval .PHONY: synth.$(unit))$(eval synth.$(unit): $(SYN_DIR)/$(unit).summary))
+
 $(SYN_LIB_DIR)/.done:
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYN_LIB_DIR)
