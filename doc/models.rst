@@ -496,6 +496,13 @@ What the models leave out
   parks it in the transaction table, so commands behind it wait in the model.
 * Correctable errors, reset, the mesh credits of request flows and the AXI write tracking until
   the B response (a write and its B response are one step) are not modeled.
+* The mesh is represented only by the order that it keeps for one source, destination and class.
+  Routers, links, local ports, the edge node's injection of the request class through one local
+  port and of the snoop and response classes through the other, and the router's choice of
+  ejection port by source parity are not modeled, and no run covers them. Each class of a node
+  keeps one path through the fabric, so the split gives exactly the order that the model
+  assumes. The model assumes no order between classes or between sources, so no run had to
+  change when the edge routers gained their second local port.
 * In the pipeline model, the output queue room and the tag-write stall of the bank's issue stage,
   migration commits and parity clears in the locator table, and the conflict queue's credit rule
   are not modeled. The near-probe reservation is modeled but nothing in the pipeline model needs
