@@ -340,7 +340,8 @@ round-robin, so no input starves.
 Delivery is in order for each source port, destination and class, because the path is fixed and
 every buffer is a FIFO. The four sub-banks of a hub bank count as separate sources and
 destinations for this rule, although they share an endpoint number. A memory interface sends to a
-given destination always through the same one of its two ports.
+given destination always through the same one of its two ports, and an edge node sends each class
+through one fixed local port.
 
 The fabric fills the ``route`` header field when a flit enters it. A flit between two endpoints
 outside the hub region is routed to the destination's router. A flit into the hub region is routed
@@ -388,10 +389,21 @@ of the edge nodes and mesh endpoints and the center inputs of the hub switch.
 Edge node
 ~~~~~~~~~
 
-An edge node joins the core's adapter and its yard banks to the edge router. Traffic between the
-adapter and its own yard banks stays inside the node on a local path, which runs from the
-adapter's output register to the bank input without a register. Other traffic uses the router's
-local port.
+An edge node joins the core's adapter and its yard banks to the edge router, which has two local
+ports. Traffic between the adapter and its own yard banks stays inside the node on a local path,
+which runs from the adapter's output register to the bank input without a register. Other traffic
+uses the router's local ports.
+
+The node injects the request class through the first local port and the snoop and response
+classes through the second. A class never changes port, so the flits of one class leave the node
+in the order in which it sent them, as they did through a single port, and the ordering rule of
+the section Mesh fabric holds without change. The near-probe copies and the far requests of the
+adapter therefore no longer wait behind the yard banks' data responses, credits and victim
+reports. The request input of the second port and the snoop and response inputs of the first are
+never written. The router delivers to the node through the local port chosen by the source's
+parity (``local_port``), as at the other routers with two local ports, and the node keeps an
+ejection buffer for each port. The adapter and every yard bank take flits from both ejection
+buffers and from the local path under one round-robin arbiter each.
 
 A near probe leaves the adapter as one flit addressed to the yard bank. The edge node delivers it
 over the local path and, in the same cycle, sends a copy addressed to the hub bank into the mesh.
@@ -411,7 +423,8 @@ Memory corners
 ~~~~~~~~~~~~~~
 
 Each memory interface has two local ports on its corner router, because one port cannot carry the
-fill data of an AXI port that is 85% busy together with its other traffic.
+fill data of an AXI port that is 85% busy together with its other traffic. The maintenance and
+spare corners are the only routers with one local port.
 
 Sidebands
 ---------
@@ -642,6 +655,14 @@ installation. A core that streams at 0.106 lines per cycle with a miss latency o
 keeps 12 misses outstanding, which the 32-entry reorder buffer allows. Each memory corner sends 0.85
 fill flits per cycle through its two local ports. The miss reads leave the hub region on their own
 wires, which keeps 0.85 flits per cycle off its eight switch ports.
+
+At that rate a core also sends an Evict or WriteBack for every line it loads. Each load and each
+Evict or WriteBack sends a near-probe copy, every load goes far and so do seven in nine of the
+others, so the request port of an edge node carries 0.106 x (2 + 1 + 7/9), about 0.40 flits per
+cycle. Its second port carries the data responses, credits and victim reports of the four yard
+banks and the adapter's snoop answers. Through the single local port that the edge routers had
+before, both streams queued behind each other, and the near probe, the far request and the install
+each waited for the port.
 
 A far request holds its credit from the adapter until the locator's OP_CREDIT is back at the
 adapter. In a stream every load goes far, and so does every Evict or WriteBack whose line was

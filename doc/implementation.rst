@@ -33,13 +33,13 @@ is synthesized.
      - 8
    * - ``router_edge``
      - ``cm_router``, one local port
-     - 8 (the edge routers) and the maintenance and spare corners
+     - 2 (the maintenance and spare corners)
    * - ``router_center``
      - ``cm_router``, two local ports with bypass
      - 4
    * - ``router_corner``
      - ``cm_router``, two local ports
-     - 2 (the memory corners)
+     - 10 (the memory corners and the edge routers)
    * - ``mesh_endpoint``
      - ``cm_mesh_endpoint``
      - 5 (four memory links and the maintenance link)

@@ -22,12 +22,12 @@ module cm_edge_node
     output logic                       yard_rx_valid_o[MAX_BANKSETS],
     output cm_flit_t                   yard_rx_flit_o [MAX_BANKSETS],
     input  logic     [NUM_CLASSES-1:0] yard_rx_ready_i[MAX_BANKSETS],
-    output logic                       router_valid_o,
-    output cm_flit_t                   router_flit_o,
-    input  logic     [NUM_CLASSES-1:0] router_credit_i,
-    input  logic                       router_valid_i,
-    input  cm_flit_t                   router_flit_i,
-    output logic     [NUM_CLASSES-1:0] router_credit_o
+    output logic                       router_valid_o [MAX_LOCAL],
+    output cm_flit_t                   router_flit_o  [MAX_LOCAL],
+    input  logic     [NUM_CLASSES-1:0] router_credit_i[MAX_LOCAL],
+    input  logic                       router_valid_i [MAX_LOCAL],
+    input  cm_flit_t                   router_flit_i  [MAX_LOCAL],
+    output logic     [NUM_CLASSES-1:0] router_credit_o[MAX_LOCAL]
 );
 
   localparam cm_router_table_t ROUTER_OF = router_table(NUM_CORES);
@@ -39,14 +39,24 @@ module cm_edge_node
   localparam int unsigned CHANNELS = SOURCES * NUM_CLASSES;
   localparam int unsigned NEAR_CHANNEL = 32'(CLASS_REQ);
 
-  // yard intake: the adapter's classes, then the ejected classes
-  localparam int unsigned YARD_REQUESTERS = 2 * NUM_CLASSES;
+  // yard intake: the adapter's classes, then the classes of each ejection port
+  localparam int unsigned YARD_REQUESTERS = (1 + MAX_LOCAL) * NUM_CLASSES;
 
-  // adapter intake: the yard banks' classes, then the ejected classes
+  // adapter intake: the yard banks' classes, then the classes of each ejection port
   localparam int unsigned CORE_EJECT = MAX_BANKSETS * NUM_CLASSES;
-  localparam int unsigned CORE_REQUESTERS = CORE_EJECT + NUM_CLASSES;
+  localparam int unsigned CORE_REQUESTERS = CORE_EJECT + MAX_LOCAL * NUM_CLASSES;
+
+  // The request class is injected through the first local port and the snoop and response
+  // classes through the second. Every class keeps one path, so the order of the node's flits
+  // within a class is the same as through a single port.
+  localparam int unsigned REQUEST_PORT = 0;
+  localparam int unsigned ANSWER_PORT = 1;
 
   typedef logic [BANKSET_W-1:0] yard_index_t;
+
+  function automatic int unsigned class_port(input int unsigned vc);
+    return (vc == 32'(CLASS_REQ)) ? REQUEST_PORT : ANSWER_PORT;
+  endfunction
 
   cm_router_t own_router;
   cm_router_t own_center;
@@ -63,11 +73,11 @@ module cm_edge_node
   yard_index_t near_yard;
   logic near_go;
 
-  logic [NUM_CLASSES-1:0] eject_valid;
-  cm_flit_t eject_flit[NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] eject_pop;
-  logic [NUM_CLASSES-1:0] eject_to_core;
-  logic [MAX_BANKSETS-1:0] eject_to_yard[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] eject_valid[MAX_LOCAL];
+  cm_flit_t eject_flit[MAX_LOCAL][NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] eject_pop[MAX_LOCAL];
+  logic [NUM_CLASSES-1:0] eject_to_core[MAX_LOCAL];
+  logic [MAX_BANKSETS-1:0] eject_to_yard[MAX_LOCAL][NUM_CLASSES];
 
   logic [YARD_REQUESTERS-1:0] yard_request[MAX_BANKSETS];
   logic [YARD_REQUESTERS-1:0] yard_grant[MAX_BANKSETS];
@@ -80,12 +90,15 @@ module cm_edge_node
 
   logic [CHANNELS-1:0] router_request;
   logic [CHANNELS-1:0] router_grant;
-  logic router_transfer;
+  logic [CHANNELS-1:0] port_request[MAX_LOCAL];
+  logic [CHANNELS-1:0] port_grant[MAX_LOCAL];
+  logic [MAX_LOCAL-1:0] router_transfer;
   cm_flit_t channel_flit[CHANNELS];
-  cm_flit_t router_flit;
-  logic [NUM_CLASSES-1:0] router_class;
-  logic [NUM_CLASSES-1:0] credit_available;
-  logic [NUM_CLASSES-1:0] credit_take;
+  cm_flit_t router_flit[MAX_LOCAL];
+  logic [NUM_CLASSES-1:0] router_class[MAX_LOCAL];
+  logic [NUM_CLASSES-1:0] credit_available[MAX_LOCAL];
+  logic [NUM_CLASSES-1:0] class_credit;
+  logic [NUM_CLASSES-1:0] credit_take[MAX_LOCAL];
 
   // own endpoints and routers
   assign own_router = SLOT_ROUTER[core_slot(core_i, NUM_CORES)];
@@ -147,27 +160,38 @@ module cm_edge_node
     end
   end
 
-  // ejection
-  cm_mesh_vc_buffer #(
-      .BYPASS(1'b1)
-  ) u_eject (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .link_valid_i(router_valid_i),
-      .link_flit_i(router_flit_i),
-      .link_credit_o(router_credit_o),
-      .head_valid_o(eject_valid),
-      .head_flit_o(eject_flit),
-      .head_pop_i(eject_pop)
-  );
+  // ejection, one buffer per local port
+  for (genvar port = 0; port < MAX_LOCAL; port++) begin : g_eject
+    cm_mesh_vc_buffer #(
+        .BYPASS(1'b1)
+    ) u_eject (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .link_valid_i(router_valid_i[port]),
+        .link_flit_i(router_flit_i[port]),
+        .link_credit_o(router_credit_o[port]),
+        .head_valid_o(eject_valid[port]),
+        .head_flit_o(eject_flit[port]),
+        .head_pop_i(eject_pop[port])
+    );
 
-  always_comb begin
-    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-      eject_to_core[vc] = eject_flit[vc].hdr.dst == core_ep;
-      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
-        eject_to_yard[vc][bankset] = bankset < NUM_BANKSETS &&
-            eject_flit[vc].hdr.dst == yard_ep[bankset];
+    always_comb begin
+      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+        eject_to_core[port][vc] = eject_flit[port][vc].hdr.dst == core_ep;
+        for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+          eject_to_yard[port][vc][bankset] = bankset < NUM_BANKSETS &&
+              eject_flit[port][vc].hdr.dst == yard_ep[bankset];
+        end
       end
+    end
+
+    // the router picks the local port from the source alone
+    `CM_ASSERT_NEVER(eject_port_source,
+                     router_valid_i[port] && 32'(local_port(router_flit_i[port].hdr.src)) != port)
+
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
+      `CM_ASSERT_NEVER(eject_stray, eject_valid[port][vc] && !eject_to_core[port][vc] &&
+                       eject_to_yard[port][vc] == '0)
     end
   end
 
@@ -178,10 +202,12 @@ module cm_edge_node
         for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
           yard_request[bankset][vc] = channel_valid[vc] && core_to_yard[vc][bankset] &&
               yard_rx_ready_i[bankset][vc];
-          yard_request[bankset][NUM_CLASSES+vc] = eject_valid[vc] &&
-              eject_to_yard[vc][bankset] && yard_rx_ready_i[bankset][vc];
+          for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
+            yard_request[bankset][(1+port)*NUM_CLASSES+vc] = eject_valid[port][vc] &&
+                eject_to_yard[port][vc][bankset] && yard_rx_ready_i[bankset][vc];
+          end
         end
-        if (near_fork && !credit_available[CLASS_REQ]) begin
+        if (near_fork && !class_credit[CLASS_REQ]) begin
           yard_request[bankset][NEAR_CHANNEL] = 1'b0;
         end
       end
@@ -207,8 +233,10 @@ module cm_edge_node
           if (yard_grant[bankset][vc]) begin
             yard_rx_flit_o[bankset] = yard_rx_flit_o[bankset] | core_local_flit[vc];
           end
-          if (yard_grant[bankset][NUM_CLASSES+vc]) begin
-            yard_rx_flit_o[bankset] = yard_rx_flit_o[bankset] | eject_flit[vc];
+          for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
+            if (yard_grant[bankset][(1+port)*NUM_CLASSES+vc]) begin
+              yard_rx_flit_o[bankset] = yard_rx_flit_o[bankset] | eject_flit[port][vc];
+            end
           end
         end
       end
@@ -252,7 +280,10 @@ module cm_edge_node
         core_request[bankset*NUM_CLASSES+vc] = channel_valid[(1+bankset)*NUM_CLASSES+vc] &&
             channel_local[(1+bankset)*NUM_CLASSES+vc] && core_rx_ready_i[vc];
       end
-      core_request[CORE_EJECT+vc] = eject_valid[vc] && eject_to_core[vc] && core_rx_ready_i[vc];
+      for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
+        core_request[CORE_EJECT+port*NUM_CLASSES+vc] = eject_valid[port][vc] &&
+            eject_to_core[port][vc] && core_rx_ready_i[vc];
+      end
     end
   end
 
@@ -274,8 +305,10 @@ module cm_edge_node
           core_rx_flit_o = core_rx_flit_o | yard_local_flit[bankset][vc];
         end
       end
-      if (core_grant[CORE_EJECT+vc]) begin
-        core_rx_flit_o = core_rx_flit_o | eject_flit[vc];
+      for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
+        if (core_grant[CORE_EJECT+port*NUM_CLASSES+vc]) begin
+          core_rx_flit_o = core_rx_flit_o | eject_flit[port][vc];
+        end
       end
     end
   end
@@ -305,66 +338,90 @@ module cm_edge_node
   always_comb begin
     for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
       router_request[channel] = channel_valid[channel] && !channel_local[channel] &&
-          credit_available[channel%NUM_CLASSES];
+          class_credit[channel%NUM_CLASSES];
     end
     if (channel_local[NEAR_CHANNEL]) begin
       router_request[NEAR_CHANNEL] = near_fork && channel_valid[NEAR_CHANNEL] &&
-          credit_available[CLASS_REQ] && yard_rx_ready_i[near_yard][CLASS_REQ];
+          class_credit[CLASS_REQ] && yard_rx_ready_i[near_yard][CLASS_REQ];
     end
   end
 
-  cm_rr_arbiter #(
-      .N(CHANNELS)
-  ) u_router_arbiter (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(router_request),
-      .grant_o(router_grant),
-      .advance_i(router_transfer)
-  );
-
-  assign near_go = near_fork && router_grant[NEAR_CHANNEL] && yard_grant[near_yard][NEAR_CHANNEL];
-  assign router_transfer = router_grant != '0 &&
-      !(router_grant[NEAR_CHANNEL] && near_fork && !near_go);
-
-  always_comb begin
-    router_flit  = '0;
-    router_class = '0;
-    for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
-      if (router_grant[channel]) begin
-        router_flit = router_flit | channel_flit[channel];
-        router_class[channel%NUM_CLASSES] = 1'b1;
+  for (genvar port = 0; port < MAX_LOCAL; port++) begin : g_inject
+    always_comb begin
+      for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+        port_request[port][channel] = router_request[channel] &&
+            class_port(channel % NUM_CLASSES) == port;
       end
     end
-  end
 
-  assign router_valid_o = router_transfer;
-  assign router_flit_o  = router_flit;
-
-  for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
-    logic [COUNT_W-1:0] credit_count;
-
-    assign credit_take[vc] = router_transfer && router_class[vc];
-
-    cm_credit_counter #(
-        .CREDITS(VC_DEPTH),
-        .MAX_RETURN(1)
-    ) u_credit (
+    cm_rr_arbiter #(
+        .N(CHANNELS)
+    ) u_router_arbiter (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .take_i(credit_take[vc]),
-        .return_i(router_credit_i[vc]),
-        .available_o(credit_available[vc]),
-        .count_o(credit_count)
+        .request_i(port_request[port]),
+        .grant_o(port_grant[port]),
+        .advance_i(router_transfer[port])
     );
 
-    `CM_ASSERT(node_credit_range, 32'(credit_count) <= VC_DEPTH)
+    assign router_transfer[port] = port_grant[port] != '0 &&
+        !(port_grant[port][NEAR_CHANNEL] && near_fork && !near_go);
+
+    always_comb begin
+      router_flit[port]  = '0;
+      router_class[port] = '0;
+      for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
+        if (port_grant[port][channel]) begin
+          router_flit[port] = router_flit[port] | channel_flit[channel];
+          router_class[port][channel%NUM_CLASSES] = 1'b1;
+        end
+      end
+    end
+
+    assign router_valid_o[port] = router_transfer[port];
+    assign router_flit_o[port]  = router_flit[port];
+
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
+      logic [COUNT_W-1:0] credit_count;
+
+      assign credit_take[port][vc] = router_transfer[port] && router_class[port][vc];
+
+      cm_credit_counter #(
+          .CREDITS(VC_DEPTH),
+          .MAX_RETURN(1)
+      ) u_credit (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .take_i(credit_take[port][vc]),
+          .return_i(router_credit_i[port][vc]),
+          .available_o(credit_available[port][vc]),
+          .count_o(credit_count)
+      );
+
+      `CM_ASSERT(node_credit_range, 32'(credit_count) <= VC_DEPTH)
+    end
+
+    `CM_ASSERT_NEVER(inject_port_class,
+                     router_valid_o[port] && class_port(router_flit_o[port].hdr.cls) != port)
   end
+
+  always_comb begin
+    router_grant = '0;
+    for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
+      router_grant = router_grant | port_grant[port];
+    end
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      class_credit[vc] = credit_available[class_port(vc)][vc];
+    end
+  end
+
+  assign near_go = near_fork && router_grant[NEAR_CHANNEL] && yard_grant[near_yard][NEAR_CHANNEL];
 
   // handshakes back to the sources
   always_comb begin
     for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
-      channel_ready[channel] = router_grant[channel] && router_transfer;
+      channel_ready[channel] = router_grant[channel] &&
+          router_transfer[class_port(channel % NUM_CLASSES)];
     end
     for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
       for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
@@ -384,11 +441,15 @@ module cm_edge_node
   always_comb begin
     for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
       core_tx_ready_o[vc] = channel_ready[vc];
-      eject_pop[vc] = core_grant[CORE_EJECT+vc];
       for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
         yard_tx_ready_o[bankset][vc] = channel_ready[(1+bankset)*NUM_CLASSES+vc];
-        if (yard_grant[bankset][NUM_CLASSES+vc]) begin
-          eject_pop[vc] = 1'b1;
+      end
+      for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
+        eject_pop[port][vc] = core_grant[CORE_EJECT+port*NUM_CLASSES+vc];
+        for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+          if (yard_grant[bankset][(1+port)*NUM_CLASSES+vc]) begin
+            eject_pop[port][vc] = 1'b1;
+          end
         end
       end
     end
@@ -406,8 +467,6 @@ module cm_edge_node
         .ready_i(core_tx_ready_o[vc]),
         .flit_i(core_tx_flit_i[vc])
     );
-
-    `CM_ASSERT_NEVER(eject_stray, eject_valid[vc] && !eject_to_core[vc] && eject_to_yard[vc] == '0)
   end
 
   `CM_ASSERT(core_response_ready, core_rx_ready_i[CLASS_RSP])

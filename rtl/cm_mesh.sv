@@ -70,8 +70,20 @@ module cm_mesh
 
   localparam int unsigned SLOTS = MAX_CORES;
 
+  function automatic logic is_edge(input int unsigned router);
+    logic edge_router;
+    edge_router = 1'b0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (router == 32'(SLOT_ROUTER[slot])) begin
+        edge_router = 1'b1;
+      end
+    end
+    return edge_router;
+  endfunction
+
+  // only the maintenance and spare corners have a single local port
   function automatic int unsigned local_count(input int unsigned router);
-    return (is_center(cm_router_t'(router)) || router == 32'(ROUTER_MEM0) ||
+    return (is_center(cm_router_t'(router)) || is_edge(router) || router == 32'(ROUTER_MEM0) ||
             router == 32'(ROUTER_MEM1)) ? MAX_LOCAL : 1;
   endfunction
 
@@ -176,6 +188,22 @@ module cm_mesh
     localparam int unsigned CORE = (NUM_CORES == 4) ? slot / 2 : slot;
 
     if (NUM_CORES == MAX_CORES || slot % 2 == 0) begin : g_node
+      logic node_in_valid[MAX_LOCAL];
+      cm_flit_t node_in_flit[MAX_LOCAL];
+      logic [NUM_CLASSES-1:0] node_in_credit[MAX_LOCAL];
+      logic node_out_valid[MAX_LOCAL];
+      cm_flit_t node_out_flit[MAX_LOCAL];
+      logic [NUM_CLASSES-1:0] node_out_credit[MAX_LOCAL];
+
+      for (genvar side = 0; side < MAX_LOCAL; side++) begin : g_side
+        assign in_valid[ROUTER][PORT_LOCAL+side] = node_in_valid[side];
+        assign in_flit[ROUTER][PORT_LOCAL+side] = node_in_flit[side];
+        assign node_in_credit[side] = in_credit[ROUTER][PORT_LOCAL+side];
+        assign node_out_valid[side] = out_valid[ROUTER][PORT_LOCAL+side];
+        assign node_out_flit[side] = out_flit[ROUTER][PORT_LOCAL+side];
+        assign out_credit[ROUTER][PORT_LOCAL+side] = node_out_credit[side];
+      end
+
       cm_edge_node #(
           .NUM_CORES(NUM_CORES),
           .NUM_BANKSETS(NUM_BANKSETS)
@@ -195,18 +223,20 @@ module cm_mesh
           .yard_rx_valid_o(yard_rx_valid_o[CORE]),
           .yard_rx_flit_o(yard_rx_flit_o[CORE]),
           .yard_rx_ready_i(yard_rx_ready_i[CORE]),
-          .router_valid_o(in_valid[ROUTER][PORT_LOCAL]),
-          .router_flit_o(in_flit[ROUTER][PORT_LOCAL]),
-          .router_credit_i(in_credit[ROUTER][PORT_LOCAL]),
-          .router_valid_i(out_valid[ROUTER][PORT_LOCAL]),
-          .router_flit_i(out_flit[ROUTER][PORT_LOCAL]),
-          .router_credit_o(out_credit[ROUTER][PORT_LOCAL])
+          .router_valid_o(node_in_valid),
+          .router_flit_o(node_in_flit),
+          .router_credit_i(node_in_credit),
+          .router_valid_i(node_out_valid),
+          .router_flit_i(node_out_flit),
+          .router_credit_o(node_out_credit)
       );
     end else begin : g_empty
-      assign in_valid[ROUTER][PORT_LOCAL] = 1'b0;
-      assign in_flit[ROUTER][PORT_LOCAL] = '0;
-      assign out_credit[ROUTER][PORT_LOCAL] = '0;
-      `CM_ASSERT_NEVER(mesh_empty_slot_exit, out_valid[ROUTER][PORT_LOCAL])
+      for (genvar side = 0; side < MAX_LOCAL; side++) begin : g_side
+        assign in_valid[ROUTER][PORT_LOCAL+side] = 1'b0;
+        assign in_flit[ROUTER][PORT_LOCAL+side] = '0;
+        assign out_credit[ROUTER][PORT_LOCAL+side] = '0;
+        `CM_ASSERT_NEVER(mesh_empty_slot_exit, out_valid[ROUTER][PORT_LOCAL+side])
+      end
     end
   end
 

@@ -691,9 +691,8 @@ module tb_mesh_harness
   logic credits_full;
 
   for (genvar router = 0; router < ROUTERS; router++) begin : g_router_credit
-    localparam int unsigned LOCALS = (cm_mesh_pkg::is_center(
-        cm_router_t'(router)
-    ) || router == 32'(ROUTER_MEM0) || router == 32'(ROUTER_MEM1)) ? 2 : 1;
+    localparam int unsigned LOCALS = (router == 32'(ROUTER_MAINT) ||
+                                      router == 32'(ROUTER_SPARE)) ? 1 : 2;
     localparam int unsigned OUTPUTS = cm_mesh_pkg::DIRECTIONS + LOCALS;
     logic [OUTPUTS*NUM_CLASSES-1:0] full;
     for (genvar out = 0; out < OUTPUTS; out++) begin : g_out
@@ -708,10 +707,13 @@ module tb_mesh_harness
 
   for (genvar slot = 0; slot < MAX_CORES; slot++) begin : g_node_credit
     if (NUM_CORES == MAX_CORES || slot % 2 == 0) begin : g_node
-      logic [NUM_CLASSES-1:0] full;
-      for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_vc
-        assign full[vc] =
-            32'(u_mesh.g_slot[slot].g_node.u_node.g_credit[vc].credit_count) == VC_DEPTH;
+      logic [cm_mesh_pkg::MAX_LOCAL*NUM_CLASSES-1:0] full;
+      for (genvar side = 0; side < cm_mesh_pkg::MAX_LOCAL; side++) begin : g_side
+        for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_vc
+          assign full[side*NUM_CLASSES+vc] =
+              32'(u_mesh.g_slot[slot].g_node.u_node.g_inject[side].g_credit[vc].credit_count) ==
+              VC_DEPTH;
+        end
       end
       assign node_credits_full[slot] = &full;
     end else begin : g_empty
