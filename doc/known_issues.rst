@@ -71,7 +71,7 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
        (default build)
      - at least 85%
-     - 49.8% (port 0), 49.6% (port 1)
+     - 51.9% (port 0), 51.9% (port 1)
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
@@ -85,103 +85,134 @@ Targets not met
        measured. 25.3 minutes on 8 cores (met), with 156 minutes of CPU time.
      - ``.ci/run``
 
-The miss registers do not limit the bandwidth. In the bandwidth test each locator has 8.0 of its
-16 registers in use on average, no miss waits for one, and a register is held 64.6 cycles from
-allocation to free. A load takes 245.9 cycles from acceptance to completion. The reorder buffer
-holds 29.8 of its 32 entries on average. The L1 keeps at most 16 loads in flight, so at least 13.9
+The miss registers do not limit the bandwidth. In the bandwidth test each locator has 8.6 of its
+16 registers in use on average, 0.04 misses wait for one, and a register is held 66.5 cycles from
+allocation to free. A load takes 233.7 cycles from acceptance to completion. The reorder buffer
+holds 29.9 of its 32 entries on average. The L1 keeps at most 16 loads in flight, so at least 13.9
 of those entries are Evicts and WriteBacks, which also finish in request order. Each core keeps
 about 15 loads in flight and the load latency sets the figure. Reaching 85% needs it near 140
 cycles. The test splits every load into the steps below (``make run.bandwidth.1``, loads accepted
-in its 6,000-cycle window, far request credits at 4).
+in its 6,000-cycle window, far request credits at 4, two local ports at every edge router). The
+column Before gives the figures with one local port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 44 14 14 14 14
 
    * - Step
      - Mean
      - 90th percentile
+     - Before
      - Budget
    * - acceptance to near probe sent
+     - 10.7
+     - 37
      - 10.0
-     - 27
      - 1
    * - acceptance to yard answer
+     - 23.9
+     - 62
      - 22.1
-     - 53
      - 6
    * - acceptance to hub answer
+     - 42.9
+     - 84
      - 41.3
-     - 74
      - 13
    * - later near answer to far request sent
+     - 16.7
+     - 49
      - 21.6
-     - 59
      -
    * - far request sent to locator input queue
+     - 23.0
+     - 48
      - 19.5
-     - 41
      -
    * - input queue to lookup
+     - 0.9
+     - 2
      - 1.8
-     - 4
      -
    * - lookup to miss register allocation
      - 2.6
      - 3
+     - 2.6
      - 3
    * - allocation to AR handshake
+     - 8.2
+     - 15
      - 8.8
-     - 16
      - 3
    * - AR to first R beat
-     - 50.3
+     - 50.4
      - 51
+     - 50.3
      - 50
    * - first R beat to fill flit at the bank
+     - 21.7
+     - 43
      - 14.0
-     - 23
      -
    * - fill flit at the bank to install (data response sent)
+     - 19.4
+     - 44
      - 19.6
-     - 41
      -
    * - install to first beat at the adapter
-     - 11.0
+     - 10.8
      - 19
+     - 11.0
      -
    * - arrival at the adapter to release in order
+     - 31.6
+     - 83
      - 49.4
-     - 127
      -
    * - acceptance to release
+     - 231.5
+     - 324
      - 243.8
-     - 335
      - about 110
    * - Evict or WriteBack, acceptance to release
+     - 222.5
+     - 317
      - 234.7
-     - 328
      -
    * - far request credit, request sent to OP_CREDIT back
+     - 55.6
+     - 99
      - 68.3
-     - 119
      -
 
-The fabric is the step that queues. An edge node sends all of its outgoing traffic through the
-one local port of its edge router: the hub copy of every near probe, the far requests, and the
-data responses, credits and acknowledgments that its four yard banks send to other cores. On
-average 0.63 requesters of that port are refused in every cycle, the adapter's request register
-is held 29% of cycles and a yard bank's response output 22%. This wait appears in the near probe,
-the far request, the install and the response to the adapter. A locator sends its bank commands
-and its far request credits through one source of the hub switch. Its response output is held
-65% of cycles, so a credit waits there and comes back 68.3 cycles after its request was sent. The
-in-order release adds 47.7 cycles because each load waits for the slower loads and evictions ahead
-of it. Raising the far request credits from 2 to 4 cut the wait for a credit from 41.2 to 22.4
-cycles, but the near probes and the far request waited longer in the fabric, and the load latency
-fell only from 245.8 to 239.1 cycles in runs before the last changes of other units, where 4 credits
-measured 50.2% on both ports and 2 credits 49.9% and 49.7%. A
-second local port at each edge router, as the memory corners have, and a second switch source for
-the locator are the changes that the figures point to. Neither was made.
+The fabric is the step that queues, and two attempts were made at this target. The first raised
+the far request credits from 2 to 4. It cut the wait for a credit from 41.2 to 22.4 cycles, but the
+near probes and the far requests waited longer in the fabric, and the load latency fell only from
+245.8 to 239.1 cycles in runs before later changes of other units, where 4 credits measured 50.2%
+on both ports and 2 credits 49.9% and 49.7%. With one local port at each edge router, the hub copy
+of every near probe, the far requests and the yard banks' data responses, credits and victim
+reports shared that port, 0.63 of its requesters were refused in every cycle, the adapter's
+request register was held 29% of cycles and a yard bank's response output 22%.
+
+The second attempt gave every edge router a second local port, with the request class on one
+and the snoop and response classes on the other (Architecture chapter, section Edge node). It
+raised the occupancy from 49.8% and 49.6% to 51.9% on both ports and cut the load latency from
+245.9 to 233.7 cycles, and it was kept. The requesters refused at the two ports fell to 0.49 per
+cycle, the locator's response output is held 57% of cycles instead of 65% and the far request
+credit comes back after 55.6 cycles instead of 68.3, and the in-order release wait fell from 49.4
+to 31.6 cycles. The near probe still waits 10.7 cycles and the far request 23.0 cycles on its way
+to the locator, and the adapter's request register is still held 28% of cycles although its class
+now has a port of its own. Neither the yard intake (0.004 requesters refused per yard bank and
+cycle) nor the few request-class flits of the yard banks explain that wait, which leaves the
+request credits of the router's local input, so the request flits wait beyond the edge router, on
+their way through the center router and the hub switch to the hub sub-banks and the locators.
+This is inferred from the figures and was not traced, because the refusals were not counted per
+port and cause. A locator still sends its bank commands and its far request credits through one
+source of the hub switch. Its response output is held 57% of cycles and its request output 35%. A
+second hub switch source for the locator is the change that the figures point to next. It belongs
+to the hub switch and was not made. Two steps grew with the second port. The fill flit now takes
+21.7 cycles from the first R beat to the bank instead of 14.0, and a yard bank's response output is
+held 26% of cycles instead of 22%. Their cause was not traced.
 
 The ``locator`` meets 333 MHz with +115 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions.

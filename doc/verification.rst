@@ -817,14 +817,14 @@ Targets
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
      - ``make run.bandwidth.1``
-     - 49.8% and 49.6%, missed
+     - 51.9% and 51.9%, missed
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 54.1 cycles disabled and 24.6 enabled, 54.5% lower (seed 1)
+     - 54.0 cycles disabled and 24.8 enabled, 54.0% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
