@@ -660,9 +660,8 @@ At that rate a core also sends an Evict or WriteBack for every line it loads. Ea
 Evict or WriteBack sends a near-probe copy, every load goes far and so do seven in nine of the
 others, so the request port of an edge node carries 0.106 x (2 + 1 + 7/9), about 0.40 flits per
 cycle. Its second port carries the data responses, credits and victim reports of the four yard
-banks and the adapter's snoop answers. Through the single local port that the edge routers had
-before, both streams queued behind each other, and the near probe, the far request and the install
-each waited for the port.
+banks and the adapter's snoop answers. The two streams use separate ports so that the near probe
+and the far request never wait behind the data of an install.
 
 A far request holds its credit from the adapter until the locator's OP_CREDIT is back at the
 adapter. In a stream every load goes far, and so does every Evict or WriteBack whose line was

@@ -212,7 +212,16 @@ source of the hub switch. Its response output is held 57% of cycles and its requ
 second hub switch source for the locator is the change that the figures point to next. It belongs
 to the hub switch and was not made. Two steps grew with the second port. The fill flit now takes
 21.7 cycles from the first R beat to the bank instead of 14.0, and a yard bank's response output is
-held 26% of cycles instead of 22%. Their cause was not traced.
+held 26% of cycles instead of 22%. Their cause was not traced. A router's output arbiter is
+round robin over its inputs, so an edge node with two local inputs now takes a larger share of the
+links that the fills from the memory corners cross on their way along the first row and column,
+which may explain the longer fill step.
+
+The adapter takes one flit per cycle from its edge node, from the local paths of its yard banks and
+from both ejection buffers. In this run its intake is busy 57% of cycles and 0.26 of its
+requesters are refused in every cycle. Scaled to 85% occupancy with the same mix of messages, the
+intake would be busy about 94% of cycles, so the adapter needs a second intake port as well. That
+port belongs to the core port adapter and was not made.
 
 The ``locator`` meets 333 MHz with +115 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions.
