@@ -395,12 +395,11 @@ which runs from the adapter's output register to the bank input without a regist
 uses the router's local ports.
 
 The node injects the request class through the first local port and the snoop and response
-classes through the second. A class never changes port, so the flits of one class leave the node
-in the order in which it sent them, as they did through a single port, and the ordering rule of
-the section Mesh fabric holds without change. The near-probe copies and the far requests of the
-adapter therefore no longer wait behind the yard banks' data responses, credits and victim
-reports. The request input of the second port and the snoop and response inputs of the first are
-never written. The router delivers to the node through the local port chosen by the source's
+classes through the second. A class never changes port, so the flits of one class enter the mesh
+in the order in which the node sent them, exactly as through a single port, and the ordering rule
+of the section Mesh fabric holds. The near-probe copies and the far requests of the adapter never
+wait behind the yard banks' data responses, credits and victim reports. The request queue of the
+second router input and the snoop and response queues of the first are never written. The router delivers to the node through the local port chosen by the source's
 parity (``local_port``), as at the other routers with two local ports, and the node keeps an
 ejection buffer for each port. The adapter and every yard bank take flits from both ejection
 buffers and from the local path under one round-robin arbiter each.
