@@ -22,12 +22,12 @@ module cm_edge_node
     output logic                       yard_rx_valid_o[MAX_BANKSETS],
     output cm_flit_t                   yard_rx_flit_o [MAX_BANKSETS],
     input  logic     [NUM_CLASSES-1:0] yard_rx_ready_i[MAX_BANKSETS],
-    output logic                       router_valid_o [MAX_LOCAL],
-    output cm_flit_t                   router_flit_o  [MAX_LOCAL],
-    input  logic     [NUM_CLASSES-1:0] router_credit_i[MAX_LOCAL],
-    input  logic                       router_valid_i [MAX_LOCAL],
-    input  cm_flit_t                   router_flit_i  [MAX_LOCAL],
-    output logic     [NUM_CLASSES-1:0] router_credit_o[MAX_LOCAL]
+    output logic                       router_valid_o [   MAX_LOCAL],
+    output cm_flit_t                   router_flit_o  [   MAX_LOCAL],
+    input  logic     [NUM_CLASSES-1:0] router_credit_i[   MAX_LOCAL],
+    input  logic                       router_valid_i [   MAX_LOCAL],
+    input  cm_flit_t                   router_flit_i  [   MAX_LOCAL],
+    output logic     [NUM_CLASSES-1:0] router_credit_o[   MAX_LOCAL]
 );
 
   localparam cm_router_table_t ROUTER_OF = router_table(NUM_CORES);
@@ -186,12 +186,13 @@ module cm_edge_node
     end
 
     // the router picks the local port from the source alone
-    `CM_ASSERT_NEVER(eject_port_source,
-                     router_valid_i[port] && 32'(local_port(router_flit_i[port].hdr.src)) != port)
+    `CM_ASSERT_NEVER(eject_port_source, router_valid_i[port] && 32'(local_port(
+                     router_flit_i[port].hdr.src)) != port)
 
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
-      `CM_ASSERT_NEVER(eject_stray, eject_valid[port][vc] && !eject_to_core[port][vc] &&
-                       eject_to_yard[port][vc] == '0)
+      `CM_ASSERT_NEVER(
+          eject_stray,
+          eject_valid[port][vc] && !eject_to_core[port][vc] && eject_to_yard[port][vc] == '0)
     end
   end
 
@@ -401,8 +402,8 @@ module cm_edge_node
       `CM_ASSERT(node_credit_range, 32'(credit_count) <= VC_DEPTH)
     end
 
-    `CM_ASSERT_NEVER(inject_port_class,
-                     router_valid_o[port] && class_port(router_flit_o[port].hdr.cls) != port)
+    `CM_ASSERT_NEVER(inject_port_class, router_valid_o[port] && class_port(
+                     router_flit_o[port].hdr.cls) != port)
   end
 
   always_comb begin
@@ -421,7 +422,7 @@ module cm_edge_node
   always_comb begin
     for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
       channel_ready[channel] = router_grant[channel] &&
-          router_transfer[class_port(channel % NUM_CLASSES)];
+          router_transfer[class_port(channel%NUM_CLASSES)];
     end
     for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
       for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
