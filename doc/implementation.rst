@@ -252,12 +252,12 @@ minutes for ``maint``,
      - ``ep_rx_flit_i[359]`` to ``u_snoop.u_contexts.entry_q[79]_reg/D``
      - ``make synth``
    * - ``edge_node``
-     - 37,205
+     - 52,954
      - 0
-     - 5,005
-     - +45
-     - ``core_tx_flit_i[714]`` to ``core_tx_ready_o[0]``
-     - ``make synth``
+     - 7,015
+     - +164
+     - ``core_tx_flit_i[1073]`` to ``core_tx_ready_o[0]``
+     - ``make build/synth/edge_node.summary``
    * - ``mesh_endpoint``
      - 22,443
      - 0
@@ -321,8 +321,11 @@ with every timing change above except the change to the router bypass, which doe
 but for the count update of the credit counter that the locator contains. ``router_edge`` and
 ``router_corner`` were run after the narrowing of the snoop channel and before the change to the
 router bypass, which also rewrote the count update of the credit counter and of the router input
-buffer without changing the counts. ``core_port``, ``edge_node`` and ``mesh_endpoint`` were run
-before both router changes and were not run again. The ``hub_switch`` row is from the current
+buffer without changing the counts. ``core_port`` and ``mesh_endpoint`` were run before both
+router changes and were not run again. ``edge_node`` was run on the current RTL, with its two
+router ports and two ejection buffers, alone on the shared machine in 1.5 minutes. The edge
+routers now have the configuration of ``router_corner``, and ``router_edge`` stands for the
+maintenance and spare corners alone. The ``hub_switch`` row is from the current
 switch logic, but from a netlist mapped with the ABC command ``map`` in place of ``&nf`` in the
 shorter script.
 
