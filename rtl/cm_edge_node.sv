@@ -403,7 +403,7 @@ module cm_edge_node
     end
 
     `CM_ASSERT_NEVER(inject_port_class, router_valid_o[port] && class_port(
-                     router_flit_o[port].hdr.cls) != port)
+                     32'(router_flit_o[port].hdr.cls)) != port)
   end
 
   always_comb begin
