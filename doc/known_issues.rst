@@ -44,13 +44,13 @@ Features not complete
        (+286 ps worst setup slack from estimated parasitics) and was stopped in detailed
        placement. No clock tree, routing, hold or DRC result exists.
    * - ``make model``
-     - All runs passed when last run as a whole, which takes about 90 minutes on a loaded
-       machine, so the target runs outside CI. The maintenance runs (``maint``,
-       ``maint_victim``, ``cancel``) and the counterexample runs ``maint_drain`` and
-       ``maint_wait`` were run again after the drain rule was added; the whole target was not.
-       No run was made after LOC_REQ_CREDITS was raised from 2 to 4. Neither model holds that
-       pool, because the message model takes a far request into the locator without a credit or
-       a queue limit and the pipeline model takes arrivals at the lookup as inputs.
+     - All 16 runs passed when last run as a whole, after the edge routers gained their second
+       local port, which the models do not represent. That run took 96 minutes under a load
+       average near 20, so the target runs outside CI. The counterexample runs
+       (``make -C model counterexamples``) were not run again. Neither model holds the far
+       request credits (LOC_REQ_CREDITS, 4), because the message model takes a far request into
+       the locator without a credit or a queue limit and the pipeline model takes arrivals at the
+       lookup as inputs.
    * - ``make regress``
      - Not run as a whole. Runs made and their results are in the Verification chapter (section
        Long random runs) and under Failing tests below. No build has a long random run that
