@@ -217,7 +217,11 @@ Unit protocol
        snoop pairs when the answer follows the snoop by one cycle. No top-level sequence is known
        to reach the window. The bank that sends a sharer Invalidate serves the core's request only
        after the core has answered it, and an OP_INV_ORDERED follows that bank's earlier answers
-       to the core on the response class. The assertion of P7 also covers the window in every run
+       to the core on the response class. The assertion of P7 also covers the window in every run.
+       Top-level test ``snoop_answer_small`` sweeps a core's read or Upgrade against another
+       core's ReadUnique behind a burst of hub hits and requires the cover point. It has not
+       reached the window in 32 rounds, nor in 480 rounds of every request pair and line place,
+       and is a known failing test.
    * - P9
      - A tag parity error strikes a way that holds no line. The locator drops the report because
        its table shows the way empty, and no victim choice takes a way in parity error, so the way

@@ -53,9 +53,9 @@ Features not complete
        a queue limit and the pipeline model takes arrivals at the lookup as inputs.
    * - ``make regress``
      - Not run as a whole. Runs made and their results are in the Verification chapter (section
-       Long random runs) and under Failing tests below. No build has a long random run that
-       passes with every required cover point, because ``full.axi_writes`` is not reached (see
-       Weaknesses), and the long runs of the default and three-bankset builds were not made.
+       Long random runs) and under Failing tests below. ``regress_random_small`` (seeds 11 to
+       14) is the only long random test that passes with every required cover point, and the
+       long runs of the default and three-bankset builds were not made.
 
 Targets not met
 ---------------
@@ -218,8 +218,21 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
-   * - ``regress_random_small``, ``regress_migration_small``
-     - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
+   * - ``regress_migration_small``
+     - Seed 21 with ``+stall_parity=200`` fails at cycle 65,511: a ReadShared of core 2 to line
+       0x2000831ca, accepted at cycle 45,510, gets no response within the request bound. That
+       line's tag write took an injected parity fault in bankset 0, bank 0, set 5 at cycle
+       34,660, and the bank reported the error at cycle 34,692. The same seed without the option
+       fails the copy check at cycle 28,837, because a line of migration slot 0 of bankset 1
+       (set 6, tag 0x448) is valid in bank 1 way 3 before its commit. Both failures are new since
+       the earlier runs of the Verification chapter and were not traced. Seed 22 with the option
+       passes every check but misses ``full.axi_writes`` (at most 15 writes of a port waited for
+       B).
+   * - ``snoop_answer_small``
+     - No round reaches the cycle in which the first answer to a request meets a snoop to its
+       line (cover point ``snoop_meets_answer``, design review row P8). A sweep of 480 rounds over
+       every request pair, line place and delay (options ``+kinds=15 +places=31 +span=24``)
+       did not reach it either.
    * - ``regress_random_quad``
      - Seed 11 with the earlier options passed every check and missed
        ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Not run with the
@@ -244,14 +257,15 @@ Weaknesses
   withdrawn, so that run was not repeated with the present check.
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
-  evictions. At most 15 writes of a port wait for B in the small build, 14 where two locators
-  share a port. The 16th needs a tag parity eviction while B is held, and the random stimulus
-  does not arrange it.
+  evictions. The 16th write needs a tag parity eviction while B is held, which ``+stall_parity``
+  arranges. ``regress_random_small`` seeds 11 to 14 reach the point with it, and
+  ``regress_migration_small`` seed 22 does not. No other build has been run with it.
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
   No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
-  delays and the small random runs never did, and the one route found by reading, an answer from
-  a bank that the line has since left by migration, is not tested. That unit test reads the
-  adapter's cover signal and reorder-buffer valid bits by hierarchical reference.
+  delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did, and the
+  one route found by reading, an answer from a bank that the line has since left by migration,
+  is not tested. That unit test reads the adapter's cover signal and reorder-buffer valid bits
+  by hierarchical reference, and ``snoop_answer_small`` counts the same signal in every core port.
 - The copy check does not see locks. It allows a second bank copy of a line in the two ways of
   a committed migration, until two cycles after the slot ends, and in a fill's victim way while
   the locator table names the new line there, for at most the request bound (20,000 cycles).
@@ -273,9 +287,10 @@ Weaknesses
   A reported uncorrectable error requires poison only in requests accepted after the report, and
   the requirement ends when an L1 returns data for the line, which the model records when the
   agent sends the data rather than when the bank writes it.
-- The migration event counters and the hub-answer counter read locator and adapter ports by
-  hierarchical reference, because the block reports neither migration events nor near-probe
-  answers on a port or register.
+- The migration event counters, the hub-answer counter and the count of the snoop units' cover
+  point ``snoop_meets_answer`` read locator and adapter signals by hierarchical reference,
+  because the block reports neither migration events, near-probe answers nor that cycle on a
+  port or register.
 - A bank remembers only the last way it reported in tag parity error. When it reports a way of
   another set before the first way's parity eviction or repair has ended and then finds the first
   way again, it reports and logs that error a second time, and the locator drops the second

@@ -318,6 +318,19 @@ Directed tests
        Core 0 must take the snoop before the response, whose grant arrives lowered to S or I, and
        a lowered ReadUnique is sent again and completes in M.
      - P7, ``snoop_wait``
+   * - answer in the cycle a snoop is ordered
+     - Core 0 sends a burst of eight loads that hit hub lines and then a ReadShared or an Upgrade
+       of a hub line, and core 1 sends a ReadUnique of the same line from 4 cycles before to 11
+       cycles after core 0's request. The burst's answers queue at core 0's mesh port ahead of
+       the answer to its request, so that the snoop of core 1's store can reach the adapter
+       with that answer. The reference model checks the data and the order, and the store that
+       completes last must hold the line in M. The testbench counts the cycles of the cover
+       point ``snoop_meets_answer`` of every core port's snoop unit through a hierarchical
+       reference to its condition, and the test fails unless a round hit it. The options
+       ``+kinds``, ``+places``, ``+span``, ``+lead`` and ``+burst`` widen the sweep to a
+       ReadUnique against a ReadUnique and a ReadShared against an Upgrade, and to lines in
+       either core's yard, a third core's yard or memory.
+     - P8, ``snoop_answer_small``
    * - delayed fill data
      - Misses to lines of one bank with memory latency of at most two cycles, while every core
        holds its response ready low for 150 to 350 cycles, so that fill data waits in the mesh
@@ -691,6 +704,10 @@ parity error in its set.
    * - ``+inject=N``
      - a correctable data error or a tag parity error armed in a random bank about every N
        cycles
+   * - ``+stall_parity=N``
+     - while an AXI port holds its write responses, a tag parity flip on a valid tag armed about
+       every N cycles in a bank of a bankset of that port, half of the time in the bank of that
+       bankset's conflict set
    * - ``+resets=N``
      - resets at random cycles in the middle half of the run
    * - ``+migration=0``
@@ -722,9 +739,9 @@ write waits in the buffer reach ``transient.read_from_writeback_buffer``, and he
 responses let writes pile up toward ``full.axi_writes``. Each locator keeps one write-back credit
 for parity evictions, so victims alone fill at most 15 entries of a port whose share one locator
 owns, and 14 in the builds where two locators share a port. The last entries are taken only by
-tag parity evictions while the other writes wait for B. The random stimulus does not yet arm
-tag parity faults in the banksets of a port during its held write responses, so no long run has
-reached ``full.axi_writes``.
+tag parity evictions while the other writes wait for B. The long runs that require cover points
+therefore add ``+stall_parity=200``, which arms tag parity faults in the banksets of a port while
+its write responses are held, so that a parity eviction can take the credit kept for it.
 
 .. list-table::
    :header-rows: 1
@@ -778,7 +795,10 @@ of every line. A run counts as passing only with every check and every required 
      - 360,000
      - 0
      - 30 of 31 in the listed runs. Every check passes. ``full.axi_writes`` is missed, and at
-       most 15 writes of a port waited for B.
+       most 15 writes of a port waited for B. With ``+stall_parity=200``,
+       ``regress_random_small`` seeds 11 to 14 (about 115,000 cycles each) pass and reach all 31,
+       ``regress_migration_small`` seed 22 passes every check and misses only
+       ``full.axi_writes``, and its seed 21 fails (see the Known Issues chapter).
    * - three
      - none
      - 0

@@ -25,4 +25,8 @@ interface tb_ctrl_if (
   // first answers to the hub near probes of each core, counted at its credit return
   int unsigned hub_answers[cm_pkg::MAX_CORES];
 
+  // cycles in which the snoop unit of each core port orders a snoop as the first answer to a
+  // request of its line arrives (cover snoop_meets_answer)
+  int unsigned snoop_meets[cm_pkg::MAX_CORES];
+
 endinterface

@@ -329,18 +329,28 @@ module tb_top;
   end
 
   // The first hub answer to a near probe is taken from the adapter's reorder buffer, because a
-  // hub answer that misses never reaches the core port.
+  // hub answer that misses never reaches the core port. The snoop unit's cycles of cover
+  // snoop_meets_answer are counted from the condition of that cover.
   for (genvar core = 0; core < MAX_CORES; core++) begin : g_hub_answer_probe
     if (core < NUM_CORES) begin : g_present
       always @(posedge clk) begin
         if (!ctrl.rst_n) begin
           ctrl.hub_answers[core] <= 0;
-        end else if (dut.g_core[core].g_present.u_core_port.u_rob.hub_return_o) begin
-          ctrl.hub_answers[core] <= ctrl.hub_answers[core] + 1;
+          ctrl.snoop_meets[core] <= 0;
+        end else begin
+          if (dut.g_core[core].g_present.u_core_port.u_rob.hub_return_o) begin
+            ctrl.hub_answers[core] <= ctrl.hub_answers[core] + 1;
+          end
+          if (dut.g_core[core].g_present.u_core_port.u_snoop.answer_meets) begin
+            ctrl.snoop_meets[core] <= ctrl.snoop_meets[core] + 1;
+          end
         end
       end
     end else begin : g_absent
-      initial ctrl.hub_answers[core] = 0;
+      initial begin
+        ctrl.hub_answers[core] = 0;
+        ctrl.snoop_meets[core] = 0;
+      end
     end
   end
 

@@ -256,3 +256,165 @@ class tb_test_writeback_hit extends tb_test;
     env.read_back();
   endtask
 endclass
+
+// A core's request and another core's store to the same line start a swept number of cycles
+// apart, so that the first answer to the request can reach its adapter in the cycle in which the
+// snoop of the store is ordered (design review row P8). The reading core first sends a burst of
+// loads that hit hub lines, whose answers queue at its mesh port ahead of the answer to its
+// request while the snoop travels on its own class. The rounds take the chosen pairs of request
+// kinds at every delay, with the line in the hub, in either core's yard, in a third yard or in
+// memory. The snoop units of the core ports count that cycle, and the test fails when no round
+// reached it.
+class tb_test_snoop_answer extends tb_test;
+  localparam int unsigned KINDS = 4;
+  localparam int unsigned PLACES = 5;
+  localparam int unsigned READER = 0;
+  localparam int unsigned WRITER = 1;
+  localparam int unsigned HELPER = 2;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  function int unsigned meets_seen();
+    int unsigned total = 0;
+    for (int core = 0; core < cfg.num_cores; core++) total += env.ctrl.snoop_meets[core];
+    return total;
+  endfunction
+
+  function string kind_name(int unsigned kind);
+    case (kind)
+      0: return "ReadShared against ReadUnique";
+      1: return "Upgrade against ReadUnique";
+      2: return "ReadUnique against ReadUnique";
+      default: return "ReadShared against Upgrade";
+    endcase
+  endfunction
+
+  function int unsigned place_bank(int unsigned place);
+    case (place)
+      0: return cfg.num_cores;
+      1: return READER;
+      2: return WRITER;
+      default: return HELPER;
+    endcase
+  endfunction
+
+  // one round: the burst and the request of the reader, and the writer's store offset cycles
+  // after the request is queued (before it when negative)
+  task run_round(int unsigned index, int unsigned kind, int unsigned place, int offset,
+             tb_addr_t burst[$], ref int unsigned reached);
+    int unsigned meets_before;
+    tb_addr_t addr;
+    tb_op setup;
+    tb_op request;
+    tb_op store;
+    tb_prefer_e store_prefer;
+    addr = fresh_line(place_bank(place));
+    if (place != 4) make_resident(addr, HELPER);
+
+    // an Upgrade needs the line in S, and the helper keeps it from being granted E
+    if (kind == 1) begin
+      do_load(READER, addr, setup);
+      do_load(HELPER, addr, setup);
+    end
+    if (kind == 3) begin
+      do_load(WRITER, addr, setup);
+      do_load(HELPER, addr, setup);
+    end
+
+    meets_before = meets_seen();
+    store_prefer = kind == 3 ? TB_PREFER_UPGRADE : TB_PREFER_READ_UNIQUE;
+    foreach (burst[line]) void'(agent(READER).load(burst[line]));
+    if (offset < 0) begin
+      store = agent(WRITER).store(addr, store_prefer);
+      env.wait_cycles(-offset);
+    end
+    case (kind)
+      0, 3: request = agent(READER).load(addr);
+      1: request = agent(READER).store(addr, TB_PREFER_UPGRADE);
+      default: request = agent(READER).store(addr, TB_PREFER_READ_UNIQUE);
+    endcase
+    if (offset >= 0) begin
+      env.wait_cycles(offset);
+      store = agent(WRITER).store(addr, store_prefer);
+    end
+    env.wait_op(request);
+    env.wait_op(store);
+    env.wait_idle();
+
+    // Both stores are retried until they complete in M, and the one that completes last keeps
+    // the line. A read leaves the store's core in M or both cores below M.
+    expect_true(store.last_request().grant == MESI_M, $sformatf(
+                "round %0d: the store of core %0d completed in %s", index, WRITER,
+                tb_mesi_name(store.last_request().grant)));
+    if (kind == 1 || kind == 2) begin
+      int unsigned last;
+      int unsigned other;
+      last = request.last_request().done_cycle > store.last_request().done_cycle ? READER :
+          WRITER;
+      other = last == READER ? WRITER : READER;
+      expect_true(request.last_request().grant == MESI_M, $sformatf(
+                  "round %0d: the store of core %0d completed in %s", index, READER,
+                  tb_mesi_name(request.last_request().grant)));
+      expect_true(agent(last).state(addr) == MESI_M && agent(other).state(addr) == MESI_I,
+                  $sformatf("round %0d: core %0d completed last, cores %0d and %0d hold %s and %s",
+                            index, last, READER, WRITER,
+                            tb_mesi_name(agent(READER).state(addr)),
+                            tb_mesi_name(agent(WRITER).state(addr))));
+    end else begin
+      expect_true(agent(WRITER).state(addr) != MESI_M || agent(READER).state(addr) == MESI_I,
+                  $sformatf("round %0d: core %0d holds the line in %s beside the writer", index,
+                            READER, tb_mesi_name(agent(READER).state(addr))));
+    end
+    if (meets_seen() != meets_before) begin
+      reached += meets_seen() - meets_before;
+      tb_note($sformatf(
+              "round %0d: %s, line %h in bank %0d, store queued %0d cycles after the request, requests presented %0d cycles apart, answer met the snoop %0d times",
+              index, kind_name(kind), addr, place_bank(place), offset,
+              longint'(store.requests[0].present_cycle) -
+              longint'(request.requests[0].present_cycle), meets_seen() - meets_before));
+    end
+    foreach (env.agents[core]) env.agents[core].evict_all();
+    env.wait_idle();
+  endtask
+
+  task body();
+    int unsigned span;
+    int unsigned lead;
+    int unsigned kinds;
+    int unsigned places;
+    int unsigned rounds_hit;
+    int unsigned rounds;
+    int unsigned total;
+    tb_addr_t burst[$];
+    span = length_arg("span", 24);
+    lead = length_arg("lead", 4);
+    kinds = length_arg("kinds", 'hf);
+    places = length_arg("places", 'h1f);
+    if (!$test$plusargs("migration")) disable_migration();
+    for (int unsigned line = 0; line < length_arg("burst", 8); line++) begin
+      burst.push_back(fresh_line(cfg.num_cores));
+      make_resident(burst[$], HELPER);
+    end
+    rounds = 0;
+    rounds_hit = 0;
+    total = 0;
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      for (int unsigned kind = 0; kind < KINDS; kind++) begin
+        if (!places[place] || !kinds[kind]) continue;
+        for (int unsigned step = 0; step < span; step++) begin
+          int unsigned reached = 0;
+          run_round(rounds, kind, place, int'(step) - int'(lead), burst, reached);
+          if (reached != 0) rounds_hit++;
+          total += reached;
+          rounds++;
+        end
+      end
+    end
+    tb_note($sformatf("snoop met the first answer in %0d of %0d rounds, %0d times in all",
+                      rounds_hit, rounds, total));
+    expect_true(total != 0, "no round reached the cycle in which a snoop meets the first answer");
+    env.read_back();
+  endtask
+endclass

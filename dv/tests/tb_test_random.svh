@@ -9,8 +9,12 @@ class tb_test_random extends tb_test;
   int unsigned write_stall_max = 0;
   bit migration = 1;
   int unsigned inject_period = 0;
+  int unsigned stall_parity_period = 0;
   int unsigned resets = 0;
   bit stalls = 0;
+
+  // bank of the conflict set of each bankset
+  int unsigned conflict_banks[int unsigned];
 
   function new(tb_env env);
     super.new(env);
@@ -32,6 +36,7 @@ class tb_test_random extends tb_test;
     if ($value$plusargs("latency_max=%d", value)) cfg.mem_latency_max = value;
     if ($value$plusargs("migration=%d", value)) migration = value != 0;
     if ($value$plusargs("inject=%d", value)) inject_period = value;
+    if ($value$plusargs("stall_parity=%d", value)) stall_parity_period = value;
     if ($value$plusargs("resets=%d", value)) resets = value;
     if ($test$plusargs("stalls")) stalls = 1;
     if ($test$plusargs("backpressure")) cfg.backpressure();
@@ -60,6 +65,30 @@ class tb_test_random extends tb_test;
     end
     // a parity error reported in the set allows poison on the line whose tag write took the fault
     arm_injection(parity ? 2 : 0, bit_index, bank, bankset);
+  endtask
+
+  // While a port holds its write responses, victims fill every write-back credit but the one that
+  // each locator keeps for parity evictions. A tag parity flip armed in a bankset of that port
+  // leads to a parity eviction, which takes the last credit. The conflict bank of the bankset is
+  // chosen half of the time, because its set sees a victim choice at every fill.
+  task stall_parity(tb_rng rng);
+    for (int unsigned port = 0; port < MEM_PORTS; port++) begin
+      int unsigned banksets[$];
+      int unsigned bankset;
+      int unsigned bank;
+      if (!env.memories[port].stall_responses && !env.memories[port].hold_responses) continue;
+      for (int unsigned index = 0; index < cfg.num_banksets; index++) begin
+        if (index % MEM_PORTS == port) banksets.push_back(index);
+      end
+      bankset = banksets[rng.range(0, banksets.size() - 1)];
+      bank = rng.range(0, cfg.num_cores);
+      if (conflict_banks.exists(bankset) && rng.chance(50)) bank = conflict_banks[bankset];
+      if (cfg.trace) begin
+        tb_note($sformatf("arm tag parity flip in bank %0d of bankset %0d while port %0d holds B",
+                          bank, bankset, port));
+      end
+      arm_injection(2, rng.range(0, 30), bank, bankset);
+    end
   endtask
 
   // stretches of full write-back buffers and stalled response channels
@@ -93,6 +122,7 @@ class tb_test_random extends tb_test;
       set_index = rng.range(0, cfg.bank_kb - 1);
       bank = rng.range(0, cfg.num_cores);
       start = rng.range(1, 1000);
+      if (count != 0) conflict_banks[set] = bank;
       for (int unsigned index = 0; index < count; index++) begin
         tb_addr_t addr;
         addr = geometry.find_line(set, set_index, bank, start);
@@ -106,7 +136,9 @@ class tb_test_random extends tb_test;
     tb_addr_t shared[$];
     tb_addr_t conflict[$];
     tb_rng rng;
+    tb_rng parity_rng;
     rng = new(cfg.seed, 64'h301);
+    parity_rng = new(cfg.seed, 64'h302);
     if (!migration) disable_migration();
     foreach (env.memories[port]) env.memories[port].write_stall_max = write_stall_max;
     fill_pool(shared, 34'h0_0100_0000 + tb_addr_t'(rng.range(0, 1 << 20)), shared_lines);
@@ -132,6 +164,9 @@ class tb_test_random extends tb_test;
       while (tb_cycle < start + 64'(cycles)) begin
         env.wait_cycles(100);
         if (inject_period != 0 && rng.range(0, inject_period / 100) == 0) inject(rng);
+        if (stall_parity_period != 0 && parity_rng.range(0, stall_parity_period / 100) == 0) begin
+          stall_parity(parity_rng);
+        end
         if (stalls && rng.chance(5)) stall(rng);
         if (reset_at.size() != 0 && tb_cycle >= reset_at[0]) begin
           void'(reset_at.pop_front());

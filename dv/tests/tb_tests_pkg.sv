@@ -232,6 +232,10 @@ package tb_tests_pkg;
         tb_test_snoop_wait selected = new(env);
         test = selected;
       end
+      "snoop_answer": begin
+        tb_test_snoop_answer selected = new(env);
+        test = selected;
+      end
       "parity_fill": begin
         tb_test_parity_fill selected = new(env);
         test = selected;
