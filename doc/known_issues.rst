@@ -230,9 +230,10 @@ Failing tests
        B).
    * - ``snoop_answer_small``
      - No round reaches the cycle in which the first answer to a request meets a snoop to its
-       line (cover point ``snoop_meets_answer``, design review row P8). A sweep of 480 rounds over
-       every request pair, line place and delay (options ``+kinds=15 +places=31 +span=24``)
-       did not reach it either.
+       line (cover point ``snoop_meets_answer``, design review row P8). Sweeps of 480 rounds over
+       every request pair, line place and delay (options ``+kinds=15 +places=31 +span=24``), with
+       migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
+       of 320 rounds with a burst of 16 over 40 delays, did not reach it either.
    * - ``regress_random_quad``
      - Seed 11 with the earlier options passed every check and missed
        ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Not run with the
