@@ -40,27 +40,24 @@ module cm_hub_switch
     input logic [NUM_CLASSES-1:0] migration_rx_ready_i[MAX_BANKSETS]
 );
 
-  localparam int unsigned HUB_W = $clog2(HUB_PORTS);
-  localparam int unsigned CENTER_W = $clog2(CENTER_PORTS);
   localparam int unsigned SUBBANK_LSB = bankset_field_w(NUM_BANKSETS);
   localparam cm_router_table_t ROUTER_OF = router_table(NUM_CORES);
   localparam cm_router_table_t CENTER_OF = center_table(NUM_CORES);
   localparam cm_endpoint_mask_t PRESENT = present_table(NUM_CORES, NUM_BANKSETS);
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
 
-  // hub intake: the center ports, then the endpoints of the own group
+  // hub intake of one class: the center ports, then the turn registers of the own group
   localparam int unsigned INTAKE_REQUESTERS = CENTER_PORTS + GROUP_SIZE;
 
-  // center injection: the endpoints on the same side, which alternates through every group
+  // center injection of one class: the endpoints on the same side, which alternates through
+  // every group
   localparam int unsigned SIDE_SOURCES = HUB_PORTS / MAX_LOCAL;
 
-  typedef logic [HUB_W-1:0] hub_index_t;
-  typedef logic [CENTER_W-1:0] center_port_t;
-
   // the sub-bank bits sit right above the bankset field, as addr_subbank gives them
-  function automatic hub_index_t hub_index(input cm_ep_t dst, input cm_subbank_t subbank);
-    return hub_index_t'(hub_bankset(dst)) * hub_index_t'(GROUP_SIZE) +
-        hub_index_t'(group_slot(dst, subbank));
+  function automatic logic is_target(input cm_ep_t dst, input cm_subbank_t subbank,
+                                     input int unsigned target);
+    return hub_bankset(dst) == cm_bankset_t'(target / GROUP_SIZE) &&
+        group_slot(dst, subbank) == cm_group_slot_t'(target % GROUP_SIZE);
   endfunction
 
   logic live_q;
@@ -77,30 +74,35 @@ module cm_hub_switch
   logic [NUM_CLASSES-1:0] center_head_valid[CENTER_PORTS];
   cm_flit_t center_head_flit[CENTER_PORTS][NUM_CLASSES];
   logic [NUM_CLASSES-1:0] center_pop[CENTER_PORTS];
-  hub_index_t center_head_target[CENTER_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] center_vc_request[CENTER_PORTS];
-  logic [NUM_CLASSES-1:0] center_vc_grant[CENTER_PORTS];
-  hub_index_t center_target[CENTER_PORTS];
-  cm_flit_t center_chosen_flit[CENTER_PORTS];
-  logic [CENTER_PORTS-1:0] center_won;
 
   // hub endpoints out
   logic [NUM_CLASSES-1:0] source_direct[HUB_PORTS];
-  hub_index_t source_hub_target[HUB_PORTS][NUM_CLASSES];
-  center_port_t source_center_target[HUB_PORTS][NUM_CLASSES];
+  cm_group_slot_t source_slot[HUB_PORTS][NUM_CLASSES];
+  cm_center_t source_center[HUB_PORTS][NUM_CLASSES];
   cm_flit_t source_routed_flit[HUB_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] source_request[HUB_PORTS];
-  logic [NUM_CLASSES-1:0] source_grant[HUB_PORTS];
-  cm_flit_t source_chosen_flit[HUB_PORTS];
-  logic chosen_direct[HUB_PORTS];
-  hub_index_t chosen_hub_target[HUB_PORTS];
-  center_port_t chosen_center_target[HUB_PORTS];
-  logic [HUB_PORTS-1:0] source_won;
+  logic [NUM_CLASSES-1:0] source_injected[HUB_PORTS];
 
-  logic [INTAKE_REQUESTERS-1:0] intake_request[HUB_PORTS];
-  logic [INTAKE_REQUESTERS-1:0] intake_grant[HUB_PORTS];
-  logic [SIDE_SOURCES-1:0] inject_request[CENTER_PORTS];
-  logic [SIDE_SOURCES-1:0] inject_grant[CENTER_PORTS];
+  // traffic that turns inside a hub group, one register per endpoint and class
+  logic [NUM_CLASSES-1:0] turn_valid_q[HUB_PORTS];
+  logic [NUM_CLASSES-1:0] turn_valid_d[HUB_PORTS];
+  cm_flit_t turn_flit_q[HUB_PORTS][NUM_CLASSES];
+  cm_group_slot_t turn_slot_q[HUB_PORTS][NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] turn_load[HUB_PORTS];
+  logic [NUM_CLASSES-1:0] turn_pop[HUB_PORTS];
+
+  // intake: one choice per class, then one class
+  logic [INTAKE_REQUESTERS-1:0] intake_request[HUB_PORTS][NUM_CLASSES];
+  logic [INTAKE_REQUESTERS-1:0] intake_grant[HUB_PORTS][NUM_CLASSES];
+  cm_flit_t intake_class_flit[HUB_PORTS][NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] intake_class_request[HUB_PORTS];
+  logic [NUM_CLASSES-1:0] intake_class_grant[HUB_PORTS];
+
+  // injection: one choice per class, then one class
+  logic [SIDE_SOURCES-1:0] inject_request[CENTER_PORTS][NUM_CLASSES];
+  logic [SIDE_SOURCES-1:0] inject_grant[CENTER_PORTS][NUM_CLASSES];
+  cm_flit_t inject_class_flit[CENTER_PORTS][NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] inject_class_request[CENTER_PORTS];
+  logic [NUM_CLASSES-1:0] inject_class_grant[CENTER_PORTS];
   logic [NUM_CLASSES-1:0] credit_available[CENTER_PORTS];
 
   // nothing is taken from an endpoint until the cycle after reset
@@ -169,47 +171,17 @@ module cm_hub_switch
         .head_pop_i(center_pop[port])
     );
 
+    // Every class is offered to its target on its own, so a port can lose one class to another
+    // port and send a second class in the same cycle. Each class head names one target.
     always_comb begin
-      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        center_head_target[port][vc] = hub_index(
-          center_head_flit[port][vc].hdr.dst,
-          center_head_flit[port][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]
-        );
-        center_vc_request[port][vc] = center_head_valid[port][vc] &&
-            intake_ready[center_head_target[port][vc]][vc];
-      end
-    end
-
-    cm_rr_arbiter #(
-        .N(NUM_CLASSES)
-    ) u_vc_arbiter (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .request_i(center_vc_request[port]),
-        .grant_o(center_vc_grant[port]),
-        .advance_i(center_won[port])
-    );
-
-    // grants select by AND-OR, so that no encoder sits between an arbiter and its mux
-    always_comb begin
-      center_target[port] = '0;
-      center_chosen_flit[port] = '0;
-      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        if (center_vc_grant[port][vc]) begin
-          center_target[port] = center_target[port] | center_head_target[port][vc];
-          center_chosen_flit[port] = center_chosen_flit[port] | center_head_flit[port][vc];
+      center_pop[port] = '0;
+      for (int unsigned target = 0; target < HUB_PORTS; target++) begin
+        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+          center_pop[port][vc] = center_pop[port][vc] |
+              (intake_grant[target][vc][port] && intake_class_grant[target][vc]);
         end
       end
     end
-
-    always_comb begin
-      center_won[port] = 1'b0;
-      for (int unsigned target = 0; target < HUB_PORTS; target++) begin
-        center_won[port] = center_won[port] | intake_grant[target][port];
-      end
-    end
-
-    assign center_pop[port] = center_won[port] ? center_vc_grant[port] : '0;
 
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
       `CM_ASSERT_NEVER(center_in_not_hub, center_head_valid[port][vc] && !(ep_in_hub(
@@ -218,10 +190,10 @@ module cm_hub_switch
     end
   end
 
-  // hub endpoints out, each offers one class per cycle
+  // hub endpoints out, every class on its own
   for (genvar source = 0; source < HUB_PORTS; source++) begin : g_source
     localparam int unsigned BANKSET = source / GROUP_SIZE;
-    localparam logic SIDE = 1'((source % GROUP_SIZE) % MAX_LOCAL);
+    localparam int unsigned SIDE = (source % GROUP_SIZE) % MAX_LOCAL;
     localparam cm_ep_t SOURCE_EP = (source % GROUP_SIZE) < HUB_SUBBANKS ? ep_hub(
         cm_bankset_t'(BANKSET)
     ) : (source % GROUP_SIZE) == GROUP_LOCATOR ? ep_locator(
@@ -230,69 +202,79 @@ module cm_hub_switch
         cm_bankset_t'(BANKSET)
     );
 
-    // another group's endpoint is reached through its own center router
+    // Another group's endpoint is reached through its own center router. An endpoint of the own
+    // group is reached through the turn register.
     always_comb begin
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         cm_ep_t dst;
-        cm_router_t center;
         dst = source_flit[source][vc].hdr.dst;
         source_direct[source][vc] = ep_in_hub(dst) && hub_bankset(dst) == cm_bankset_t'(BANKSET);
-        source_hub_target[source][vc] =
-            hub_index(dst, source_flit[source][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]);
+        source_slot[source][vc] =
+            group_slot(dst, source_flit[source][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]);
         source_routed_flit[source][vc] = source_flit[source][vc];
         if (ep_in_hub(dst)) begin
-          center = HUB_ROUTER[hub_bankset(dst)];
-          source_routed_flit[source][vc].hdr.route = center;
+          source_center[source][vc] = center_index(HUB_ROUTER[hub_bankset(dst)]);
+          source_routed_flit[source][vc].hdr.route = HUB_ROUTER[hub_bankset(dst)];
         end else begin
-          center = CENTER_OF[dst];
+          source_center[source][vc] = center_index(CENTER_OF[dst]);
           source_routed_flit[source][vc].hdr.route = ROUTER_OF[dst];
         end
-        source_center_target[source][vc] = {center_index(center), SIDE};
-        source_request[source][vc] = source_valid[source][vc] && (source_direct[source][vc] ?
-            intake_ready[source_hub_target[source][vc]][vc] :
-            credit_available[source_center_target[source][vc]][vc]);
       end
     end
 
-    cm_rr_arbiter #(
-        .N(NUM_CLASSES)
-    ) u_class_arbiter (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .request_i(source_request[source]),
-        .grant_o(source_grant[source]),
-        .advance_i(source_won[source])
-    );
-
+    // the turn register is written when it empties in the same cycle, so a stream keeps its rate
     always_comb begin
-      source_chosen_flit[source] = '0;
-      chosen_direct[source] = 1'b0;
-      chosen_hub_target[source] = '0;
-      chosen_center_target[source] = '0;
+      source_injected[source] = '0;
+      for (int unsigned center = 0; center < CENTERS; center++) begin
+        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+          source_injected[source][vc] = source_injected[source][vc] |
+              (inject_grant[center*MAX_LOCAL+SIDE][vc][source/MAX_LOCAL] &&
+               inject_class_grant[center*MAX_LOCAL+SIDE][vc]);
+        end
+      end
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        if (source_grant[source][vc]) begin
-          source_chosen_flit[source] = source_chosen_flit[source] | source_routed_flit[source][vc];
-          chosen_direct[source] = chosen_direct[source] | source_direct[source][vc];
-          chosen_hub_target[source] = chosen_hub_target[source] | source_hub_target[source][vc];
-          chosen_center_target[source] =
-              chosen_center_target[source] | source_center_target[source][vc];
+        turn_pop[source][vc] = 1'b0;
+        for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
+          turn_pop[source][vc] = turn_pop[source][vc] |
+              (intake_grant[BANKSET*GROUP_SIZE+slot][vc][CENTER_PORTS+source%GROUP_SIZE] &&
+               intake_class_grant[BANKSET*GROUP_SIZE+slot][vc]);
         end
+      end
+      turn_load[source] = source_valid[source] & source_direct[source] &
+          (~turn_valid_q[source] | turn_pop[source]);
+      turn_valid_d[source] = (turn_valid_q[source] & ~turn_pop[source]) | turn_load[source];
+    end
+
+    assign source_ready[source] = turn_load[source] | source_injected[source];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        turn_valid_q[source] <= '0;
+      end else begin
+        turn_valid_q[source] <= turn_valid_d[source];
       end
     end
 
-    always_comb begin
-      source_won[source] = chosen_direct[source] &&
-          intake_grant[chosen_hub_target[source]][CENTER_PORTS+source%GROUP_SIZE];
-      for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
-        if (port % MAX_LOCAL == 32'(SIDE) && inject_grant[port][source/MAX_LOCAL]) begin
-          source_won[source] = 1'b1;
+    // A snoop keeps only the fields that a router buffer stores, as in the mesh.
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_turn
+      cm_flit_t stored_flit;
+
+      if (vc == int'(CLASS_SNP)) begin : g_snoop
+        assign stored_flit = snoop_unpack(snoop_pack(source_routed_flit[source][vc]));
+
+        `CM_ASSERT(turn_snoop_fields,
+                   turn_load[source][vc] |-> stored_flit == source_routed_flit[source][vc])
+      end else begin : g_full
+        assign stored_flit = source_routed_flit[source][vc];
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (turn_load[source][vc]) begin
+          turn_flit_q[source][vc] <= stored_flit;
+          turn_slot_q[source][vc] <= source_slot[source][vc];
         end
       end
-    end
 
-    assign source_ready[source] = source_won[source] ? source_grant[source] : '0;
-
-    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
       cm_mesh_tx_check #(
           .PRESENT(PRESENT)
       ) u_tx_check (
@@ -305,64 +287,97 @@ module cm_hub_switch
           .flit_i(source_flit[source][vc])
       );
     end
+
+    `CM_ASSERT_NEVER(turn_pop_empty, (turn_pop[source] & ~turn_valid_q[source]) != '0)
+    `CM_ASSERT_NEVER(source_twice, (turn_load[source] & source_injected[source]) != '0)
+    `CM_ASSERT_NEVER(source_ready_idle, (source_ready[source] & ~source_valid[source]) != '0)
   end
 
   // hub endpoint intake, one flit per cycle
   for (genvar target = 0; target < HUB_PORTS; target++) begin : g_intake
     localparam int unsigned BANKSET = target / GROUP_SIZE;
-    localparam cm_ep_t TARGET_EP = (target % GROUP_SIZE) < HUB_SUBBANKS ? ep_hub(
+    localparam int unsigned SLOT = target % GROUP_SIZE;
+    localparam cm_ep_t TARGET_EP = SLOT < HUB_SUBBANKS ? ep_hub(
         cm_bankset_t'(BANKSET)
-    ) : (target % GROUP_SIZE) == GROUP_LOCATOR ? ep_locator(
+    ) : SLOT == GROUP_LOCATOR ? ep_locator(
         cm_bankset_t'(BANKSET)
     ) : ep_migration(
         cm_bankset_t'(BANKSET)
     );
 
-    always_comb begin
-      for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
-        intake_request[target][port] = center_vc_grant[port] != '0 &&
-            center_target[port] == hub_index_t'(target);
+    // The choice within a class does not wait for the ready input, which only picks the class.
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
+      cm_flit_t requester_flit[INTAKE_REQUESTERS];
+
+      always_comb begin
+        for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
+          intake_request[target][vc][port] = center_head_valid[port][vc] && is_target(
+            center_head_flit[port][vc].hdr.dst,
+            center_head_flit[port][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W],
+            target
+          );
+          requester_flit[port] = center_head_flit[port][vc];
+        end
+        for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
+          intake_request[target][vc][CENTER_PORTS+slot] =
+              turn_valid_q[BANKSET*GROUP_SIZE+slot][vc] &&
+              turn_slot_q[BANKSET*GROUP_SIZE+slot][vc] == cm_group_slot_t'(SLOT);
+          requester_flit[CENTER_PORTS+slot] = turn_flit_q[BANKSET*GROUP_SIZE+slot][vc];
+        end
       end
-      for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
-        intake_request[target][CENTER_PORTS+slot] =
-            source_grant[BANKSET*GROUP_SIZE+slot] != '0 &&
-            chosen_direct[BANKSET*GROUP_SIZE+slot] &&
-            chosen_hub_target[BANKSET*GROUP_SIZE+slot] == hub_index_t'(target);
-      end
+
+      cm_rr_arbiter #(
+          .N(INTAKE_REQUESTERS)
+      ) u_arbiter (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .request_i(intake_request[target][vc]),
+          .grant_o(intake_grant[target][vc]),
+          .advance_i(intake_class_grant[target][vc])
+      );
+
+      cm_flit_select #(
+          .N(INTAKE_REQUESTERS)
+      ) u_select (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .select_i(intake_grant[target][vc]),
+          .flit_i(requester_flit),
+          .flit_o(intake_class_flit[target][vc])
+      );
+
+      assign intake_class_request[target][vc] = intake_request[target][vc] != '0 &&
+          intake_ready[target][vc];
     end
 
     cm_rr_arbiter #(
-        .N(INTAKE_REQUESTERS)
-    ) u_arbiter (
+        .N(NUM_CLASSES)
+    ) u_class_arbiter (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .request_i(intake_request[target]),
-        .grant_o(intake_grant[target]),
+        .request_i(intake_class_request[target]),
+        .grant_o(intake_class_grant[target]),
         .advance_i(1'b1)
     );
 
-    always_comb begin
-      intake_flit[target] = '0;
-      for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
-        if (intake_grant[target][port]) begin
-          intake_flit[target] = intake_flit[target] | center_chosen_flit[port];
-        end
-      end
-      for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
-        if (intake_grant[target][CENTER_PORTS+slot]) begin
-          intake_flit[target] = intake_flit[target] | source_chosen_flit[BANKSET*GROUP_SIZE+slot];
-        end
-      end
-    end
+    cm_flit_select #(
+        .N(NUM_CLASSES)
+    ) u_class_select (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .select_i(intake_class_grant[target]),
+        .flit_i(intake_class_flit[target]),
+        .flit_o(intake_flit[target])
+    );
 
-    assign intake_valid[target] = intake_grant[target] != '0;
+    assign intake_valid[target] = intake_class_grant[target] != '0;
 
     if (BANKSET < NUM_BANKSETS) begin : g_check
       `CM_ASSERT(hub_response_ready, live_q |-> intake_ready[target][CLASS_RSP])
     end
-    if (target % GROUP_SIZE < HUB_SUBBANKS) begin : g_subbank_check
+    if (SLOT < HUB_SUBBANKS) begin : g_subbank_check
       `CM_ASSERT_NEVER(hub_rx_subbank, intake_valid[target] && 32'(addr_subbank(
-                       intake_flit[target].hdr.addr, NUM_BANKSETS, BANK_KB)) != target % GROUP_SIZE)
+                       intake_flit[target].hdr.addr, NUM_BANKSETS, BANK_KB)) != SLOT)
     end
     `CM_ASSERT_NEVER(hub_rx_destination,
                      intake_valid[target] && intake_flit[target].hdr.dst != TARGET_EP)
@@ -372,43 +387,46 @@ module cm_hub_switch
 
   // center ports out, into the center routers' local inputs
   for (genvar port = 0; port < CENTER_PORTS; port++) begin : g_center_out
+    localparam int unsigned CENTER = port / MAX_LOCAL;
     localparam int unsigned SIDE = port % MAX_LOCAL;
 
-    logic [NUM_CLASSES-1:0] inject_class;
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
+      cm_flit_t requester_flit[SIDE_SOURCES];
+      logic [COUNT_W-1:0] credit_count;
 
-    for (genvar side_source = 0; side_source < SIDE_SOURCES; side_source++) begin : g_request
-      localparam int unsigned SOURCE = side_source * MAX_LOCAL + SIDE;
-
-      assign inject_request[port][side_source] = source_grant[SOURCE] != '0 &&
-          !chosen_direct[SOURCE] && chosen_center_target[SOURCE] == center_port_t'(port);
-    end
-
-    cm_rr_arbiter #(
-        .N(SIDE_SOURCES)
-    ) u_arbiter (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .request_i(inject_request[port]),
-        .grant_o(inject_grant[port]),
-        .advance_i(1'b1)
-    );
-
-    always_comb begin
-      center_flit_o[port] = '0;
-      inject_class = '0;
-      for (int unsigned side_source = 0; side_source < SIDE_SOURCES; side_source++) begin
-        if (inject_grant[port][side_source]) begin
-          center_flit_o[port] = center_flit_o[port] |
-              source_chosen_flit[side_source*MAX_LOCAL+SIDE];
-          inject_class = inject_class | source_grant[side_source*MAX_LOCAL+SIDE];
+      // the credits are registered, so the choice waits only for the source flits
+      always_comb begin
+        for (int unsigned side_source = 0; side_source < SIDE_SOURCES; side_source++) begin
+          inject_request[port][vc][side_source] =
+              source_valid[side_source*MAX_LOCAL+SIDE][vc] &&
+              !source_direct[side_source*MAX_LOCAL+SIDE][vc] &&
+              source_center[side_source*MAX_LOCAL+SIDE][vc] == cm_center_t'(CENTER) &&
+              credit_available[port][vc];
+          requester_flit[side_source] = source_routed_flit[side_source*MAX_LOCAL+SIDE][vc];
         end
       end
-    end
 
-    assign center_valid_o[port] = inject_grant[port] != '0;
+      cm_rr_arbiter #(
+          .N(SIDE_SOURCES)
+      ) u_arbiter (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .request_i(inject_request[port][vc]),
+          .grant_o(inject_grant[port][vc]),
+          .advance_i(inject_class_grant[port][vc])
+      );
 
-    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
-      logic [COUNT_W-1:0] credit_count;
+      cm_flit_select #(
+          .N(SIDE_SOURCES)
+      ) u_select (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .select_i(inject_grant[port][vc]),
+          .flit_i(requester_flit),
+          .flit_o(inject_class_flit[port][vc])
+      );
+
+      assign inject_class_request[port][vc] = inject_request[port][vc] != '0;
 
       cm_credit_counter #(
           .CREDITS(VC_DEPTH),
@@ -416,7 +434,7 @@ module cm_hub_switch
       ) u_credit (
           .clk_i(clk_i),
           .rst_ni(rst_ni),
-          .take_i(center_valid_o[port] && inject_class[vc]),
+          .take_i(inject_class_grant[port][vc]),
           .return_i(center_credit_i[port][vc]),
           .available_o(credit_available[port][vc]),
           .count_o(credit_count)
@@ -424,6 +442,28 @@ module cm_hub_switch
 
       `CM_ASSERT(switch_credit_range, 32'(credit_count) <= VC_DEPTH)
     end
+
+    cm_rr_arbiter #(
+        .N(NUM_CLASSES)
+    ) u_class_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(inject_class_request[port]),
+        .grant_o(inject_class_grant[port]),
+        .advance_i(1'b1)
+    );
+
+    cm_flit_select #(
+        .N(NUM_CLASSES)
+    ) u_class_select (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .select_i(inject_class_grant[port]),
+        .flit_i(inject_class_flit[port]),
+        .flit_o(center_flit_o[port])
+    );
+
+    assign center_valid_o[port] = inject_class_grant[port] != '0;
   end
 
   `CM_ASSERT_INIT(switch_group_pairs, GROUP_SIZE % MAX_LOCAL == 0)

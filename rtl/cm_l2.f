@@ -12,6 +12,7 @@ rtl/cm_reg_pkg.sv
 rtl/cm_fifo.sv
 rtl/cm_credit_counter.sv
 rtl/cm_rr_arbiter.sv
+rtl/cm_flit_select.sv
 rtl/cm_reset_sync.sv
 rtl/cm_ram_shape_1p.sv
 rtl/cm_ram_shape_1r1w.sv

@@ -5,6 +5,7 @@ rtl/cm_pkg.sv
 rtl/cm_mesh_pkg.sv
 rtl/cm_credit_counter.sv
 rtl/cm_rr_arbiter.sv
+rtl/cm_flit_select.sv
 rtl/cm_mesh_tx_check.sv
 rtl/cm_mesh_vc_buffer.sv
 rtl/cm_router.sv
