@@ -390,7 +390,7 @@ module cm_hub_switch
     localparam int unsigned CENTER = port / MAX_LOCAL;
     localparam int unsigned SIDE = port % MAX_LOCAL;
 
-    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
       cm_flit_t requester_flit[SIDE_SOURCES];
       logic [COUNT_W-1:0] credit_count;
 
