@@ -345,7 +345,9 @@ given destination always through the same one of its two ports.
 The fabric fills the ``route`` header field when a flit enters it. A flit between two endpoints
 outside the hub region is routed to the destination's router. A flit into the hub region is routed
 to the source's center router and a flit out of it enters the mesh at the destination's center
-router. A flit between two hub endpoints passes through the switch only.
+router. A flit between two endpoints of one hub group (the sub-banks, the locator and the migration
+engine of a bankset) passes through the switch only, and a flit to a hub endpoint of another
+bankset enters the mesh at that bankset's center router.
 
 Router buffers
 ~~~~~~~~~~~~~~
@@ -406,6 +408,21 @@ router beside its edge router, so every hub bank is one mesh hop from every core
 no register stage on the hub-hit path. It decodes in the cycle between the center router's output
 register and the sub-bank's tag macro, which registers the address. Without the switch, a core
 would be up to three hops from the hub bank of its line and the hub-hit target could not be met.
+
+A flit that turns inside a hub group waits one cycle in a register of the switch, one for each
+source and class. The register can be written in the cycle in which its flit leaves, so a stream
+of one source and class keeps one flit per cycle. Traffic between the locator and the sub-banks of
+its bankset therefore takes one cycle more than traffic that enters from a center router, and the
+hub-hit path from a center router to a sub-bank and back has no register of the switch.
+
+Each hub endpoint takes one flit per cycle. For each class it chooses among the center ports and
+the turn registers of its group by round robin, without looking at its ready input, and the ready
+input then chooses among the classes. Each center port chooses the same way among the endpoints on
+its side, with the credits of its own center router, and then takes one class. The classes of a
+center port or of a hub endpoint are therefore served on their own: a center port can deliver a
+request and a response to two endpoints in the same cycle, and an endpoint can hand over flits of
+several classes in one cycle. Every class of a source passes one queue or register to each
+destination, so delivery stays in order for each source, destination and class.
 
 Memory corners
 ~~~~~~~~~~~~~~

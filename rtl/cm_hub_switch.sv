@@ -53,11 +53,34 @@ module cm_hub_switch
   // every group
   localparam int unsigned SIDE_SOURCES = HUB_PORTS / MAX_LOCAL;
 
-  // the sub-bank bits sit right above the bankset field, as addr_subbank gives them
-  function automatic logic is_target(input cm_ep_t dst, input cm_subbank_t subbank,
-                                     input int unsigned target);
-    return hub_bankset(dst) == cm_bankset_t'(target / GROUP_SIZE) &&
-        group_slot(dst, subbank) == cm_group_slot_t'(target % GROUP_SIZE);
+  typedef cm_endpoint_mask_t [CENTERS-1:0] cm_center_masks_t;
+
+  // The destinations that a source reaches through each center router, and those of its own
+  // group, are constant masks, so that a destination selects one bit instead of passing a table
+  // lookup and a compare.
+  function automatic cm_center_masks_t center_masks(input cm_router_table_t center_of,
+                                                    input int unsigned bankset);
+    cm_center_masks_t masks;
+    masks = '0;
+    for (int unsigned ep = 0; ep < ENDPOINTS; ep++) begin
+      if (ep_in_hub(cm_ep_t'(ep))) begin
+        if (hub_bankset(cm_ep_t'(ep)) != cm_bankset_t'(bankset)) begin
+          masks[center_index(HUB_ROUTER[hub_bankset(cm_ep_t'(ep))])][ep] = 1'b1;
+        end
+      end else begin
+        masks[center_index(center_of[ep])][ep] = 1'b1;
+      end
+    end
+    return masks;
+  endfunction
+
+  function automatic cm_endpoint_mask_t group_mask(input int unsigned bankset);
+    cm_endpoint_mask_t mask;
+    mask = '0;
+    for (int unsigned ep = 0; ep < ENDPOINTS; ep++) begin
+      mask[ep] = ep_in_hub(cm_ep_t'(ep)) && hub_bankset(cm_ep_t'(ep)) == cm_bankset_t'(bankset);
+    end
+    return mask;
   endfunction
 
   logic live_q;
@@ -78,7 +101,7 @@ module cm_hub_switch
   // hub endpoints out
   logic [NUM_CLASSES-1:0] source_direct[HUB_PORTS];
   cm_group_slot_t source_slot[HUB_PORTS][NUM_CLASSES];
-  cm_center_t source_center[HUB_PORTS][NUM_CLASSES];
+  logic [CENTERS-1:0] source_via[HUB_PORTS][NUM_CLASSES];
   cm_flit_t source_routed_flit[HUB_PORTS][NUM_CLASSES];
   logic [NUM_CLASSES-1:0] source_injected[HUB_PORTS];
 
@@ -204,21 +227,22 @@ module cm_hub_switch
 
     // Another group's endpoint is reached through its own center router. An endpoint of the own
     // group is reached through the turn register.
+    localparam cm_endpoint_mask_t OWN_GROUP = group_mask(BANKSET);
+    localparam cm_center_masks_t VIA_CENTER = center_masks(CENTER_OF, BANKSET);
+
     always_comb begin
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         cm_ep_t dst;
         dst = source_flit[source][vc].hdr.dst;
-        source_direct[source][vc] = ep_in_hub(dst) && hub_bankset(dst) == cm_bankset_t'(BANKSET);
+        source_direct[source][vc] = OWN_GROUP[dst];
+        for (int unsigned center = 0; center < CENTERS; center++) begin
+          source_via[source][vc][center] = VIA_CENTER[center][dst];
+        end
         source_slot[source][vc] =
             group_slot(dst, source_flit[source][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]);
         source_routed_flit[source][vc] = source_flit[source][vc];
-        if (ep_in_hub(dst)) begin
-          source_center[source][vc] = center_index(HUB_ROUTER[hub_bankset(dst)]);
-          source_routed_flit[source][vc].hdr.route = HUB_ROUTER[hub_bankset(dst)];
-        end else begin
-          source_center[source][vc] = center_index(CENTER_OF[dst]);
-          source_routed_flit[source][vc].hdr.route = ROUTER_OF[dst];
-        end
+        source_routed_flit[source][vc].hdr.route = ep_in_hub(dst) ? HUB_ROUTER[hub_bankset(dst)] :
+            ROUTER_OF[dst];
       end
     end
 
@@ -311,11 +335,9 @@ module cm_hub_switch
 
       always_comb begin
         for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
-          intake_request[target][vc][port] = center_head_valid[port][vc] && is_target(
-            center_head_flit[port][vc].hdr.dst,
-            center_head_flit[port][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W],
-            target
-          );
+          intake_request[target][vc][port] = center_head_valid[port][vc] &&
+              center_head_flit[port][vc].hdr.dst == TARGET_EP && (SLOT >= HUB_SUBBANKS ||
+               center_head_flit[port][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W] == cm_subbank_t'(SLOT));
           requester_flit[port] = center_head_flit[port][vc];
         end
         for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
@@ -399,9 +421,7 @@ module cm_hub_switch
         for (int unsigned side_source = 0; side_source < SIDE_SOURCES; side_source++) begin
           inject_request[port][vc][side_source] =
               source_valid[side_source*MAX_LOCAL+SIDE][vc] &&
-              !source_direct[side_source*MAX_LOCAL+SIDE][vc] &&
-              source_center[side_source*MAX_LOCAL+SIDE][vc] == cm_center_t'(CENTER) &&
-              credit_available[port][vc];
+              source_via[side_source*MAX_LOCAL+SIDE][vc][CENTER] && credit_available[port][vc];
           requester_flit[side_source] = source_routed_flit[side_source*MAX_LOCAL+SIDE][vc];
         end
       end
