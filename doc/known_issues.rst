@@ -34,7 +34,7 @@ Features not complete
    * - ``make coverage``, ``make formal``
      - Not written. No coverage figure or SymbiYosys proof exists.
    * - ``make synth``
-     - Thirteen of the thirteen units are measured (Implementation chapter), and three of them miss
+     - Thirteen of the thirteen units are measured (Implementation chapter), and two of them miss
        333 MHz (see Targets not met). Not every measured row is from the current RTL, as the
        Implementation chapter states per unit. Timing has no wire load and no repair step other
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
@@ -75,7 +75,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_switch`` -816, ``migration`` -351, ``router_center`` -22
+     - ``migration`` -351, ``router_center`` -22
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -181,17 +181,16 @@ cycles, but the near probes and the far request waited longer in the fabric, and
 fell only from 245.8 to 239.1 cycles in runs before the last changes of other units, where 4 credits
 measured 50.2% on both ports and 2 credits 49.9% and 49.7%. A
 second local port at each edge router, as the memory corners have, and a second switch source for
-the locator are the changes that the figures point to. Neither was made.
+the locator are the changes that the figures point to. Neither was made. These figures were
+measured before the hub switch served the classes of a source on their own and passed the traffic
+inside a hub group through turn registers, and the bandwidth test was not run after that change.
 
 The ``locator`` meets 333 MHz with +115 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions.
 
-The hub switch misses by -816 ps from a hub port's request input to another hub port's output in
-the same cycle. A register for every flit that turns inside a hub group took it to -593 ps, and a
-balanced OR tree of its flit selection was written but not measured. With those registers
-``migration_random_small`` seed 1 failed the copy check at the end of a migration commit (a bank
-way held a line of the same set that the locator table did not name), the cause was not found,
-and the change was withdrawn. Two attempts were made at this unit.
+The ``hub_switch`` meets 333 MHz with +94.5 ps on the current RTL, after turn registers were added
+for the traffic inside a hub group and every target and center port was given a choice of flit
+per class that no ready input reaches. It missed by -816 ps before.
 
 The migration engine misses by -351 ps after its drop event was registered, which took it from
 -752 ps. The worst path is now the read port of its line buffers, from ``read_line_i`` to
@@ -229,6 +228,15 @@ Failing tests
        The check should accept such a line when the table names it there within the request
        bound. The test passed on the previous release, and the change of timing that exposes the
        window was not identified.
+   * - ``random_small`` (seed 1)
+     - The same too-strict copy check as ``random_default_migration`` seed 1. A migration commit
+       of bankset 1 set 12 ends at cycle 827, and the check two cycles later finds way 5 of bank 2
+       holding a line that a fill installed into the way that the commit's Release emptied. The
+       locator table names that line there at cycle 831, two cycles after the check, when the
+       victim report arrives. The run fails since the hub switch passes the traffic between the
+       sub-banks and the locator of a bankset through a turn register, which delays that report by
+       one cycle. With the check turned into a report, the run passed every other check on the
+       current RTL. Seed 2 passes.
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
@@ -246,13 +254,6 @@ Failing tests
 Weaknesses
 ----------
 
-- With a register for every flit that turns inside the hub switch (one more cycle between the
-  locator, the hub sub-banks and the migration engine), ``migration_random_small`` seed 1 failed
-  the copy check at the end of a migration commit of another line of the same set: way 15 of yard
-  bank 2 held a line that the locator table did not name. The change was withdrawn and the run
-  passes without it. The message is the one of ``random_default_migration`` seed 1 (see Failing
-  tests), whose cause is a fill into the way that a Release emptied, so the same too-strict check
-  is the likely cause, but that run was not traced.
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. At most 15 writes of a port wait for B in the small build, 14 where two locators
