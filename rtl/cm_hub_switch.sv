@@ -59,12 +59,12 @@ module cm_hub_switch
   // group, are constant masks, so that a destination selects one bit instead of passing a table
   // lookup and a compare.
   function automatic cm_center_masks_t center_masks(input cm_router_table_t center_of,
-                                                    input int unsigned bankset);
+                                                    input cm_bankset_t bankset);
     cm_center_masks_t masks;
     masks = '0;
     for (int unsigned ep = 0; ep < ENDPOINTS; ep++) begin
       if (ep_in_hub(cm_ep_t'(ep))) begin
-        if (hub_bankset(cm_ep_t'(ep)) != cm_bankset_t'(bankset)) begin
+        if (hub_bankset(cm_ep_t'(ep)) != bankset) begin
           masks[center_index(HUB_ROUTER[hub_bankset(cm_ep_t'(ep))])][ep] = 1'b1;
         end
       end else begin
@@ -74,11 +74,11 @@ module cm_hub_switch
     return masks;
   endfunction
 
-  function automatic cm_endpoint_mask_t group_mask(input int unsigned bankset);
+  function automatic cm_endpoint_mask_t group_mask(input cm_bankset_t bankset);
     cm_endpoint_mask_t mask;
     mask = '0;
     for (int unsigned ep = 0; ep < ENDPOINTS; ep++) begin
-      mask[ep] = ep_in_hub(cm_ep_t'(ep)) && hub_bankset(cm_ep_t'(ep)) == cm_bankset_t'(bankset);
+      mask[ep] = ep_in_hub(cm_ep_t'(ep)) && hub_bankset(cm_ep_t'(ep)) == bankset;
     end
     return mask;
   endfunction
@@ -227,8 +227,8 @@ module cm_hub_switch
 
     // Another group's endpoint is reached through its own center router. An endpoint of the own
     // group is reached through the turn register.
-    localparam cm_endpoint_mask_t OWN_GROUP = group_mask(BANKSET);
-    localparam cm_center_masks_t VIA_CENTER = center_masks(CENTER_OF, BANKSET);
+    localparam cm_endpoint_mask_t OWN_GROUP = group_mask(cm_bankset_t'(BANKSET));
+    localparam cm_center_masks_t VIA_CENTER = center_masks(CENTER_OF, cm_bankset_t'(BANKSET));
 
     always_comb begin
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
