@@ -217,26 +217,19 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
-   * - ``random_default_migration`` (seed 1)
-     - The copy check is too strict. A move into an empty way of the hub ends with a Release of
-       its source way in bank 5, the only free way of a full set. An Allocate that reached the
-       bank just after the Release chooses that way as its victim (an invalid victim, reported to
-       the locator with OP_VICTIM) and installs its line one cycle after the slot ends, as the
+   * - ``random_small`` (seed 1)
+     - The copy check is too strict. A migration commit of bankset 1 set 12 ends at cycle 827 with
+       a Release of its source way, way 5 of bank 2. A fill chooses that way as its victim (an
+       invalid victim, reported to the locator with OP_VICTIM) and installs its line, as the
        Protocol chapter (sections Fill and eviction and Migration) allows. The check at the end of
        the slot runs two cycles after it, before the victim report has reached the locator table,
-       and finds a line in the source way that the table does not name yet. Seeds 2 to 22 pass.
-       The check should accept such a line when the table names it there within the request
-       bound. The test passed on the previous release, and the change of timing that exposes the
-       window was not identified.
-   * - ``random_small`` (seed 1)
-     - The same too-strict copy check as ``random_default_migration`` seed 1. A migration commit
-       of bankset 1 set 12 ends at cycle 827, and the check two cycles later finds way 5 of bank 2
-       holding a line that a fill installed into the way that the commit's Release emptied. The
-       locator table names that line there at cycle 831, two cycles after the check, when the
-       victim report arrives. The run fails since the hub switch passes the traffic between the
-       sub-banks and the locator of a bankset through a turn register, which delays that report by
-       one cycle. With the check turned into a report, the run passed every other check on the
-       current RTL. Seed 2 passes.
+       and finds a line in the source way that the table does not name yet. The table names it
+       there at cycle 831. With the check turned into a report, the run passed every other check
+       on the current RTL. Seed 2 passes. The check should accept such a line when the table names
+       it there within the request bound. The run fails since the hub switch passes the traffic
+       between the sub-banks and the locator of a bankset through a turn register, which delays
+       the victim report by one cycle. ``random_default_migration`` seed 1 failed the same check
+       before that change (a move into bank 5 of the hub) and passes on the current RTL.
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
    * - ``regress_random_quad``
