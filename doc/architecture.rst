@@ -412,14 +412,14 @@ would be up to three hops from the hub bank of its line and the hub-hit target c
 A flit that turns inside a hub group waits one cycle in a register of the switch, one for each
 source and class. The register can be written in the cycle in which its flit leaves, so a stream
 of one source and class keeps one flit per cycle. Traffic between the locator and the sub-banks of
-its bankset therefore takes one cycle more than traffic that enters from a center router, and the
-hub-hit path from a center router to a sub-bank and back has no register of the switch.
+its bankset therefore spends one cycle in the switch, while the hub-hit path from a center router
+to a sub-bank and back passes the switch without a register.
 
 Each hub endpoint takes one flit per cycle. For each class it chooses among the center ports and
 the turn registers of its group by round robin, without looking at its ready input, and the ready
 input then chooses among the classes. Each center port chooses the same way among the endpoints on
 its side, with the credits of its own center router, and then takes one class. The classes of a
-center port or of a hub endpoint are therefore served on their own: a center port can deliver a
+center port or of a hub endpoint are therefore served on their own. A center port can deliver a
 request and a response to two endpoints in the same cycle, and an endpoint can hand over flits of
 several classes in one cycle. Every class of a source passes one queue or register to each
 destination, so delivery stays in order for each source, destination and class.
