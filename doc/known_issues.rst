@@ -44,7 +44,7 @@ Features not complete
        checks the fields that its sender sets rather than every bit of a flit, and the arbiter's
        bound holds only for a user that advances it.
    * - ``make synth``
-     - Thirteen of the thirteen units are measured (Implementation chapter), and three of them miss
+     - Thirteen of the thirteen units are measured (Implementation chapter), and one of them misses
        333 MHz (see Targets not met). Not every measured row is from the current RTL, as the
        Implementation chapter states per unit. Timing has no wire load and no repair step other
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
@@ -85,7 +85,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_switch`` -816, ``router_center`` -22
+     - ``router_center`` -22
      - ``make synth``
    * - CI time
      - under 30 minutes on 8 cores, under 100 minutes on 2 cores
@@ -239,12 +239,9 @@ given two stages of its own and its hit and wait encodes were written as OR redu
 buffers one cycle ahead and the engine registers the word (``make build/synth/migration.summary``
 and ``make build/synth/locator.summary``).
 
-The hub switch misses by -816 ps from a hub port's request input to another hub port's output in
-the same cycle. A register for every flit that turns inside a hub group took it to -593 ps, and a
-balanced OR tree of its flit selection was written but not measured. With those registers
-``migration_random_small`` seed 1 failed the copy check at the end of a migration commit (a bank
-way held a line of the same set that the locator table did not name), the cause was not found,
-and the change was withdrawn. Two attempts were made at this unit.
+The ``hub_switch`` meets 333 MHz with +94.5 ps on the current RTL, after turn registers were added
+for the traffic inside a hub group and every target and center port was given a choice of flit
+per class that no ready input reaches. It missed by -816 ps before.
 
 ``router_center`` misses on the local bypass, from a local flit (``in_flit_i[356]``) to the
 count of the south input buffer (``g_input[2].u_buffer.count_q[8]_reg/D``) and by 20 ps to the
