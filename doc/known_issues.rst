@@ -52,10 +52,13 @@ Features not complete
        pool, because the message model takes a far request into the locator without a credit or
        a queue limit and the pipeline model takes arrivals at the lookup as inputs.
    * - ``make regress``
-     - Not run as a whole. Runs made and their results are in the Verification chapter (section
-       Long random runs) and under Failing tests below. No build has a long random run that
-       passes with every required cover point, because ``full.axi_writes`` is not reached (see
-       Weaknesses), and the long runs of the default and three-bankset builds were not made.
+     - Not run as a whole. The long random runs of the default and three-bankset builds were
+       made, those of the four-bankset build in part. Runs made and their results are in the
+       Verification chapter (section Long random runs) and under Failing tests below. No build has
+       a long random run that passes with every required cover point, because
+       ``full.axi_writes`` is not reached in any build (see Weaknesses) and
+       ``full.miss_registers`` in no build with 16 miss-status registers. Every data and protocol
+       check passes in every run made, except the copy check of ``regress_random_default`` seed 13.
 
 Targets not met
 ---------------
@@ -235,12 +238,22 @@ Failing tests
      - Seed 11 with the earlier options passed every check and missed
        ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Not run with the
        conflict sets and write stalls.
-   * - ``regress_random_default``, ``regress_migration_default``
-     - The 60,000-cycle runs were not made. Trials cut to 8,000 cycles pass every data check and
-       reach 22 to 24 of 31 cover points, and the migration trial cancelled no migration after
-       its last reset, which that test requires.
-   * - ``regress_random_default_conflict``, ``regress_random_three``, ``regress_migration_three``,
-       ``regress_migration_quad``
+   * - ``regress_random_default``
+     - Seeds 11 and 12 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``,
+       and seed 12 also ``state.ReadShared.I.S`` and ``state.ReadShared.I.E``. Seed 13 stops at
+       cycle 54,501 on the copy check at the end of a migration commit (way 9 of bank 1 of
+       bankset 1 holds a line of the same set that the locator table does not name), the message
+       of the too-strict check of ``random_default_migration`` above. It was not traced further
+       while that check is being corrected.
+   * - ``regress_migration_default``
+     - Seed 21 passes every check but misses ``state.ReadShared.I.E``, ``full.miss_registers``
+       and ``full.axi_writes``.
+   * - ``regress_random_three``
+     - Seeds 11 to 13 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``.
+   * - ``regress_migration_three``
+     - Seed 21 passes every check but misses ``state.ReadUnique.I.E``, ``full.miss_registers``
+       and ``full.axi_writes``.
+   * - ``regress_migration_quad``
      - Not run.
 
 Weaknesses
@@ -326,8 +339,9 @@ Weaknesses
 - The three-bankset and four-bankset builds are simulated only by ``make regress``, which was not
   run as a whole. CI lints and elaborates them and runs their tests in the small build. On the
   released RTL, ``migration_random_three``, ``migration_delayed_probe_three``, ``alias_three``
-  and ``migration_random_quad`` (seed 1 each, ``make LIST=regress run.NAME.1``) pass; the other
-  runs of those builds were not made.
+  and ``migration_random_quad`` (seed 1 each, ``make LIST=regress run.NAME.1``) pass. The long
+  random runs of those builds are listed under Failing tests. Their other directed runs were not
+  made.
 - Yosys elaboration of the default build (``make elab``) needs about 8.5 GB, so a CI machine
   with less memory cannot run it.
 - The overall cycle watchdog of 2,000,000 cycles takes longer than the 7,200-second wall-clock

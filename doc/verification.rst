@@ -748,46 +748,109 @@ reached ``full.axi_writes``.
      - 11 to 14, 21 and 22, 15
      - 100,000
 
-The table gives the random runs made at the present RTL, each ended by a drain and a read-back
-of every line. A run counts as passing only with every check and every required cover point.
+The table gives every long run made at the present RTL. A run ends with a drain and a read-back
+of every line, and counts as passing only with every check and every required cover point. The
+cycles are those the testbench simulated, reset, drain and read-back included, or those up to the
+failing check. A run stopped by a failing check prints no cycle count of its own, so its rate is
+taken from the cycle of its last message. The rate is per CPU second of the simulator (section
+Simulation speed), with at most three runs and two builds of the same engineer at once on the
+shared 8-core machine under a load average of 15 to 20.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 30 14 14 30
+   :widths: 9 25 6 9 22 21 8
 
    * - Build
-     - Runs made
-     - Random cycles run
-     - Cycles passing
-     - Cover points reached
+     - Run
+     - Seed
+     - Cycles
+     - Result
+     - Cover points missed
+     - Cycles/s
    * - default
-     - ``regress_random_default`` seeds 11 and 12 and ``regress_migration_default`` seed 21, each
-       cut to 8,000 cycles
-     - 24,000
-     - 0
-     - 22 to 24 of 31, as expected of so short a run. Every data and protocol check passes. The
-       migration run also fails its own check that a migration was cancelled after the last
-       reset, with 9 commits in the 2,000 cycles after it.
-   * - small
-     - ``regress_random_small`` seed 11, ``regress_migration_small`` seed 21, and four runs of
-       40,000 cycles with shorter write stalls or smaller conflict sets (seeds 11 and 12)
-     - 360,000
-     - 0
-     - 30 of 31 in the listed runs. Every check passes. ``full.axi_writes`` is missed, and at
-       most 15 writes of a port waited for B.
+     - ``regress_random_default``
+     - 11
+     - 84,615
+     - every check passes, fails on a required cover point
+     - ``full.miss_registers``, ``full.axi_writes``
+     - 529
+   * - default
+     - ``regress_random_default``
+     - 12
+     - 85,044
+     - every check passes, fails on a required cover point
+     - ``state.ReadShared.I.S``, ``state.ReadShared.I.E``, ``full.miss_registers``,
+       ``full.axi_writes``
+     - 472
+   * - default
+     - ``regress_random_default``
+     - 13
+     - 54,503
+     - fails the end-of-slot copy check at cycle 54,501 (see Known Issues, Failing tests)
+     - ``full.miss_registers``, ``full.axi_writes`` when stopped
+     - 445
+   * - default
+     - ``regress_migration_default``
+     - 21
+     - 88,685
+     - every check passes, fails on a required cover point
+     - ``state.ReadShared.I.E``, ``full.miss_registers``, ``full.axi_writes``
+     - 370
+   * - default
+     - ``regress_random_default_conflict``
+     - 14
+     - 62,075
+     - passes
+     - none required (``full.reorder_buffer``, ``full.miss_registers``, ``full.axi_writes`` not hit)
+     - 390
    * - three
-     - none
-     - 0
-     - 0
-     - not run
-   * - quad
-     - ``regress_random_quad`` seed 11 with the options before the conflict sets and write
-       stalls, ``regress_random_quad_conflict`` seed 15
-     - 200,000
-     - 100,000
-     - 29 of 31 in ``regress_random_quad``, which misses
-       ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Every check passes in
-       both runs.
+     - ``regress_random_three``
+     - 11
+     - 120,413
+     - every check passes, fails on a required cover point
+     - ``full.miss_registers``, ``full.axi_writes``
+     - 616
+   * - three
+     - ``regress_random_three``
+     - 12
+     - 120,842
+     - every check passes, fails on a required cover point
+     - ``full.miss_registers``, ``full.axi_writes``
+     - 645
+   * - three
+     - ``regress_random_three``
+     - 13
+     - 119,176
+     - every check passes, fails on a required cover point
+     - ``full.miss_registers``, ``full.axi_writes``
+     - 620
+   * - three
+     - ``regress_migration_three``
+     - 21
+     - 122,689
+     - every check passes, fails on a required cover point
+     - ``state.ReadUnique.I.E``, ``full.miss_registers``, ``full.axi_writes``
+     - 626
+
+Runs made before these in the small build (``regress_random_small`` seed 11,
+``regress_migration_small`` seed 21, and four runs of 40,000 cycles with shorter write stalls or
+smaller conflict sets on seeds 11 and 12) passed every check, and the two listed runs reached 30 of
+31 cover points, missing ``full.axi_writes`` with at most 15 writes of a port waiting for B.
+``regress_random_quad`` seed 11 with the options before the conflict sets and write stalls passed
+every check and missed ``transient.read_from_writeback_buffer`` and ``full.axi_writes``, and
+``regress_random_quad_conflict`` seed 15 passed. Their cycle rates were not recorded.
+
+No run of the builds with 16 miss-status registers has reached ``full.miss_registers``, which the
+builds with four reach. At most 8 to 12 AXI reads of one bankset were outstanding at once. Every
+miss takes a write-back credit, and a locator of the default build holds 8, one of them kept for
+parity evictions (Architecture chapter, section Flow control and credits). A credit taken for a
+dirty victim stays out until the write-back leaves the buffer, so most of the 16 misses of a
+bankset must have invalid or clean victims at the same time, which the conflict sets and held
+write responses work against. Whether the present stimulus can reach the point was not worked out.
+The ``state`` points that some runs miss are ReadShared or ReadUnique requests from I while
+another L1 holds the line in S or E. They are rare because only 16 of the 840 to 1,240 lines in the
+pool of each core belong to the shared pool in these runs. The runs that reached them did so 1 to
+20 times.
 
 Targets
 -------
