@@ -154,7 +154,11 @@ maintenance invalidation or a parity eviction that follows the Install or the Un
 way before its OP_CMD_DONE reaches the locator. A way that the bank emptied of the expected line
 after the commit (after the start, for a cancelled slot) is therefore accepted while the table
 still names the line, and the table must then clear that entry within the request bound and before
-the test ends.
+the test ends. A fill can also choose a way that the slot's Release emptied as its invalid victim
+and install its line there before its victim report reaches the locator table. A way that holds
+another line than the one expected, which the table does not name there, is therefore accepted at
+the end of the slot, and the table must then name that line in that way within the request bound
+and before the test ends. A second copy of the line is still found by the checks above.
 
 The copy check also follows the migration slots from the locator's engine ports and reports the
 cycles in which every slot of one bankset holds a taken start as cover point
@@ -753,8 +757,9 @@ of every line, and counts as passing only with every check and every required co
 cycles are those the testbench simulated, reset, drain and read-back included, or those up to the
 failing check. A run stopped by a failing check prints no cycle count of its own, so its rate is
 taken from the cycle of its last message. The rate is per CPU second of the simulator (section
-Simulation speed), with at most three runs and two builds of the same engineer at once on the
-shared 8-core machine under a load average of 15 to 20.
+Simulation speed), with at most three runs and two builds at once on the shared 8-core machine
+under a load average of 15 to 20. These builds were made before the copy check accepted a fill into
+a way that a migration slot's Release emptied (section Testbench).
 
 .. list-table::
    :header-rows: 1
@@ -1154,12 +1159,13 @@ the Known Issues chapter.
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` runs ``make test mutants elab lint`` in one make with one job per core (``nproc``),
-and adds ``coverage`` and ``formal`` once they exist. Builds, runs, mutants, elaboration and lint
-share the make job server, and every run waits only for its own build, so runs of one build start
-while the others are still compiled. The runs named in ``LONG_TESTS`` of the Makefile start first,
-longest first, so that no long run is left for the end. Elaboration and lint come last and fill the
-cores while the first builds run their front ends.
+``.ci/run`` runs ``make test mutants`` with one job per core (``nproc``) and, beside it,
+``make elab lint`` with two jobs. Builds, runs and mutants share the job server of the first make,
+and every run waits only for its own build, so runs of one build start while the others are still
+compiled. The runs named in ``LONG_TESTS`` of the Makefile start first, longest first, so that no
+long run is left for the end. Elaboration and lint have a make of their own because each of them
+waits for a front-end slot while holding its job, and in the first make they would hold the jobs
+that the test runs need.
 
 Tests with the same file list, top and build options share one build. CI builds ``tb_top`` in the
 default and the small build and each unit testbench once, and lints and elaborates every build of
