@@ -52,13 +52,14 @@ Features not complete
        pool, because the message model takes a far request into the locator without a credit or
        a queue limit and the pipeline model takes arrivals at the lookup as inputs.
    * - ``make regress``
-     - Not run as a whole. The long random runs of the default and three-bankset builds were
-       made, those of the four-bankset build in part. Runs made and their results are in the
-       Verification chapter (section Long random runs) and under Failing tests below. No build has
-       a long random run that passes with every required cover point, because
+     - Not run as a whole. Every long random run of the default, three-bankset and four-bankset
+       builds was made, and of the small build the two conflict runs. Runs made and their results
+       are in the Verification chapter (section Long random runs) and under Failing tests below.
+       No build has a long random run that passes with every required cover point, because
        ``full.axi_writes`` is not reached in any build (see Weaknesses) and
        ``full.miss_registers`` in no build with 16 miss-status registers. Every data and protocol
-       check passes in every run made, except the copy check of ``regress_random_default`` seed 13.
+       check passes in every run made, except the copy check in ``regress_random_default`` seed
+       13, which was made before that check's correction.
 
 Targets not met
 ---------------
@@ -223,10 +224,11 @@ Failing tests
      - The target above is missed.
    * - ``regress_random_small``, ``regress_migration_small``
      - Pass every check and reach every other cover point, but miss ``full.axi_writes``.
-   * - ``regress_random_quad``
-     - Seed 11 with the earlier options passed every check and missed
-       ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Not run with the
-       conflict sets and write stalls.
+   * - ``regress_random_quad``, ``regress_migration_quad``
+     - Seeds 11 to 14 and 21 and 22 pass every check and reach every other cover point, but miss
+       ``full.axi_writes``. Seeds 11, 14, 21 and 22 first stopped on the copy check at the end of a
+       migration commit before its correction for a fill into a way that a Release emptied, and
+       pass every check with it.
    * - ``regress_random_default``
      - Seeds 11 and 12 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``,
        and seed 12 also ``state.ReadShared.I.S`` and ``state.ReadShared.I.E``. Seed 13 stops at
@@ -243,8 +245,6 @@ Failing tests
    * - ``regress_migration_three``
      - Seed 21 passes every check but misses ``state.ReadUnique.I.E``, ``full.miss_registers``
        and ``full.axi_writes``.
-   * - ``regress_migration_quad``
-     - Not run.
 
 Weaknesses
 ----------

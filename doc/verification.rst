@@ -758,8 +758,12 @@ cycles are those the testbench simulated, reset, drain and read-back included, o
 failing check. A run stopped by a failing check prints no cycle count of its own, so its rate is
 taken from the cycle of its last message. The rate is per CPU second of the simulator (section
 Simulation speed), with at most three runs and two builds at once on the shared 8-core machine
-under a load average of 15 to 20. These builds were made before the copy check accepted a fill into
-a way that a migration slot's Release emptied (section Testbench).
+under a load average of 15 to 20. The copy check accepts a fill into a way that a migration slot's
+Release emptied (section Testbench) only since a correction that came after the default, the
+three-bankset and the first four-bankset build (quad 1) were made. The small and the second
+four-bankset build (quad 2) have it. The runs that stopped on that check in quad 1 were made again
+in quad 2, where the check met 3 to 15 such fills per run, each named by the table within 22
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -791,8 +795,8 @@ a way that a migration slot's Release emptied (section Testbench).
      - ``regress_random_default``
      - 13
      - 54,503
-     - fails the end-of-slot copy check at cycle 54,501 (see Known Issues, Failing tests)
-     - ``full.miss_registers``, ``full.axi_writes`` when stopped
+     - fails the end-of-slot copy check at cycle 54,501 before its correction
+     - not judged, stopped early
      - 445
    * - default
      - ``regress_migration_default``
@@ -836,6 +840,97 @@ a way that a migration slot's Release emptied (section Testbench).
      - every check passes, fails on a required cover point
      - ``state.ReadUnique.I.E``, ``full.miss_registers``, ``full.axi_writes``
      - 626
+   * - quad 1
+     - ``regress_random_quad``
+     - 11
+     - 9,571
+     - fails the end-of-slot copy check at cycle 9,569 before its correction
+     - not judged, stopped early
+     - 912
+   * - quad 1
+     - ``regress_random_quad``
+     - 12
+     - 114,965
+     - every check passes, fails on a required cover point
+     - ``full.axi_writes``
+     - 1,203
+   * - quad 1
+     - ``regress_random_quad``
+     - 13
+     - 114,696
+     - every check passes, fails on a required cover point
+     - ``full.axi_writes``
+     - 1,191
+   * - quad 1
+     - ``regress_random_quad``
+     - 14
+     - 8,474
+     - fails the end-of-slot copy check at cycle 8,472 before its correction
+     - not judged, stopped early
+     - 1,161
+   * - quad 1
+     - ``regress_migration_quad``
+     - 21
+     - 6,730
+     - fails the end-of-slot copy check at cycle 6,728 before its correction
+     - not judged, stopped early
+     - 1,224
+   * - quad 1
+     - ``regress_migration_quad``
+     - 22
+     - 9,536
+     - fails the end-of-slot copy check at cycle 9,534 before its correction
+     - not judged, stopped early
+     - 1,289
+   * - quad 1
+     - ``regress_random_quad_conflict``
+     - 15
+     - 101,575
+     - passes
+     - none required (``full.reorder_buffer``, ``full.axi_writes`` not hit)
+     - 1,360
+   * - quad 2
+     - ``regress_random_quad``
+     - 11
+     - 114,709
+     - every check passes, fails on a required cover point
+     - ``full.axi_writes``
+     - 1,428
+   * - quad 2
+     - ``regress_random_quad``
+     - 14
+     - 115,324
+     - every check passes, fails on a required cover point
+     - ``full.axi_writes``
+     - 1,375
+   * - quad 2
+     - ``regress_migration_quad``
+     - 21
+     - 117,069
+     - every check passes, fails on a required cover point
+     - ``full.axi_writes``
+     - 1,374
+   * - quad 2
+     - ``regress_migration_quad``
+     - 22
+     - 116,819
+     - every check passes, fails on a required cover point
+     - ``full.axi_writes``
+     - 1,366
+   * - small
+     - ``regress_random_small_conflict``
+     - 15
+     - 101,732
+     - passes
+     - none required (``full.axi_writes`` not hit)
+     - 2,241
+   * - small
+     - ``regress_random_small_conflict``
+     - 16
+     - 101,535
+     - passes
+     - none required (``full.axi_writes`` not hit)
+     - 2,323
 
 Runs made before these in the small build (``regress_random_small`` seed 11,
 ``regress_migration_small`` seed 21, and four runs of 40,000 cycles with shorter write stalls or
@@ -849,8 +944,8 @@ No run of the builds with 16 miss-status registers has reached ``full.miss_regis
 builds with four reach. At most 8 to 12 AXI reads of one bankset were outstanding at once. Every
 miss takes a write-back credit, and a locator of the default build holds 8, one of them kept for
 parity evictions (Architecture chapter, section Flow control and credits). A credit taken for a
-dirty victim stays out until the write-back leaves the buffer, so most of the 16 misses of a
-bankset must have invalid or clean victims at the same time, which the conflict sets and held
+dirty victim stays out until the write-back leaves the buffer, so at least 9 of 16 misses in
+flight for one bankset must have had invalid or clean victims, which the conflict sets and held
 write responses work against. Whether the present stimulus can reach the point was not worked out.
 The ``state`` points that some runs miss are ReadShared or ReadUnique requests from I while
 another L1 holds the line in S or E. They are rare because only 16 of the 840 to 1,240 lines in the
