@@ -58,8 +58,7 @@ Features not complete
        No build has a long random run that passes with every required cover point, because
        ``full.axi_writes`` is not reached in any build (see Weaknesses) and
        ``full.miss_registers`` in no build with 16 miss-status registers. Every data and protocol
-       check passes in every run made, except the copy check in ``regress_random_default`` seed
-       13, which was made before that check's correction.
+       check passes in every run made with the present copy check.
 
 Targets not met
 ---------------
@@ -230,13 +229,10 @@ Failing tests
        migration commit before its correction for a fill into a way that a Release emptied, and
        pass every check with it.
    * - ``regress_random_default``
-     - Seeds 11 and 12 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``,
-       and seed 12 also ``state.ReadShared.I.S`` and ``state.ReadShared.I.E``. Seed 13 stops at
-       cycle 54,501 on the copy check at the end of a migration commit (way 9 of bank 1 of
-       bankset 1 holds a line of the same set that the locator table does not name). The
-       check then lacked its correction for a fill into a way that a Release emptied (see
-       Weaknesses), which gave the same message. The run was neither traced nor repeated with the
-       corrected check.
+     - Seeds 11 to 13 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``,
+       and seed 12 also ``state.ReadShared.I.S`` and ``state.ReadShared.I.E``. Seed 13 first
+       stopped at cycle 54,501 on the copy check at the end of a migration commit before its
+       correction for a fill into a way that a Release emptied, and passes every check with it.
    * - ``regress_migration_default``
      - Seed 21 passes every check but misses ``state.ReadShared.I.E``, ``full.miss_registers``
        and ``full.axi_writes``.

@@ -759,11 +759,11 @@ failing check. A run stopped by a failing check prints no cycle count of its own
 taken from the cycle of its last message. The rate is per CPU second of the simulator (section
 Simulation speed), with at most three runs and two builds at once on the shared 8-core machine
 under a load average of 15 to 20. The copy check accepts a fill into a way that a migration slot's
-Release emptied (section Testbench) only since a correction that came after the default, the
-three-bankset and the first four-bankset build (quad 1) were made. The small and the second
-four-bankset build (quad 2) have it. The runs that stopped on that check in quad 1 were made again
-in quad 2, where the check met 3 to 15 such fills per run, each named by the table within 22
-cycles.
+Release emptied (section Testbench) only since a correction that came after the first default
+build (default 1), the three-bankset build and the first four-bankset build (quad 1) were made. The small build and the second
+default and four-bankset builds (default 2, quad 2) have it. The runs that stopped on that check
+were made again in those, where the check met 1 to 15 such fills per run, each named by the table
+within 22 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -776,14 +776,14 @@ cycles.
      - Result
      - Cover points missed
      - Cycles/s
-   * - default
+   * - default 1
      - ``regress_random_default``
      - 11
      - 84,615
      - every check passes, fails on a required cover point
      - ``full.miss_registers``, ``full.axi_writes``
      - 529
-   * - default
+   * - default 1
      - ``regress_random_default``
      - 12
      - 85,044
@@ -791,21 +791,28 @@ cycles.
      - ``state.ReadShared.I.S``, ``state.ReadShared.I.E``, ``full.miss_registers``,
        ``full.axi_writes``
      - 472
-   * - default
+   * - default 1
      - ``regress_random_default``
      - 13
      - 54,503
      - fails the end-of-slot copy check at cycle 54,501 before its correction
      - not judged, stopped early
      - 445
-   * - default
+   * - default 2
+     - ``regress_random_default``
+     - 13
+     - 88,461
+     - every check passes, fails on a required cover point
+     - ``full.miss_registers``, ``full.axi_writes``
+     - 466
+   * - default 1
      - ``regress_migration_default``
      - 21
      - 88,685
      - every check passes, fails on a required cover point
      - ``state.ReadShared.I.E``, ``full.miss_registers``, ``full.axi_writes``
      - 370
-   * - default
+   * - default 1
      - ``regress_random_default_conflict``
      - 14
      - 62,075
