@@ -760,10 +760,10 @@ taken from the cycle of its last message. The rate is per CPU second of the simu
 Simulation speed), with at most three runs and two builds at once on the shared 8-core machine
 under a load average of 15 to 20. The copy check accepts a fill into a way that a migration slot's
 Release emptied (section Testbench) only since a correction that came after the first default
-build (default 1), the three-bankset build and the first four-bankset build (quad 1) were made. The small build and the second
-default and four-bankset builds (default 2, quad 2) have it. The runs that stopped on that check
-were made again in those, where the check met 1 to 15 such fills per run, each named by the table
-within 22 cycles.
+build (default 1), the three-bankset build and the first four-bankset build (quad 1) were made.
+The small build and the second default and four-bankset builds (default 2, quad 2) have it. The
+runs that stopped on that check were made again in those, where the check met 1 to 15 such fills
+per run, each named by the table within 22 cycles.
 
 .. list-table::
    :header-rows: 1
