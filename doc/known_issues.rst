@@ -62,10 +62,16 @@ Features not complete
        the locator without a credit or a queue limit and the pipeline model takes arrivals at the
        lookup as inputs.
    * - ``make regress``
-     - Not run as a whole. Runs made and their results are in the Verification chapter (section
-       Long random runs) and under Failing tests below. ``regress_random_small`` (seeds 11 to
-       14) is the only long random test that passes with every required cover point, and the
-       long runs of the default and three-bankset builds were not made.
+     - Not run as a whole. Every long random run of the default, three-bankset and four-bankset
+       builds was made, and of the small build the two conflict runs, ``regress_random_small``
+       seeds 11 to 14 and ``regress_migration_small`` seeds 21 and 22. Runs made and their
+       results are in the Verification chapter (section Long random runs) and under Failing tests
+       below. ``regress_random_small`` (seeds 11 to 14) is the only long random test that passes
+       with every required cover point. The runs of the other builds were made before the option
+       ``+stall_parity``, which reaches ``full.axi_writes``, was added to them, and they miss that
+       point. ``full.miss_registers`` is missed in every build with 16 miss registers. Every data
+       and protocol check passes in every run made with the present copy check except
+       ``regress_migration_small`` seed 21.
 
 Targets not met
 ---------------
@@ -276,17 +282,24 @@ Failing tests
        every request pair, line place and delay (options ``+kinds=15 +places=31 +span=24``), with
        migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
        of 320 rounds with a burst of 16 over 40 delays, did not reach it either.
-   * - ``regress_random_quad``
-     - Seed 11 with the earlier options passed every check and missed
-       ``transient.read_from_writeback_buffer`` and ``full.axi_writes``. Not run with the
-       conflict sets and write stalls.
-   * - ``regress_random_default``, ``regress_migration_default``
-     - The 60,000-cycle runs were not made. Trials cut to 8,000 cycles pass every data check and
-       reach 22 to 24 of 31 cover points, and the migration trial cancelled no migration after
-       its last reset, which that test requires.
-   * - ``regress_random_default_conflict``, ``regress_random_three``, ``regress_migration_three``,
-       ``regress_migration_quad``
-     - Not run.
+   * - ``regress_random_quad``, ``regress_migration_quad``
+     - Seeds 11 to 14 and 21 and 22, run before ``+stall_parity`` was added to them, pass every
+       check and reach every other cover point, but miss ``full.axi_writes``. Seeds 11, 14, 21 and 22 first stopped on the copy check at the end of a
+       migration commit before its correction for a fill into a way that a Release emptied, and
+       pass every check with it.
+   * - ``regress_random_default``
+     - Seeds 11 to 13 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``,
+       and seed 12 also ``state.ReadShared.I.S`` and ``state.ReadShared.I.E``. Seed 13 first
+       stopped at cycle 54,501 on the copy check at the end of a migration commit before its
+       correction for a fill into a way that a Release emptied, and passes every check with it.
+   * - ``regress_migration_default``
+     - Seed 21 passes every check but misses ``state.ReadShared.I.E``, ``full.miss_registers``
+       and ``full.axi_writes``.
+   * - ``regress_random_three``
+     - Seeds 11 to 13 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``.
+   * - ``regress_migration_three``
+     - Seed 21 passes every check but misses ``state.ReadUnique.I.E``, ``full.miss_registers``
+       and ``full.axi_writes``.
 
 Weaknesses
 ----------
@@ -376,8 +389,9 @@ Weaknesses
 - The three-bankset and four-bankset builds are simulated only by ``make regress``, which was not
   run as a whole. CI lints and elaborates them and runs their tests in the small build. On the
   released RTL, ``migration_random_three``, ``migration_delayed_probe_three``, ``alias_three``
-  and ``migration_random_quad`` (seed 1 each, ``make LIST=regress run.NAME.1``) pass; the other
-  runs of those builds were not made.
+  and ``migration_random_quad`` (seed 1 each, ``make LIST=regress run.NAME.1``) pass. The long
+  random runs of those builds are listed under Failing tests. Their other directed runs were not
+  made.
 - Yosys elaboration of the default build (``make elab``) needs about 8.5 GB, so a CI machine
   with less memory cannot run it.
 - The overall cycle watchdog of 2,000,000 cycles takes longer than the 7,200-second wall-clock
