@@ -254,21 +254,21 @@ minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 1
      - 15,191
      - +616
      - ``in_valid_i[0]`` to ``g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
-     - ``make build/synth/router_edge.summary``
+     - ``make synth.router_edge``
    * - ``router_center``
      - 113,907
      - 0
      - 16,179
      - -22
      - ``in_flit_i[356]`` to ``g_input[2].u_buffer.count_q[8]_reg/D``
-     - ``make build/synth/router_center.summary``
+     - ``make synth.router_center``
    * - ``router_corner``
      - 147,561
      - 0
      - 19,047
      - +608
      - ``in_flit_i[720]`` to ``g_input[4].u_buffer.write_q[1]_reg/D``
-     - ``make build/synth/router_corner.summary``
+     - ``make synth.router_corner``
    * - ``core_port``
      - 56,182
      - 5
@@ -282,7 +282,7 @@ minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 1
      - 7,015
      - +164
      - ``core_tx_flit_i[1073]`` to ``core_tx_ready_o[0]``
-     - ``make build/synth/edge_node.summary``
+     - ``make synth.edge_node``
    * - ``mesh_endpoint``
      - 22,443
      - 0
@@ -296,49 +296,49 @@ minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 1
      - 134,504
      - +48
      - ``ep_rx_flit_i[330]`` to ``g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[4][200]_reg/D``
-     - ``make build/synth/bank_yard.summary``
+     - ``make synth.bank_yard``
    * - ``mem_if``
      - 60,236
      - 24
      - 10,185
      - +475
      - ``ep_tx_ready_i[5]`` to ``ep_tx_flit_o[2114]_reg/D``
-     - ``make build/synth/mem_if.summary``
+     - ``make synth.mem_if``
    * - ``migration``
      - 26,412
      - 0
      - 3,723
      - +282
      - ``ep_rx_flit_i[341]`` to ``tokens_q[0]_reg/D``
-     - ``make build/synth/migration.summary``
+     - ``make synth.migration``
    * - ``maint``
      - 31,762
      - 0
      - 4,864
      - +687
      - ``paddr_i[8]`` to ``u_counters.counter_q[335]_reg/D``
-     - ``make build/synth/maint.summary``
+     - ``make synth.maint``
    * - ``hub_subbank``
      - 267,932
      - 28
      - 72,009
      - +129
      - ``rx_flit_i[342]`` to ``u_tag_path.g_way[7].u_tag.g_flop.memory_q[22][10]_reg/D``
-     - ``make build/synth/hub_subbank.summary``
+     - ``make synth.hub_subbank``
    * - ``locator``
      - 123,275
      - 144
      - 63,569
      - +164
      - ``response_q[55]_reg/Q`` to ``u_lookup.s2_wait_q[0]_reg/D``
-     - ``make build/synth/locator.summary``
+     - ``make synth.locator``
    * - ``hub_switch``
      - 607,339
      - 0
      - 75,733
      - +94
      - ``hub_tx_flit_i[17317]`` to ``center_flit_o[509]``
-     - ``make build/synth/hub_switch.summary``
+     - ``make synth.hub_switch``
 
 Not every row is from the current RTL. ``router_center`` was run on the current RTL, and
 ``mem_if``, ``migration``, ``maint``, ``hub_subbank``, ``bank_yard`` and ``locator`` on the RTL

@@ -242,8 +242,8 @@ port belongs to the core port adapter and was not made.
 The ``locator`` meets 333 MHz with +164 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions. The
 ``migration`` engine meets it with +282 ps since the locator presents the read address of its line
-buffers one cycle ahead and the engine registers the word (``make build/synth/migration.summary``
-and ``make build/synth/locator.summary``).
+buffers one cycle ahead and the engine registers the word (``make synth.migration``
+and ``make synth.locator``).
 
 The ``hub_switch`` meets 333 MHz with +94.5 ps on the current RTL, after turn registers were added
 for the traffic inside a hub group and every target and center port was given a choice of flit
