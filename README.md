@@ -99,11 +99,12 @@ build runs their tests in CI.
 | small build of `make pnr` | 4 | 2 | 32 | 16 | `small` |
 
 `make synth` and `make pnr` run outside CI and need `FLOW_HOME` set to an OpenROAD flow
-installation with the ASAP7 platform. The default build holds over two million cells in its
+installation with the ASAP7 platform. The default build holds about 1.7 million cells in its
 routers alone, so `make synth` synthesizes each distinct unit once at its default parameters and
 times it alone, with input and output delays that stand for what drives and loads each port at
 the top (see the Implementation chapter). On a shared machine run `make synth` without `-j`, so
-that one Yosys job runs at a time. The report is `build/synth/report.txt`. `make pnr` takes one
+that one Yosys job runs at a time, and `make synth.UNIT` for one unit. The report is
+`build/synth/report.txt`. `make pnr` takes one
 unit of the small build (4 cores, 2 banksets, 32 KiB banks) through the stock flow from
 `syn/config.mk` and the same SDC, with two threads.
 
