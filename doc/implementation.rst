@@ -224,18 +224,18 @@ another word commits one cycle later. The Install flits still leave one per cycl
 Results
 -------
 
-The table lists the units that ``make synth`` took to the end, with the netlist of the latest
-run of each and the make target that produced it. A target of the form
-``make build/synth/UNIT.summary`` synthesizes and times one unit alone. Cells count standard cells,
-area includes the macros, and slack is the worst setup slack at the slow corner.
-
-The rows of ``core_port``, ``edge_node`` and ``mesh_endpoint`` were run at most two Yosys jobs at
-a time on a shared machine whose load stayed between 20 and 35 on its eight cores, and took 1 to 4
-minutes each. The other rows were run one Yosys job at a time at a load between 20 and 30.
-Synthesis and timing together took 1 minute for ``migration``, 2 to 4 minutes for ``locator``, 4
-minutes for ``maint``,
-5 minutes for ``mem_if``, 15 minutes for ``bank_yard``, 20 minutes for ``hub_subbank`` and 30
-minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 15 and 20).
+The table lists every unit of ``make synth``, with its make target. ``make synth.UNIT``
+synthesizes and times one unit alone. Cells count standard cells, area includes the macros, and
+slack is the worst setup slack at the slow corner. Every row is from the same RTL. The units
+``router_edge``, ``router_center``, ``router_corner``, ``core_port``, ``mesh_endpoint``,
+``bank_yard``, ``mem_if``, ``maint`` and ``hub_subbank`` were run by one ``make synth`` with two
+Yosys jobs, on the RTL before the second edge port, the registered read of the migration line
+buffers and the hub switch turn registers. Those changes touch none of the files that these units
+read, apart from the file list, which gained a module that they do not instantiate, so these
+units were synthesized from the same RTL as the current revision. ``edge_node``, ``locator`` and ``migration`` were run again
+after the first two changes and ``hub_switch`` after the third. The runs shared the 8-core
+machine with test builds at a load average of 10 to 25. Synthesis and timing of one unit took
+from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
 
 .. list-table::
    :header-rows: 1
@@ -249,11 +249,11 @@ minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 1
      - Worst path
      - Measured by
    * - ``router_edge``
-     - 114,995
+     - 86,727
      - 0
-     - 15,191
-     - +616
-     - ``in_valid_i[0]`` to ``g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
+     - 12,745
+     - +639
+     - ``in_flit_i[359]`` to ``g_input[4].u_buffer.g_vc[2].g_full.entry_q[1][100]_reg/D``
      - ``make synth.router_edge``
    * - ``router_center``
      - 113,907
@@ -263,19 +263,19 @@ minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 1
      - ``in_flit_i[356]`` to ``g_input[2].u_buffer.count_q[8]_reg/D``
      - ``make synth.router_center``
    * - ``router_corner``
-     - 147,561
+     - 106,247
      - 0
-     - 19,047
-     - +608
-     - ``in_flit_i[720]`` to ``g_input[4].u_buffer.write_q[1]_reg/D``
+     - 15,550
+     - +616
+     - ``in_valid_i[0]`` to ``g_input[5].u_buffer.g_vc[0].g_full.entry_q[1][352]_reg/D``
      - ``make synth.router_corner``
    * - ``core_port``
-     - 56,182
+     - 56,278
      - 5
-     - 8,640
-     - +138
-     - ``ep_rx_flit_i[359]`` to ``u_snoop.u_contexts.entry_q[79]_reg/D``
-     - ``make synth``
+     - 8,637
+     - +139
+     - ``ep_rx_flit_i[359]`` to ``u_snoop.u_contexts.entry_q[100]_reg/D``
+     - ``make synth.core_port``
    * - ``edge_node``
      - 52,954
      - 0
@@ -284,18 +284,18 @@ minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 1
      - ``core_tx_flit_i[1073]`` to ``core_tx_ready_o[0]``
      - ``make synth.edge_node``
    * - ``mesh_endpoint``
-     - 22,443
+     - 16,689
      - 0
-     - 3,227
-     - +479
-     - ``tx_valid_i[2]`` to ``router_flit_o[358]``
-     - ``make synth``
+     - 2,378
+     - +546
+     - ``tx_valid_i[0]`` to ``router_flit_o[358]``
+     - ``make synth.mesh_endpoint``
    * - ``bank_yard``
-     - 137,405
+     - 136,169
      - 56
-     - 134,504
-     - +48
-     - ``ep_rx_flit_i[330]`` to ``g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[4][200]_reg/D``
+     - 134,468
+     - +105
+     - ``g_subbank[0].u_subbank.core_count[1]_reg/QN`` to ``ep_tx_flit_o[140]``
      - ``make synth.bank_yard``
    * - ``mem_if``
      - 60,236
@@ -312,18 +312,18 @@ minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 1
      - ``ep_rx_flit_i[341]`` to ``tokens_q[0]_reg/D``
      - ``make synth.migration``
    * - ``maint``
-     - 31,762
+     - 31,885
      - 0
-     - 4,864
-     - +687
-     - ``paddr_i[8]`` to ``u_counters.counter_q[335]_reg/D``
+     - 4,878
+     - +690
+     - ``ep_rx_flit_i[359]`` to ``u_ops.credit_q[1]_reg/D``
      - ``make synth.maint``
    * - ``hub_subbank``
-     - 267,932
+     - 266,701
      - 28
-     - 72,009
-     - +129
-     - ``rx_flit_i[342]`` to ``u_tag_path.g_way[7].u_tag.g_flop.memory_q[22][10]_reg/D``
+     - 71,931
+     - +75
+     - ``rx_flit_i[339]`` to ``u_tag_path.g_way[0].u_tag.g_flop.memory_q[24][10]_reg/D``
      - ``make synth.hub_subbank``
    * - ``locator``
      - 123,275
@@ -340,19 +340,10 @@ minutes for ``hub_switch`` (22 of synthesis and 8 of timing, at a load between 1
      - ``hub_tx_flit_i[17317]`` to ``center_flit_o[509]``
      - ``make synth.hub_switch``
 
-Not every row is from the current RTL. ``router_center`` was run on the current RTL, and
-``mem_if``, ``migration``, ``maint``, ``hub_subbank``, ``bank_yard`` and ``locator`` on the RTL
-with every timing change above except the change to the router bypass, which does not reach them
-but for the count update of the credit counter that the locator contains. ``router_edge`` and
-``router_corner`` were run after the narrowing of the snoop channel and before the change to the
-router bypass, which also rewrote the count update of the credit counter and of the router input
-buffer without changing the counts. ``core_port`` and ``mesh_endpoint`` were run before both
-router changes and were not run again. ``edge_node`` was run on the current RTL, with its two
-router ports and two ejection buffers, alone on the shared machine in 1.5 minutes. The edge
-routers now have the configuration of ``router_corner``, and ``router_edge`` stands for the
-maintenance and spare corners alone. The ``hub_switch`` row is from the current
-switch logic, but from a netlist mapped with the ABC command ``map`` in place of ``&nf`` in the
-shorter script.
+Only ``router_center`` misses the clock, by 22 ps. In the default build the 16 routers take
+about 1.69 million cells: four center routers, the two memory corners and the eight edge routers
+with two local ports each (``router_corner``), and the maintenance and spare corners with one
+(``router_edge``). Before the second edge port the total was about 1.54 million.
 
 The snoop channel of every router input now stores 61 bits per entry in place of a whole flit
 (see Router buffers in the Architecture chapter). The table compares the router units on the RTL
