@@ -45,8 +45,7 @@ Features not complete
        bound holds only for a user that advances it.
    * - ``make synth``
      - Thirteen of the thirteen units are measured (Implementation chapter), and one of them misses
-       333 MHz (see Targets not met). Not every measured row is from the current RTL, as the
-       Implementation chapter states per unit. Timing has no wire load and no repair step other
+       333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
    * - ``make pnr``
