@@ -86,7 +86,7 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
        (default build)
      - at least 85%
-     - 51.9% (port 0), 51.9% (port 1)
+     - 55.8% (port 0), 55.7% (port 1)
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
@@ -99,6 +99,15 @@ Targets not met
        elaboration moved to a make of their own. The 2-core time of the present form was not
        measured. 25.3 minutes on 8 cores (met), with 156 minutes of CPU time.
      - ``.ci/run``
+
+The best figure comes from the integrated RTL, with two local ports at every edge router and the
+hub switch's turn registers and choice per class (``make run.bandwidth.1``). There a locator has
+9.8 of its 16 miss registers in use, a load takes 216.9 cycles from acceptance to completion, and
+the steps that queue most are the fill flit from the first R beat to the bank (27.7 cycles), the
+install at the bank (21.5), the yard and hub answers (20.0 and 30.0 after acceptance) and the
+in-order release at the adapter (36.3). A locator's response output is still held by the fabric
+in 62% of cycles. The figures below were measured on the two local ports alone, before the hub
+switch change.
 
 The miss registers do not limit the bandwidth. In the bandwidth test each locator has 8.6 of its
 16 registers in use on average, 0.04 misses wait for one, and a register is held 66.5 cycles from

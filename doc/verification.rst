@@ -1013,18 +1013,18 @@ Targets
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
      - ``make run.bandwidth.1``
-     - 51.9% and 51.9%, missed
+     - 55.8% and 55.7%, missed
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 54.1 cycles disabled and 24.8 enabled, 54.3% lower (seed 1)
+     - 54.0 cycles disabled and 24.8 enabled, 54.0% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
-     - 60.8 cycles disabled and 18.2 enabled, 70.2% lower (seed 1)
+     - 59.7 cycles disabled and 19.3 enabled, 67.7% lower (seed 1)
 
 The bandwidth test also prints where a miss register spends its life, from the locators, the
 memory interfaces and the AXI ports, and how full the locators are. The figures below are from

@@ -118,14 +118,14 @@ Results are listed with the target that measured them.
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 285 cycles | at most 600 | `make test`, test `bounded_wait` |
 | the same with the migration registers at their reset values (default build) | 299 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
-| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.1 and 24.8 cycles, 54.3% lower | at least 20% lower | `make test`, test `payoff_apache` |
-| Equation 1 of the reference document for the same two runs | 25.9 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
-| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 60.8 and 18.2 cycles, 70.2% lower | reported without a threshold | `make test`, test `payoff_ocean` |
-| Equation 1 for the ocean-shaped runs | 26.0 and 8.3 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
-| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 51.9% and 51.9% | at least 85% (missed) | `make run.bandwidth.1` |
-| miss register lifetime from allocation to reuse in that run | 122.9 cycles, of which 66.5 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
-| miss registers in use per locator in that run, and misses waiting for one | 8.6 of 16, 0.04 | | `make run.bandwidth.1` |
-| load latency from request accepted to done in that run | 233.7 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.0 and 24.8 cycles, 54.0% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 25.8 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 59.7 and 19.3 cycles, 67.7% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 26.6 and 8.4 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 55.8% and 55.7% | at least 85% (missed) | `make run.bandwidth.1` |
+| miss register lifetime from allocation to reuse in that run | 112.6 cycles, of which 69.9 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
+| miss registers in use per locator in that run, and misses waiting for one | 9.8 of 16, 0.09 | | `make run.bandwidth.1` |
+| load latency from request accepted to done in that run | 216.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
@@ -144,22 +144,22 @@ The bandwidth test splits every load accepted in its window into the steps below
 
 | step of a load | mean | 90th percentile | measured by |
 |---|---|---|---|
-| acceptance to near probe sent | 10.7 | 37 | `make run.bandwidth.1` |
-| acceptance to yard answer | 23.9 | 62 | `make run.bandwidth.1` |
-| acceptance to hub answer | 42.9 | 84 | `make run.bandwidth.1` |
-| later near answer to far request sent | 16.7 | 49 | `make run.bandwidth.1` |
-| far request sent to locator input queue | 23.0 | 48 | `make run.bandwidth.1` |
-| input queue to lookup | 0.9 | 2 | `make run.bandwidth.1` |
-| lookup to miss register allocation | 2.6 | 3 | `make run.bandwidth.1` |
-| allocation to AR handshake | 8.2 | 15 | `make run.bandwidth.1` |
-| AR to first R beat | 50.4 | 51 | `make run.bandwidth.1` |
-| first R beat to fill flit at the bank | 21.7 | 43 | `make run.bandwidth.1` |
-| fill flit at the bank to install | 19.4 | 44 | `make run.bandwidth.1` |
-| install to first beat at the adapter | 10.8 | 19 | `make run.bandwidth.1` |
-| arrival at the adapter to release in order | 31.6 | 83 | `make run.bandwidth.1` |
-| acceptance to release | 231.5 | 324 | `make run.bandwidth.1` |
-| Evict or WriteBack, acceptance to release | 222.5 | 317 | `make run.bandwidth.1` |
-| far request credit, request sent to credit back | 55.6 | 99 | `make run.bandwidth.1` |
+| acceptance to near probe sent | 3.7 | 9 | `make run.bandwidth.1` |
+| acceptance to yard answer | 20.0 | 50 | `make run.bandwidth.1` |
+| acceptance to hub answer | 30.0 | 49 | `make run.bandwidth.1` |
+| later near answer to far request sent | 8.9 | 26 | `make run.bandwidth.1` |
+| far request sent to locator input queue | 11.4 | 21 | `make run.bandwidth.1` |
+| input queue to lookup | 0.6 | 1 | `make run.bandwidth.1` |
+| lookup to miss register allocation | 2.8 | 2 | `make run.bandwidth.1` |
+| allocation to AR handshake | 8.0 | 16 | `make run.bandwidth.1` |
+| AR to first R beat | 50.5 | 52 | `make run.bandwidth.1` |
+| first R beat to fill flit at the bank | 27.7 | 58 | `make run.bandwidth.1` |
+| fill flit at the bank to install | 21.5 | 48 | `make run.bandwidth.1` |
+| install to first beat at the adapter | 11.1 | 19 | `make run.bandwidth.1` |
+| arrival at the adapter to release in order | 36.3 | 90 | `make run.bandwidth.1` |
+| acceptance to release | 214.7 | 275 | `make run.bandwidth.1` |
+| Evict or WriteBack, acceptance to release | 206.5 | 269 | `make run.bandwidth.1` |
+| far request credit, request sent to credit back | 48.6 | 93 | `make run.bandwidth.1` |
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
 Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
