@@ -1570,6 +1570,10 @@ locator's maintenance walk) are run in the small build with a test that reaches 
 within its first few thousand cycles. Each of them was also run against the unit testbench of the
 core port or of the locator and survived there (rows 28 and 32 are waived as equivalent).
 
+The edge node's second local port rewrote the statement of row 23 for two ejection buffers
+(``eject_pop[vc]`` became ``eject_pop[port][vc]``), so the row names the rewritten statement with
+the same fault, and it is killed by the mesh testbench as before.
+
 CI keeps every test of ``dv/tests.list``. A test whose full length would dominate the run time
 runs a shorter form in CI, set by a plusarg whose default is the full length, and its full form is
 listed in ``dv/regress.list`` (``make regress``). The checks and cover points of the shorter form
