@@ -10,4 +10,5 @@ dv/tb/tb_apb_if.sv
 dv/tb/tb_lifetime_probe.sv
 dv/tb/tb_lifetime_steps.sv
 dv/tb/tb_copy_probe.sv
+dv/tb/tb_locator_trace.sv
 dv/tb/tb_top.sv

@@ -37,6 +37,7 @@ class tb_copy;
 
   static int unsigned tag_bits = MAX_TAG_W;
   static bit enabled;
+  static bit trace_writes;
   static tb_geometry geometry;
   static tb_ref_model ref_model;
 
@@ -100,6 +101,7 @@ class tb_copy;
     ref_model = ref_model_in;
     tag_bits = 40 - LINE_OFFSET_W - geometry.set_bits - geometry.field_bits;
     if (geometry.num_banksets == 3) tag_bits += 2;
+    trace_writes = $test$plusargs("trace_tags");
     enabled = 1;
   endfunction
 
@@ -177,6 +179,10 @@ class tb_copy;
     longint unsigned line;
     if (!enabled) return;
     key = place_key(bankset, bank, way, set);
+    if (trace_writes) begin
+      tb_note($sformatf("bank tag write %s valid %b tag %h", place_text(key), entry_valid(entry),
+                        entry_tag(entry)));
+    end
     if (bank_entry.exists(key) && entry_valid(bank_entry[key])) begin
       line = entry_line(key, bank_entry[key]);
       bank_places[line].delete(key);
@@ -204,6 +210,10 @@ class tb_copy;
     longint unsigned line;
     if (!enabled) return;
     key = place_key(bankset, bank, way, set);
+    if (trace_writes) begin
+      tb_note($sformatf("locator tag write %s valid %b tag %h", place_text(key),
+                        entry_valid(entry), entry_tag(entry)));
+    end
     if (locator_entry.exists(key) && entry_valid(locator_entry[key])) begin
       line = entry_line(key, locator_entry[key]);
       locator_copies[line]--;

@@ -213,6 +213,14 @@ module tb_top;
       .rst_ni(ctrl.rst_n)
   );
 
+  tb_locator_trace #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS)
+  ) locator_trace (
+      .clk_i (clk),
+      .rst_ni(ctrl.rst_n)
+  );
+
   virtual tb_core_if core_vif[NUM_CORES];
   virtual tb_axi_if  axi_vif [MEM_PORTS];
 
