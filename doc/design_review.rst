@@ -234,6 +234,32 @@ Unit protocol
      - protocol model runs ``repair`` and ``repair_move`` and counterexample ``parity_repair``,
        locator unit test (report of an empty way), bank unit test (an empty way in error refilled
        with the whole set, which kills mutant row 45), top-level test ``parity_repair_small``
+   * - P10
+     - A bank holds two ways of one set in tag parity error while both parity eviction slots wait
+       for a held write-back. Its near probes report the lower way and its retried forwards the
+       higher one, and because the bank keeps only the last reported way it sends the two in
+       turn. The locator's report queue, sized for one report of every bank, fills, and the report
+       of a third way in another bank is dropped. That bank never reports the way again, so a
+       request to its line is answered with Retry until the request bound
+       (``regress_migration_small`` seed 21 with ``+stall_parity=200`` on the RTL before the fix).
+     - critical
+     - A bank keeps one report outstanding from its detection until the parity eviction or repair
+       of its way, and detects no other way meanwhile. Assertions ``tx_second_parity_report``
+       (bank) and ``parity_report_dropped`` (locator) check both halves.
+     - top-level test ``parity_flood_small``
+   * - P11
+     - Both parity report holds take a report whose line is transient, and both waits end. The
+       lookup takes a parity report only while a hold is free, in case the report must wait
+       again, so neither held report is ever taken. Every later report stays in the queue and
+       every request to a way in error is retried until the request bound (the same run as P10,
+       where two copies of one report filled the holds).
+     - critical
+     - A report taken from a hold counts the hold that it leaves as free, because only one report
+       is in the lookup at a time. Assertion ``parity_hold_without_room`` checks that a held
+       report is written only into an empty hold, and cover point
+       ``parity_taken_from_full_holds`` counts takes with every hold full.
+     - ``regress_migration_small`` seed 21 with ``+stall_parity=200`` on the RTL before the
+       fix; no directed test reaches two held reports
 
 Protocol models
 ---------------

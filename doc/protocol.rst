@@ -1036,11 +1036,13 @@ after that OP_CMD_DONE, and both travel in order in the response class, so no lo
 set sees the repair half done.
 
 A bank logs a tag parity error when it sends OP_PARITY_ERR, and the eviction or repair logs
-nothing. The bank holds one report at a time and does not report the last reported way again until
-that way's parity eviction or repair has ended. A victim choice or near probe that finds several
-ways of a set in error reports the lowest of them. Each way in error is therefore reported and
-logged once, unless the bank reports a way of another set before the first way's eviction or
-repair ends and then finds the first way again.
+nothing. The bank holds one report at a time, from the detection of its way until that way's
+parity eviction or repair has ended, and detects no other way in error meanwhile. A victim choice
+or near probe that finds several ways of a set in error reports the lowest of them. Each way in
+error is therefore reported and logged once. The locator holds one report of every bank and hub
+sub-bank, so no report is ever lost, and a request that meets another way in error is answered
+with OP_RSP_RETRY until that way is reported in turn. A report taken from the locator's holds
+leaves its hold free for itself, so full holds never stop the reports.
 
 The Invalidate of a parity eviction travels in the response class, behind the bank's earlier
 answers to that core. The request that found the error waits at the locator behind the eviction,

@@ -152,7 +152,9 @@ module cm_bank_tx
     end
   end
 
-  // one parity report outstanding; the reported way is not reported again until its eviction
+  // One parity report outstanding, from its detection until the eviction or repair of its way.
+  // The locator's report queue holds one report of every bank and hub sub-bank, so a second
+  // report sent before then could be dropped there and its way never reported again.
   logic      pending_q;
   cm_laddr_t pending_addr_q;
   cm_set_t   pending_set_q;
@@ -161,14 +163,10 @@ module cm_bank_tx
   cm_set_t   reported_set_q;
   cm_way_t   reported_way_q;
   logic      parity_pop;
-  logic      repeat_detect;
   logic      parity_capture;
   logic      parity_release;
 
-  assign repeat_detect =
-      (pending_q && parity_set_i == pending_set_q && parity_way_i == pending_way_q) ||
-      (reported_q && parity_set_i == reported_set_q && parity_way_i == reported_way_q);
-  assign parity_capture = parity_detect_i && !pending_q && !repeat_detect;
+  assign parity_capture = parity_detect_i && !pending_q && !reported_q;
   assign parity_release = parity_clear_i && reported_q && parity_clear_set_i == reported_set_q &&
       parity_clear_way_i == reported_way_q;
 
@@ -422,6 +420,8 @@ module cm_bank_tx
                    credit_i && !credit_pop && credit_q == CREDIT_COUNT_W'(BANK_CMD_CREDITS))
   `CM_ASSERT_NEVER(tx_ordered_without_targets,
                    core_valid && core_head.hdr.op == OP_INV_ORDERED && core_head.hdr.targets == '0)
+  `CM_ASSERT_NEVER(tx_second_parity_report, pending_q && reported_q)
+  `CM_COVER(tx_parity_detect_behind_report, parity_detect_i && reported_q && !parity_release)
   `CM_ASSERT_HANDSHAKE(tx_rsp, rsp_valid_o, rsp_ready_i, rsp_flit_o)
   `CM_ASSERT_HANDSHAKE(tx_req, req_valid_o, req_ready_i, req_flit_o)
 

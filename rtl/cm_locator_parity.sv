@@ -64,9 +64,8 @@ module cm_locator_parity
   logic       report_ready;
   cm_loc_op_t report_op;
 
-  // One entry for every bank and hub sub-bank, each of which sends one report at a time. A bank
-  // reports again a way that it has reported before only after reporting another way, so a
-  // report dropped on a full queue is lost only in that pattern.
+  // One entry for every bank and hub sub-bank, each of which has one report outstanding until
+  // the eviction or repair of its way, so the queue never overflows.
   localparam int unsigned REPORT_DEPTH = loc_targets(NUM_CORES);
 
   // An empty way in error is repaired under an address made of its bank and way in place of the
@@ -134,6 +133,7 @@ module cm_locator_parity
   hold_mask_t   waiting_q;
   hold_mask_t   waiting_d;
   hold_mask_t   wait_over;
+  logic         hold_empty;
   cm_loc_op_t   held_op_q  [PARITY_HOLDS];
   cm_loc_wait_t held_wait_q[PARITY_HOLDS];
   logic         held_ready;
@@ -167,21 +167,26 @@ module cm_locator_parity
   end
 
   always_comb begin
-    held_ready  = 1'b0;
-    held_index  = '0;
-    hold_free_o = 1'b0;
-    hold_index  = '0;
+    held_ready = 1'b0;
+    held_index = '0;
+    hold_empty = 1'b0;
+    hold_index = '0;
     for (int unsigned hold = PARITY_HOLDS; hold > 0; hold--) begin
       if (held_q[hold-1] && !waiting_q[hold-1]) begin
         held_ready = 1'b1;
         held_index = cm_loc_slot_t'(hold - 1);
       end
       if (!held_q[hold-1]) begin
-        hold_free_o = 1'b1;
-        hold_index  = cm_loc_slot_t'(hold - 1);
+        hold_empty = 1'b1;
+        hold_index = cm_loc_slot_t'(hold - 1);
       end
     end
   end
+
+  // A held report leaves its hold when it is taken, and only one report is in the lookup at a
+  // time, so it finds that hold free if it must wait again. Requiring another free hold would
+  // stop every report once all holds are taken.
+  assign hold_free_o = hold_empty || held_ready;
 
   // a report whose wait is over goes ahead of new reports
   assign op_valid_o = held_ready || queue_valid;
@@ -248,11 +253,12 @@ module cm_locator_parity
   `CM_ASSERT(parity_repair_in_bankset, report_i |-> addr_bankset(report_op.addr, NUM_BANKSETS
                                        ) == addr_bankset(report_addr_i, NUM_BANKSETS))
   `CM_ASSERT(parity_done_matches, done_i |-> (end_event_o != '0))
-  `CM_COVER(parity_report_dropped, report_i && !report_ready)
-  `CM_ASSERT_NEVER(parity_hold_without_room, hold_i && !hold_free_o)
+  `CM_ASSERT_NEVER(parity_report_dropped, report_i && !report_ready)
+  `CM_ASSERT_NEVER(parity_hold_without_room, hold_i && !hold_empty)
   `CM_ASSERT(
       parity_hold_waits_for_miss,
       hold_i |-> hold_wait_i.kind inside {WAIT_MSHR_LINE, WAIT_MSHR_VICTIM, WAIT_MIGRATION, WAIT_MAINT})
   `CM_COVER(parity_held_report_evicts, op_take_i && held_ready)
+  `CM_COVER(parity_taken_from_full_holds, op_take_i && held_ready && held_q == '1)
 
 endmodule

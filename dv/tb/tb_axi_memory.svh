@@ -70,6 +70,7 @@ class tb_axi_memory;
   bit hold_writes;
   bit hold_responses;
   bit hold_reads;
+  bit hold_read_lines[tb_addr_t];
   bit aw_offered[tb_addr_t];
 
   // stretches of held write addresses or held write responses of at most write_stall_max cycles
@@ -417,7 +418,9 @@ class tb_axi_memory;
     if (read_current == null && !hold_reads && (fixed || rng.chance(cfg.axi_valid_percent))) begin
       int unsigned candidates[$];
       foreach (reads[index]) begin
-        if (reads[index].due <= tb_cycle + 1) candidates.push_back(index);
+        if (reads[index].due <= tb_cycle + 1 && !hold_read_lines.exists(reads[index].addr)) begin
+          candidates.push_back(index);
+        end
       end
       if (candidates.size() != 0) begin
         if (fixed) begin

@@ -1362,3 +1362,96 @@ class tb_test_migration_delayed_probe extends tb_test_migration_top_base;
     settle("end");
   endtask
 endclass
+
+// A fill's victim keeps its tag in its locked way until the fill installs. The victim line is
+// filled again into another way of the set and starts a migration from there, while the first
+// fill's memory read is held, so the old tag is still in the locked way at the start.
+class tb_test_migration_locked_victim extends tb_test_migration_top_base;
+  localparam int unsigned START_LIMIT = 4000;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  // the way of a bank and set in which the locator table names a line, or -1
+  function int named_way(int unsigned bankset, int unsigned bank, int unsigned set_index,
+                         tb_addr_t line);
+    for (int way = 0; way < WAYS; way++) begin
+      if (tb_copy::named_here(tb_copy::place_key(bankset, bank, way, set_index % cfg.bank_kb),
+                              tb_copy::addr_key(line))) begin
+        return way;
+      end
+    end
+    return -1;
+  endfunction
+
+  task body();
+    int unsigned bankset;
+    int unsigned set_index;
+    int unsigned holder;
+    int unsigned port;
+    int unsigned starts;
+    int unsigned waited;
+    tb_addr_t lines[$];
+    tb_addr_t filling;
+    tb_addr_t victim;
+    tb_op fill_op;
+    tb_op op;
+    bankset = 1 % cfg.num_banksets;
+    set_index = 24;
+    holder = cfg.num_cores - 1;
+    set_migration(0);
+
+    // two usable ways, the others held in tag parity error
+    agent(holder).hold_snoops = 1'b1;
+    spoil_ways(bankset, set_index, 0, WAYS - 2, 84000, 2);
+    set_lines(lines, bankset, set_index, 0, 85000, 2);
+    foreach (lines[index]) load_alone(0, lines[index], 1'b0);
+    settle("locked victim setup", 1'b1);
+
+    // a fill whose memory read is held takes one of them as its victim
+    filling = geometry.find_line(bankset, set_index, 0, 86000);
+    port = geometry.mem_port(filling);
+    env.memories[port].hold_read_lines[filling] = 1'b1;
+    fill_op = agent(1).load(filling);
+    victim = '0;
+    waited = 0;
+    while (victim == '0) begin
+      env.wait_cycles(1);
+      waited++;
+      expect_true(waited < START_LIMIT, "the held fill reported no victim");
+      foreach (lines[index]) begin
+        if (named_way(bankset, 0, set_index, lines[index]) < 0 &&
+            named_way(bankset, 0, set_index, filling) >= 0) begin
+          victim = lines[index];
+        end
+      end
+    end
+    env.wait_cycles(SETTLE_CYCLES);
+
+    // the victim comes back into the other way and moves to core 2's yard
+    load_alone(0, victim, 1'b0);
+    expect_true(tb_copy::copies_of(victim) == 2, $sformatf(
+                "line %h has %0d bank copies, expected its live copy and its locked victim way",
+                victim, tb_copy::copies_of(victim)));
+    set_migration(1);
+    starts = env.ctrl.migration_starts;
+    op = agent(2).load(victim);
+    env.wait_op(op);
+    waited = 0;
+    while (env.ctrl.migration_starts == starts) begin
+      env.wait_cycles(1);
+      waited++;
+      expect_true(waited < START_LIMIT, "no migration of the refilled victim started");
+    end
+    tb_note($sformatf("locked victim: line %h migrates with %0d bank copies", victim,
+                      tb_copy::copies_of(victim)));
+
+    env.memories[port].hold_read_lines.delete(filling);
+    env.wait_op(fill_op);
+    agent(holder).hold_snoops = 1'b0;
+    set_migration(0);
+    settle("locked victim end");
+    env.read_back();
+  endtask
+endclass

@@ -24,6 +24,7 @@ package tb_tests_pkg;
   `include "tb_test_models2.svh"
   `include "tb_test_parity_repair.svh"
   `include "tb_test_parity_empty.svh"
+  `include "tb_test_parity_flood.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -102,6 +103,14 @@ package tb_tests_pkg;
       end
       "parity_repair": begin
         tb_test_parity_repair selected = new(env);
+        test = selected;
+      end
+      "parity_flood": begin
+        tb_test_parity_flood selected = new(env);
+        test = selected;
+      end
+      "migration_locked_victim": begin
+        tb_test_migration_locked_victim selected = new(env);
         test = selected;
       end
       "axi_errors": begin
