@@ -558,10 +558,13 @@ class tb_copy;
       locked_victims.delete(line);
     end
 
-    // until its commit a migrating line stays in its source way
+    // Until its commit a migrating line stays in its source way. An older copy in a fill's
+    // locked victim way is no copy, because the fill's victim report already replaced it in the
+    // table and the way stays locked until the fill installs.
     foreach (slots[key]) begin
       if (slots[key].taken && !slots[key].committed && slot_holds(slots[key], line)) begin
         foreach (places[index]) begin
+          if (locked_victims.exists(line) && locked_victims[line] == places[index]) continue;
           if (!slot_place(slots[key], places[index])) begin
             tb_fail($sformatf("line %s of migration slot %0d of bankset %0d is valid in %s",
                               line_name(line), key % MIGRATION_SLOTS, key / MIGRATION_SLOTS,
