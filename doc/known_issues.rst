@@ -315,7 +315,9 @@ Weaknesses
 - The copy check does not see locks. It allows a second bank copy of a line in the two ways of
   a committed migration, until two cycles after the slot ends, and in a fill's victim way while
   the locator table names the new line there, for at most the request bound (20,000 cycles).
-  At the end of a migration slot it also allows a line in one of the slot's ways that the table
+  Such a locked victim way is also allowed beside the source way of a migration of the same line
+  before its commit, because the line may be filled again and start a migration before the fill
+  that took its old way installs. At the end of a migration slot it also allows a line in one of the slot's ways that the table
   does not name there yet, for at most the request bound, because a fill may install into the
   way that the slot's Release emptied before its victim report reaches the table. A
   stale copy in such a way that the bank could still serve is not told from a locked one, and a

@@ -454,12 +454,23 @@ class tb_copy;
 
   // Two copies of a line are the stale and the installed copy of a committed swap, in its two
   // ways, from the commit until END_CYCLES after the slot's end.
-  static function bit swap_pair(slot_t entry, longint unsigned line);
-    key_queue_t places;
+  static function bit swap_pair(slot_t entry, longint unsigned line, key_queue_t places);
     if (!entry.committed || !slot_holds(entry, line)) return 0;
-    places = places_of(line);
     foreach (places[index]) if (!slot_place(entry, places[index])) return 0;
     return 1;
+  endfunction
+
+  // a way of a slot in flight or ended less than END_CYCLES ago that holds the line
+  static function bit slot_way(longint unsigned line, longint unsigned place);
+    foreach (slots[key]) begin
+      if (slots[key].taken && slot_holds(slots[key], line) && slot_place(slots[key], place)) begin
+        return 1;
+      end
+    end
+    foreach (ended[index]) begin
+      if (slot_holds(ended[index], line) && slot_place(ended[index], place)) return 1;
+    end
+    return 0;
   endfunction
 
   // A fill's victim way keeps the old tag, locked, from the victim report until the fill
@@ -489,22 +500,6 @@ class tb_copy;
         entry_line(place, locator_entry[place]) == line;
   endfunction
 
-  // The second copy is where the table names the line, or it is the line's live copy chosen as
-  // the victim of a later fill, whose table entry is the newer of the two.
-  static function bit locked_pair(longint unsigned line, key_queue_t places);
-    for (int index = 0; index < 2; index++) begin
-      if (locked_victim(places[index], line) &&
-          (named_here(places[1-index], line) ||
-           (locked_victim(places[1-index], line) &&
-            locator_cycle[places[1-index]] > locator_cycle[places[index]]))) begin
-        if (!locked_victims.exists(line)) victims_allowed++;
-        locked_victims[line] = places[index];
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
   static function key_queue_t places_of(longint unsigned line);
     key_queue_t places;
     bit held[longint unsigned];
@@ -532,39 +527,59 @@ class tb_copy;
   endfunction
 
   static function void check_line(longint unsigned line);
+    key_queue_t held;
     key_queue_t places;
     int unsigned copies;
+    int locked;
     bit paired;
-    places = places_of(line);
+    held = places_of(line);
+    places = held;
+    if (places.size() > most_bank_copies) most_bank_copies = places.size();
+
+    // A fill's locked victim way keeps the old tag until the fill installs, while the table
+    // already names the new line there. It is no copy of the line, which may meanwhile be filled
+    // again, migrate or be chosen as the victim of a later fill.
+    locked = -1;
+    if (places.size() > 1) begin
+      foreach (places[index]) begin
+        if (locked < 0 && locked_victim(places[index], line)) locked = index;
+      end
+    end
+    if (locked >= 0) begin
+      if (!locked_victims.exists(line)) victims_allowed++;
+      locked_victims[line] = places[locked];
+      places.delete(locked);
+    end else begin
+      locked_victims.delete(line);
+    end
     copies = places.size();
-    if (copies > most_bank_copies) most_bank_copies = copies;
+
     if (copies > 2) begin
-      tb_fail($sformatf("line %s is valid in %0d bank ways:%s", line_name(line), copies,
+      tb_fail($sformatf("line %s is valid in %0d bank ways:%s", line_name(line), held.size(),
                         places_text(line)));
     end else if (copies == 2) begin
       paired = 0;
-      foreach (slots[key]) if (slots[key].taken && swap_pair(slots[key], line)) paired = 1;
-      foreach (ended[index]) if (swap_pair(ended[index], line)) paired = 1;
+      foreach (slots[key]) if (slots[key].taken && swap_pair(slots[key], line, places)) paired = 1;
+      foreach (ended[index]) if (swap_pair(ended[index], line, places)) paired = 1;
       if (paired) begin
         swaps_checked++;
-        locked_victims.delete(line);
-      end else if (!locked_pair(line, places)) begin
+      end else begin
         tb_fail($sformatf(
                 "line %s is valid in two bank ways outside a committed swap and a locked victim:%s (%s, %s)",
                 line_name(line), places_text(line), table_text(places[0]),
                 table_text(places[1])));
       end
-    end else begin
-      locked_victims.delete(line);
+    end else if (copies == 1 && locked >= 0 && !named_here(places[0], line) &&
+                 !locked_victim(places[0], line) && !slot_way(line, places[0])) begin
+      tb_fail($sformatf(
+              "line %s is valid beside its locked victim way in %s, where the table does not name it and no migration holds it:%s (%s)",
+              line_name(line), place_name(places[0]), places_text(line), table_text(places[0])));
     end
 
-    // Until its commit a migrating line stays in its source way. An older copy in a fill's
-    // locked victim way is no copy, because the fill's victim report already replaced it in the
-    // table and the way stays locked until the fill installs.
+    // until its commit a migrating line stays in its source way
     foreach (slots[key]) begin
       if (slots[key].taken && !slots[key].committed && slot_holds(slots[key], line)) begin
         foreach (places[index]) begin
-          if (locked_victims.exists(line) && locked_victims[line] == places[index]) continue;
           if (!slot_place(slots[key], places[index])) begin
             tb_fail($sformatf("line %s of migration slot %0d of bankset %0d is valid in %s",
                               line_name(line), key % MIGRATION_SLOTS, key / MIGRATION_SLOTS,
@@ -573,7 +588,7 @@ class tb_copy;
         end
       end
     end
-    check_sharers(line, places);
+    check_sharers(line, held);
   endfunction
 
   // Every L1 copy has an L2 copy whose sharer vector names its core. A line that migrates is
