@@ -245,8 +245,10 @@ Unit protocol
      - critical
      - A bank keeps one report outstanding from its detection until the parity eviction or repair
        of its way, and detects no other way meanwhile. Assertions ``tx_second_parity_report``
-       (bank) and ``parity_report_dropped`` (locator) check both halves.
-     - top-level test ``parity_flood_small``
+       (bank) and ``parity_report_dropped`` (locator) check both halves. The message model takes
+       a report into the locator at once and holds at most one parity error, so it does not
+       represent the report queue, and its run ``parity`` passes unchanged.
+     - top-level test ``parity_flood_small``, bank and locator unit tests
    * - P11
      - Both parity report holds take a report whose line is transient, and both waits end. The
        lookup takes a parity report only while a hold is free, in case the report must wait
@@ -258,8 +260,9 @@ Unit protocol
        is in the lookup at a time. Assertion ``parity_hold_without_room`` checks that a held
        report is written only into an empty hold, and cover point
        ``parity_taken_from_full_holds`` counts takes with every hold full.
-     - ``regress_migration_small`` seed 21 with ``+stall_parity=200`` on the RTL before the
-       fix; no directed test reaches two held reports
+     - no test. ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case
+       on the RTL before the second local port of the edge nodes, and no directed test reaches
+       two held reports
 
 Protocol models
 ---------------

@@ -264,15 +264,12 @@ Failing tests
    * - ``bandwidth``
      - The target above is missed.
    * - ``regress_migration_small``
-     - Seed 21 with ``+stall_parity=200`` fails at cycle 65,511: a ReadShared of core 2 to line
-       0x2000831ca, accepted at cycle 45,510, gets no response within the request bound. That
-       line's tag write took an injected parity fault in bankset 0, bank 0, set 5 at cycle
-       34,660, and the bank reported the error at cycle 34,692. The same seed without the option
-       fails the copy check at cycle 28,837, because a line of migration slot 0 of bankset 1
-       (set 6, tag 0x448) is valid in bank 1 way 3 before its commit. Both failures are new since
-       the earlier runs of the Verification chapter and were not traced. Seed 22 with the option
-       passes every check but misses ``full.axi_writes`` (at most 15 writes of a port waited for
-       B).
+     - Seed 22 passes every check but misses ``full.axi_writes`` (at most 15 writes of a port
+       waited for B), with ``+stall_parity=200`` and without it. Seed 21 passes in both forms.
+       On the RTL before the second local port of the edge nodes and the registered read word of
+       the migration engine, it found design review rows P10 and P11 with the option and, without
+       it, a copy check that did not allow a fill's locked victim way beside a migrating line.
+       The timing of those later changes hides both sequences in that seed.
    * - ``snoop_answer_small``
      - No round reaches the cycle in which the first answer to a request meets a snoop to its
        line (cover point ``snoop_meets_answer``, design review row P8). Sweeps of 480 rounds over

@@ -799,7 +799,8 @@ of every line. A run counts as passing only with every check and every required 
        most 15 writes of a port waited for B. With ``+stall_parity=200``,
        ``regress_random_small`` seeds 11 to 14 (about 115,000 cycles each) pass and reach all 31,
        ``regress_migration_small`` seed 22 passes every check and misses only
-       ``full.axi_writes``, and its seed 21 fails (see the Known Issues chapter).
+       ``full.axi_writes``. Its seed 21 found design review rows P10 and P11 and a copy check
+       that did not allow a fill's locked victim way, and passes since their fixes.
    * - three
      - none
      - 0
