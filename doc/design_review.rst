@@ -248,7 +248,9 @@ Unit protocol
        (bank) and ``parity_report_dropped`` (locator) check both halves. The message model takes
        a report into the locator at once and holds at most one parity error, so it does not
        represent the report queue, and its run ``parity`` passes unchanged.
-     - top-level test ``parity_flood_small``, bank and locator unit tests
+     - top-level test ``parity_flood_small``, which fails without the fix (46 reports instead of
+       3, and the load of the dropped way's line unanswered after 8,000 cycles), bank and locator
+       unit tests
    * - P11
      - Both parity report holds take a report whose line is transient, and both waits end. The
        lookup takes a parity report only while a hold is free, in case the report must wait
