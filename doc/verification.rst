@@ -970,8 +970,9 @@ port holds its write responses, so that a parity eviction takes the last write-b
 added to every run that requires cover points after the runs of the table above were made.
 With it, ``regress_random_small`` seeds 11 to 14 (about 115,000 cycles each) pass and reach all
 31 cover points, ``full.axi_writes`` included, ``regress_migration_small`` seed 22 passes every
-check and misses only ``full.axi_writes``, and seed 21 fails (see the Known Issues chapter). The
-runs of the other builds were not made again with it.
+check and misses only ``full.axi_writes``, and seed 21 found design review rows P10 and P11 and a
+copy check that did not allow a fill's locked victim way, and passes since their fixes, with and
+without the option. The runs of the other builds were not made again with it.
 
 No run of the builds with 16 miss-status registers has reached ``full.miss_registers``, which the
 builds with four reach. At most 8 to 12 AXI reads of one bankset were outstanding at once. Every
