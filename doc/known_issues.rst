@@ -69,8 +69,10 @@ Features not complete
        with every required cover point. The runs of the other builds were made before the option
        ``+stall_parity``, which reaches ``full.axi_writes``, was added to them, and they miss that
        point. ``full.miss_registers`` is missed in every build with 16 miss registers. Every data
-       and protocol check passes in every run made with the present copy check except
-       ``regress_migration_small`` seed 21.
+       and protocol check passes in every run made with the present copy check. The runs of the
+       default, three-bankset and four-bankset builds were made on the RTL before the hub switch
+       turn registers, the second edge port, the registered migration read and the parity report
+       fix, and were not repeated after them.
 
 Targets not met
 ---------------
