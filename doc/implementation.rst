@@ -228,12 +228,13 @@ The table lists every unit of ``make synth``, with its make target. ``make synth
 synthesizes and times one unit alone. Cells count standard cells, area includes the macros, and
 slack is the worst setup slack at the slow corner. Every row is from the same RTL. The units
 ``router_edge``, ``router_center``, ``router_corner``, ``core_port``, ``mesh_endpoint``,
-``bank_yard``, ``mem_if``, ``maint`` and ``hub_subbank`` were run by one ``make synth`` with two
-Yosys jobs, on the RTL before the second edge port, the registered read of the migration line
-buffers and the hub switch turn registers. Those changes touch none of the files that these units
-read, apart from the file list, which gained a module that they do not instantiate, so these
-units were synthesized from the same RTL as the current revision. ``edge_node``, ``locator`` and ``migration`` were run again
-after the first two changes and ``hub_switch`` after the third. The runs shared the 8-core
+``mem_if`` and ``maint`` were run by one ``make synth`` with two Yosys jobs, on the RTL before the
+second edge port, the registered read of the migration line buffers, the hub switch turn
+registers and the parity report fix of the bank and the locator. Those changes touch none of the
+files that these units read, apart from the file list, which gained a module that they do not
+instantiate, so these units were synthesized from the same RTL as the current revision.
+``edge_node`` and ``migration`` were run again after the first two changes, ``hub_switch`` after
+the third, and ``locator``, ``bank_yard`` and ``hub_subbank`` after the fourth. The runs shared the 8-core
 machine with test builds at a load average of 10 to 25. Synthesis and timing of one unit took
 from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
 
@@ -291,11 +292,11 @@ from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
      - ``tx_valid_i[0]`` to ``router_flit_o[358]``
      - ``make synth.mesh_endpoint``
    * - ``bank_yard``
-     - 136,169
+     - 135,459
      - 56
-     - 134,468
-     - +105
-     - ``g_subbank[0].u_subbank.core_count[1]_reg/QN`` to ``ep_tx_flit_o[140]``
+     - 134,413
+     - +74
+     - ``g_subbank[0].u_subbank.core_count[1]_reg/QN`` to ``ep_tx_flit_o[100]``
      - ``make synth.bank_yard``
    * - ``mem_if``
      - 60,236
@@ -319,17 +320,17 @@ from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
      - ``ep_rx_flit_i[359]`` to ``u_ops.credit_q[1]_reg/D``
      - ``make synth.maint``
    * - ``hub_subbank``
-     - 266,701
+     - 269,126
      - 28
-     - 71,931
-     - +75
-     - ``rx_flit_i[339]`` to ``u_tag_path.g_way[0].u_tag.g_flop.memory_q[24][10]_reg/D``
+     - 72,111
+     - +97
+     - ``rx_flit_i[323]`` to ``u_line_buffer.g_beat[0].u_column.g_flop.memory_q[3][208]_reg/D``
      - ``make synth.hub_subbank``
    * - ``locator``
-     - 123,275
+     - 123,282
      - 144
-     - 63,569
-     - +164
+     - 63,570
+     - +165
      - ``response_q[55]_reg/Q`` to ``u_lookup.s2_wait_q[0]_reg/D``
      - ``make synth.locator``
    * - ``hub_switch``

@@ -249,7 +249,7 @@ requesters are refused in every cycle. Scaled to 85% occupancy with the same mix
 intake would be busy about 94% of cycles, so the adapter needs a second intake port as well. That
 port belongs to the core port adapter and was not made.
 
-The ``locator`` meets 333 MHz with +164 ps on the current RTL, after its copy error selection was
+The ``locator`` meets 333 MHz with +165 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions. The
 ``migration`` engine meets it with +282 ps since the locator presents the read address of its line
 buffers one cycle ahead and the engine registers the word (``make synth.migration``

@@ -132,7 +132,7 @@ Results are listed with the target that measured them.
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, from +75 ps (`hub_subbank`) to +690 ps (`maint`); `router_center` -22 ps (missed) | 0 ps or more | `make synth` |
+| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, from +74 ps (`bank_yard`) to +690 ps (`maint`); `router_center` -22 ps (missed) | 0 ps or more | `make synth` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds and syntheses used the other six cores of the machine and its memory | 82.2 minutes, 149 runs passed, 2 failed (both known issues), 43 mutants (41 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
 | `.ci/run` on 8 cores, empty compiler cache, lint and elaboration in a make of their own | 25.3 minutes (138 minutes of user and 18 of system CPU time) | under 30 on 8 cores | `.ci/run` |
 | RTL lines and branches hit by the small-build tests of `dv/coverage.list` | 99.2% and 98.7% | at least 90% | `make coverage` |
