@@ -94,13 +94,6 @@ Targets not met
      - 0 ps or more
      - ``router_center`` -22
      - ``make synth``
-   * - CI time
-     - under 30 minutes on 8 cores, under 100 minutes on 2 cores
-     - 108.7 minutes on 2 cores (``taskset -c 0,1``) with an empty compiler cache, on the shared
-       machine under a load average of 3 to 33, with 140 minutes of CPU time, before lint and
-       elaboration moved to a make of their own. The 2-core time of the present form was not
-       measured. 25.3 minutes on 8 cores (met), with 156 minutes of CPU time.
-     - ``.ci/run``
 
 The best figure comes from the integrated RTL, with two local ports at every edge router and the
 hub switch's turn registers and choice per class (``make run.bandwidth.1``). There a locator has

@@ -134,7 +134,7 @@ Results are listed with the target that measured them.
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, from +74 ps (`bank_yard`) to +690 ps (`maint`); `router_center` -22 ps (missed) | 0 ps or more | `make synth` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds and syntheses used the other six cores of the machine and its memory | 82.2 minutes, 149 runs passed, 2 failed (both known issues), 43 mutants (41 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
-| `.ci/run` on 8 cores, empty compiler cache, lint and elaboration in a make of their own | 25.3 minutes (138 minutes of user and 18 of system CPU time) | under 30 on 8 cores | `.ci/run` |
+| `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 18.7 minutes (128 minutes of user and 16 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed | under 30 on 8 cores | `.ci/run` |
 | RTL lines and branches hit by the small-build tests of `dv/coverage.list` | 99.2% and 98.7% | at least 90% | `make coverage` |
 | cover points hit by those runs | 51 of 52 (`full.axi_writes` missed) | every point | `make coverage` |
 | SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter and mesh VC buffer | 5 of 5 pass, all unbounded, 112 to 142 s of CPU time | every proof passes | `make formal` |
@@ -175,9 +175,11 @@ their own, pinned to two cores by `taskset -c 0,1` while other builds, test runs
 kept the other six cores busy (load average 12 to 25) and at times used all but 3 GB of the
 memory. It kept the two front-end slots of its own build folder.
 
-The 8-core run was made on the same form of `.ci/run`, on a machine with no other build running
-but a short diagnosis run, before the Makefile correction that lets the lint and elaboration of the
-three-bankset build pass, so those two stopped early. It took 25.3 minutes and 156 CPU minutes.
+The 8-core run was made on the released RTL and testbench with the proofs in the second make, on
+a machine with no other build running. Its mutant phase found rows 17 and 19 stale, because the
+parity report change moved their lines by two. Both rows were moved to their lines, and
+`make mutant.17 mutant.19` then killed both. The 2-core run above was made on the previous
+release, before the proofs, the five formal harness tests and the new directed tests were added.
 
 ## Build and simulation speed
 
