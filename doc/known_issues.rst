@@ -304,6 +304,17 @@ Failing tests
 Weaknesses
 ----------
 
+- Design review row P11 (held parity reports whose wait has ended, with every hold taken) has the
+  cover point ``parity_taken_from_full_holds`` in the locator but no directed test, and no run was
+  checked for it.
+- The locator's unit testbench sends a tag parity report on every retry of a corrupt way, which a
+  bank does not since it keeps one report outstanding. ``parity_report_dropped`` is now an
+  assertion, so seeds of that testbench other than the two that CI runs could stop on it.
+- The rule that limits the CPU time and memory of a model run in ``model/Makefile`` is rejected by
+  the shell that make uses, so a model run is limited by its wall-clock time-out alone.
+- The long random runs of the default, three-bankset and four-bankset builds were made before the
+  hub switch turn registers, the second edge port, the registered migration read and the parity
+  report fix, and were not repeated after them.
 - With a register for every flit that turns inside the hub switch (one more cycle between the
   locator, the hub sub-banks and the migration engine), ``migration_random_small`` seed 1 failed
   the copy check at the end of a migration commit of another line of the same set: way 15 of yard
