@@ -214,10 +214,24 @@ Unit protocol
        for answered requests. The snoop unit asserts that it never delivers a snoop in that cycle
        (``snoop_meets_answer_held``) and covers the cycle (``snoop_meets_answer``).
      - core port unit test ``core_port``, which fails without the change in all four request and
-       snoop pairs when the answer follows the snoop by one cycle. No top-level sequence is known
-       to reach the window. The bank that sends a sharer Invalidate serves the core's request only
-       after the core has answered it, and an OP_INV_ORDERED follows that bank's earlier answers
-       to the core on the response class. The assertion of P7 also covers the window in every run.
+       snoop pairs when the answer follows the snoop by one cycle. The assertion of P7 also covers
+       the window in every run. By reading the RTL, no top-level sequence reaches the window.
+
+       A sharer Invalidate comes only from the line's home bank while its directory holds the core
+       in S. That bank serves the core's Upgrade or ReadUnique only after the core has answered the
+       Invalidate. A bank that the line has since left by migration can still have an answer to a
+       forwarded request in flight, because a fence waits for near probes only. That answer made
+       the core the owner in M, and the Install carries the directory to the new home, which then
+       sends the core owner snoops. The adapter holds those until the answer is in.
+
+       An OP_INV_ORDERED comes only from a parity eviction at the line's home. It follows that
+       bank's earlier answers to the core on the response class, and later requests to the line
+       wait behind the eviction. An answer from an earlier home leaves before the lock data of the
+       migration, and the OP_INV_ORDERED is sent only after the Install, a tag read that finds the
+       error, its report, the eviction command and the eviction's fence. Every endpoint takes the
+       response class at once, so only link contention could hold the answer that long. No run
+       has measured how long contention can hold a response.
+
        Top-level test ``snoop_answer_small`` sweeps a core's read or Upgrade against another
        core's ReadUnique behind a burst of hub hits and requires the cover point. It has not
        reached the window in 32 rounds, nor in 480 rounds of every request pair and line place,

@@ -281,7 +281,8 @@ Failing tests
        line (cover point ``snoop_meets_answer``, design review row P8). Sweeps of 480 rounds over
        every request pair, line place and delay (options ``+kinds=15 +places=31 +span=24``), with
        migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
-       of 320 rounds with a burst of 16 over 40 delays, did not reach it either.
+       of 320 rounds with a burst of 16 over 40 delays, did not reach it either. By reading the
+       RTL, no top-level sequence reaches that cycle (design review row P8).
    * - ``regress_random_quad``, ``regress_migration_quad``
      - Seeds 11 to 14 and 21 and 22, run before ``+stall_parity`` was added to them, pass every
        check and reach every other cover point, but miss ``full.axi_writes``. Seeds 11, 14, 21 and 22 first stopped on the copy check at the end of a
@@ -329,10 +330,13 @@ Weaknesses
   ``regress_migration_small`` seed 22 does not. No other build has been run with it.
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
   No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
-  delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did, and the
-  one route found by reading, an answer from a bank that the line has since left by migration,
-  is not tested. That unit test reads the adapter's cover signal and reorder-buffer valid bits
-  by hierarchical reference, and ``snoop_answer_small`` counts the same signal in every core port.
+  delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did. The
+  route through a migration, an answer to a forwarded request from a bank that the line has
+  since left, was traced by reading. A sharer Invalidate cannot take it, and an OP_INV_ORDERED
+  can only if link contention holds that answer from before the migration's lock data until the
+  new home's parity eviction has sent its fence. No test arranges that. The unit
+  test reads the adapter's cover signal and reorder-buffer valid bits by hierarchical
+  reference, and ``snoop_answer_small`` counts the same signal in every core port.
 - The copy check does not see locks. It allows a second bank copy of a line in the two ways of
   a committed migration, until two cycles after the slot ends, and in a fill's victim way while
   the locator table names the new line there, for at most the request bound (20,000 cycles).
