@@ -220,17 +220,19 @@ Unit protocol
        A sharer Invalidate comes only from the line's home bank while its directory holds the core
        in S. That bank serves the core's Upgrade or ReadUnique only after the core has answered the
        Invalidate. A bank that the line has since left by migration can still have an answer to a
-       forwarded request in flight, because a fence waits for near probes only. That answer made
-       the core the owner in M, and the Install carries the directory to the new home, which then
-       sends the core owner snoops. The adapter holds those until the answer is in.
+       forwarded request in flight, because a fence waits for near probes only. When it answers an
+       Upgrade or ReadUnique, it has made the core the owner in M, and the Install carries the
+       directory to the new home, which then sends the core owner snoops. The adapter holds those
+       until the answer is in.
 
        An OP_INV_ORDERED comes only from a parity eviction at the line's home. It follows that
        bank's earlier answers to the core on the response class, and later requests to the line
-       wait behind the eviction. An answer from an earlier home leaves before the lock data of the
-       migration, and the OP_INV_ORDERED is sent only after the Install, a tag read that finds the
-       error, its report, the eviction command and the eviction's fence. Every endpoint takes the
-       response class at once, so only link contention could hold the answer that long. No run
-       has measured how long contention can hold a response.
+       wait behind the eviction. An earlier home queues its answer when it serves the request,
+       before the migration locks the line there. The OP_INV_ORDERED is sent only after the lock
+       data, the Install, a tag read that finds the error, its report, the eviction command and
+       the eviction's fence. Every endpoint takes the response class at once, so only link
+       contention could hold the answer that long. No run has measured how long contention can
+       hold a response.
 
        Top-level test ``snoop_answer_small`` sweeps a core's read or Upgrade against another
        core's ReadUnique behind a burst of hub hits and requires the cover point. It has not

@@ -333,8 +333,8 @@ Weaknesses
   delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did. The
   route through a migration, an answer to a forwarded request from a bank that the line has
   since left, was traced by reading. A sharer Invalidate cannot take it, and an OP_INV_ORDERED
-  can only if link contention holds that answer from before the migration's lock data until the
-  new home's parity eviction has sent its fence. No test arranges that. The unit
+  can only if link contention holds that answer from the migration's lock until the new home's
+  parity eviction has sent its fence. No test arranges that. The unit
   test reads the adapter's cover signal and reorder-buffer valid bits by hierarchical
   reference, and ``snoop_answer_small`` counts the same signal in every core port.
 - The copy check does not see locks. It allows a second bank copy of a line in the two ways of
