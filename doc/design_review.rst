@@ -262,9 +262,13 @@ Unit protocol
        is in the lookup at a time. Assertion ``parity_hold_without_room`` checks that a held
        report is written only into an empty hold, and cover point
        ``parity_taken_from_full_holds`` counts takes with every hold full.
-     - no test. ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case
-       on the RTL before the second local port of the edge nodes, and no directed test reaches
-       two held reports
+     - locator unit test, in a directed case where two banks report ways whose fills are still in
+       flight and a third bank reports a resident line while both reports are held. The held
+       reports must leave the holds once the fills end, and all three lines must be evicted and
+       their requests answered. Without the fix the case stops with both holds taken and no
+       report evicted. No top-level test holds a parity report (see the Known Issues chapter).
+       ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case on the RTL
+       before the second local port of the edge nodes and holds no report on the present RTL
 
 Protocol models
 ---------------

@@ -113,6 +113,16 @@ report of the moving line must cancel the migration, and the line's parity evict
 Unlocks. Two slots that end in the same cycle, one after its commit and one on two Nacks, must both
 be answered on the done port, at six offsets between the two ends.
 
+The locator's bank model reports a way in tag parity error as a bank does. It keeps one report
+per bank queue outstanding until the eviction or repair of that way has ended, and a way found in
+error meanwhile is reported on a later Retry. In a directed case, misses to two bank queues are
+allocated with their fill data held for 200 cycles, and both lines install with a flipped tag.
+Each bank reports its way once the victim report has reached the locator, so both reports find
+their line transient and are held. A third bank then reports a resident line, and a request for
+each of the three lines follows. All three lines must be evicted, every request must end in an
+allocation, and a held report must be taken while both holds are full (the condition of cover
+point ``parity_taken_from_full_holds``, counted by the testbench).
+
 The locator's testbench also keeps its own copy of the locator table, updated from the table's
 write and pair ports and cleared when the tag sweep runs. In the cycle after every table read, the
 valid bit and tag of every bank and way must equal the copy of the set that was read, with a write

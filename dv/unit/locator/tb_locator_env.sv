@@ -151,6 +151,7 @@ module tb_locator_env
   int unsigned cover_join;
   int unsigned cover_victim_event;
   int unsigned cover_victim_compare;
+  int unsigned cover_full_holds;
 
   always @(posedge clk_i) begin
     if (rst_n && init_done) begin
@@ -166,6 +167,9 @@ module tb_locator_env
         cover_pool_wait++;
       end
       if (dut.u_lookup.s2_join) cover_join++;
+      if (dut.u_parity.op_take_i && dut.u_parity.held_ready && dut.u_parity.held_q == '1) begin
+        cover_full_holds++;
+      end
       if (dut.u_lookup.s1_advance && dut.u_lookup.victim_event_i &&
           dut.u_lookup.victim_event_addr_i == dut.u_lookup.s1_line) begin
         cover_victim_event++;
@@ -302,13 +306,19 @@ module tb_locator_env
     end
   end
 
+  // With random initial values the clock can fall at time zero, before the reset has reached any
+  // flop, so the ports are checked in reset only after the first rising edge.
+  bit clock_started;
+
+  always @(posedge clk_i) clock_started <= 1'b1;
+
   // the models act at the falling edge, so every transfer happens at the next rising edge
   always @(negedge clk_i) begin
     cm_hdr_t hdr[NUM_CLASSES];
     cm_hdr_t rx_hdr;
     cycle++;
     if (cycle > longint'(WATCHDOG_CYCLES)) $fatal(1, "[%s] watchdog expired", NAME);
-    if (!rst_n) begin
+    if (!rst_n && clock_started) begin
       if (tx_valid != '0 || rx_ready != '0 || miss_read.valid) begin
         $fatal(1, "[%s] port active in reset", NAME);
       end
@@ -807,6 +817,88 @@ module tb_locator_env
     if (env.corrupt_ways != 0) fail("empty way still in error after its repair");
   endtask
 
+  // Two banks report ways whose fills are still in flight, so both reports are held until the
+  // fills end, and a third bank reports a resident line meanwhile. Requests to all three lines
+  // follow. A held report must be taken while every hold is full.
+  task automatic directed_parity_holds();
+    cm_laddr_t  lines   [3];
+    int         targets [3];
+    loc_alloc   allocs  [2];
+    loc_request requests[$];
+    int         evictions;
+    int         full_takes;
+    int         waited;
+    int         set;
+    set = 5 % int'(cfg.sets);
+
+    // three lines of three bank queues, the last one resident
+    targets = '{-1, -1, -1};
+    foreach (lines[index]) begin
+      do begin
+        lines[index] = fresh_line(set);
+        targets[index] = cfg.target_of(cfg.static_bank_of(lines[index]), lines[index]);
+      end while ((index > 0 && targets[index] == targets[0]) ||
+                 (index > 1 && targets[index] == targets[1]));
+    end
+    void'(env.send(2 % NUM_CORES, REQ_READ_SHARED, lines[2]));
+    wait_quiet(3000);
+
+    // the fills of the first two lines install with a flipped tag and end late
+    evictions  = env.scoreboard.parity_evictions;
+    full_takes = cover_full_holds;
+    for (int index = 0; index < 2; index++) begin
+      env.fill_delay_for[lines[index]] = 200;
+      env.corrupt_at_install[lines[index]] = 1'b1;
+      void'(env.send(index, REQ_READ_SHARED, lines[index]));
+    end
+    for (int index = 0; index < 2; index++) begin
+      wait_alloc(lines[index], allocs[index]);
+      waited = 0;
+      while (allocs[index].victim_delivered_at < 0) begin
+        @(negedge clk_i);
+        waited++;
+        if (waited > 500) fail($sformatf("victim report for line %h not delivered", lines[index]));
+      end
+    end
+
+    // both reports name a way whose new line is still transient
+    for (int index = 0; index < 2; index++) begin
+      if (!env.send_parity_report(allocs[index].target, allocs[index].bank, allocs[index].set,
+                                  allocs[index].way, 1)) begin
+        fail($sformatf("bank queue %0d already has a report outstanding", allocs[index].target));
+      end
+    end
+    waited = 0;
+    while (dut.u_parity.held_q != '1) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > 100) fail("reports of two transient lines not both held");
+    end
+    env.corrupt(lines[2], 1'b1);
+    for (int index = 0; index < 3; index++) begin
+      requests.push_back(env.send((index + 2) % NUM_CORES, REQ_READ_SHARED, lines[index]));
+    end
+
+    waited = 0;
+    while (env.scoreboard.parity_evictions < evictions + 3) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > 3000) begin
+        fail($sformatf("%0d of three parity reports evicted, holds %b",
+                       env.scoreboard.parity_evictions - evictions, dut.u_parity.held_q));
+      end
+    end
+    wait_quiet(5000);
+    foreach (requests[index]) expect_outcome(requests[index], "allocate");
+    if (env.scoreboard.parity_evictions != evictions + 3) begin
+      fail($sformatf("%0d parity evictions after three reports",
+                     env.scoreboard.parity_evictions - evictions));
+    end
+    if (cover_full_holds == full_takes) fail("no held report taken while every hold was full");
+    if (env.corrupt_ways != 0) fail("a way still in error after the held reports");
+    for (int index = 0; index < 2; index++) env.fill_delay_for.delete(lines[index]);
+  endtask
+
   // a flipped bit in the locator's own copy is reported with the line it now names
   task automatic directed_copy_parity();
     cm_laddr_t  line;
@@ -1274,6 +1366,8 @@ module tb_locator_env
         cover_pool_wait, cover_victim_event);
     $display("[%s] tag array reads checked %0d, with a write to the same set in the compare cycle %0d",
              NAME, table_checks, table_write_checks);
+    $display("[%s] held parity reports taken while every hold was full %0d", NAME,
+             cover_full_holds);
   endtask
 
   initial begin
@@ -1306,6 +1400,7 @@ module tb_locator_env
     directed_exhaust();
     directed_issue_under_stream();
     directed_parity();
+    directed_parity_holds();
     directed_migration();
     report();
 

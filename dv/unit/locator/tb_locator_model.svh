@@ -24,6 +24,7 @@ class loc_env;
   bit              hold_report_for       [cm_laddr_t];
   bit              hold_done_for         [cm_laddr_t];
   int              fill_delay_for        [cm_laddr_t];
+  bit              corrupt_at_install    [cm_laddr_t];
   int              victims;
   int              valid_victims;
 
@@ -52,6 +53,9 @@ class loc_env;
   bit              requests_first;
   bit              parity_injection;
   int              corrupt_ways;
+
+  // way location of the one report of each bank target whose eviction or repair has not ended
+  int              report_outstanding[int];
 
   // locator copy parity check
   bit              trace;
@@ -249,10 +253,9 @@ class loc_env;
 
   // flip the tag of a resident line, and report it as a bank would on its next access
   function void corrupt(cm_laddr_t line, bit report);
-    loc_way  slot;
-    cm_hdr_t hdr;
-    int      index;
-    int      bank;
+    loc_way slot;
+    int     index;
+    int     bank;
     index = location[line];
     slot  = way_at(index);
     if (slot.state != WAY_VALID || slot.corrupt) fail("corrupt a line that is not resident");
@@ -260,18 +263,35 @@ class loc_env;
     corrupt_ways++;
     if (report) begin
       bank = index / (int'(cfg.sets) * WAYS);
-      hdr = response(OP_PARITY_ERR, bank, cfg.make_line(random_tag(), cfg.set_of(line)));
-      hdr.way = cm_way_t'(index % WAYS);
-      void'(push_response(cfg.target_of(bank, line), hdr, random(1, 3)));
+      send_parity_report(cfg.target_of(bank, line), bank, cfg.set_of(line), index % WAYS,
+                         random(1, 3));
+    end
+  endfunction
+
+  // A bank holds one report from the detection of its way until the eviction or repair of that
+  // way has ended, and detects no other way meanwhile. A way found in error while the report is
+  // outstanding is reported on a later access.
+  function bit send_parity_report(int target, int bank, int set, int way_number, int delay);
+    cm_hdr_t hdr;
+    if (report_outstanding.exists(target)) return 1'b0;
+    report_outstanding[target] = way_index(bank, set, way_number);
+    hdr = response(OP_PARITY_ERR, bank, cfg.make_line(random_tag(), set));
+    hdr.way = cm_way_t'(way_number);
+    void'(push_response(target, hdr, delay));
+    return 1'b1;
+  endfunction
+
+  function void parity_way_ended(int target, int index);
+    if (report_outstanding.exists(target) && report_outstanding[target] == index) begin
+      report_outstanding.delete(target);
     end
   endfunction
 
   // a flipped tag in an empty way, reported the way a bank reports it
   function void report_empty_way(cm_laddr_t line);
-    int      bank;
-    int      set;
-    cm_hdr_t hdr;
-    loc_way  slot;
+    int     bank;
+    int     set;
+    loc_way slot;
     bank = cfg.static_bank_of(line);
     set  = cfg.set_of(line);
     for (int way_number = 0; way_number < WAYS; way_number++) begin
@@ -279,9 +299,9 @@ class loc_env;
       if (slot.state == WAY_INVALID && !slot.corrupt) begin
         slot.corrupt = 1'b1;
         corrupt_ways++;
-        hdr = response(OP_PARITY_ERR, bank, line);
-        hdr.way = cm_way_t'(way_number);
-        void'(push_response(cfg.target_of(bank, line), hdr, 1));
+        if (!send_parity_report(cfg.target_of(bank, line), bank, set, way_number, 1)) begin
+          fail("empty way corrupted while its bank has a report outstanding");
+        end
         return;
       end
     end
@@ -427,10 +447,7 @@ class loc_env;
     timer.request = request;
     add_timer(timer);
     if (report) begin
-      cm_hdr_t hdr;
-      hdr = response(OP_PARITY_ERR, bank, cfg.make_line(random_tag(), cfg.set_of(request.line)));
-      hdr.way = cm_way_t'(way_number);
-      void'(push_response(target, hdr, random(1, 3)));
+      void'(send_parity_report(target, bank, cfg.set_of(request.line), way_number, random(1, 3)));
     end
   endfunction
 
@@ -628,6 +645,7 @@ class loc_env;
     end else begin
       scoreboard.sound_repairs++;
     end
+    parity_way_ended(cfg.target_of(bank, hdr.addr), index);
     answer = response(OP_CMD_DONE, bank, hdr.addr);
     answer.way = hdr.way;
     void'(push_response(cfg.target_of(bank, hdr.addr), answer, random(1, 3)));
@@ -641,6 +659,11 @@ class loc_env;
     slot.corrupt = 1'b0;
     slot.alloc = null;
     alloc.installed = 1'b1;
+    if (corrupt_at_install.exists(alloc.line)) begin
+      slot.corrupt = 1'b1;
+      corrupt_ways++;
+      corrupt_at_install.delete(alloc.line);
+    end
     complete(alloc.owner);
     foreach (alloc.held[index]) complete(alloc.held[index]);
     hdr = response(OP_CREDIT, alloc.bank, alloc.line);
@@ -685,6 +708,7 @@ class loc_env;
           slot.state = WAY_INVALID;
           slot.corrupt = 1'b0;
           corrupt_ways--;
+          parity_way_ended(cfg.target_of(bank, slot.line), timer.location);
           go_absent(slot.line);
           hdr.dirty = 1'b1;
           wb_return_due.push_back(now + longint'(random(2, 40)));
@@ -714,11 +738,10 @@ class loc_env;
 
   // a flipped tag in a resident way, reported the way a bank reports it
   function void inject_parity();
-    int      index;
-    loc_way  slot;
-    cm_hdr_t hdr;
-    int      bank;
-    int      set;
+    int     index;
+    loc_way slot;
+    int     bank;
+    int     set;
     if (!parity_injection || corrupt_ways != 0 || location.num() == 0 || !chance(1)) return;
     foreach (location[line]) begin
       if (chance(20)) begin
@@ -729,9 +752,8 @@ class loc_env;
         corrupt_ways++;
         bank = index / (int'(cfg.sets) * WAYS);
         set = (index / WAYS) % int'(cfg.sets);
-        hdr = response(OP_PARITY_ERR, bank, cfg.make_line(random_tag(), set));
-        hdr.way = cm_way_t'(index % WAYS);
-        void'(push_response(cfg.target_of(bank, line), hdr, random(1, 3)));
+        void'(send_parity_report(cfg.target_of(bank, line), bank, set, index % WAYS,
+                                 random(1, 3)));
         return;
       end
     end
