@@ -304,12 +304,18 @@ Failing tests
 Weaknesses
 ----------
 
-- Design review row P11 (held parity reports whose wait has ended, with every hold taken) has the
-  cover point ``parity_taken_from_full_holds`` in the locator but no directed test, and no run was
-  checked for it.
-- The locator's unit testbench sends a tag parity report on every retry of a corrupt way, which a
-  bank does not since it keeps one report outstanding. ``parity_report_dropped`` is now an
-  assertion, so seeds of that testbench other than the two that CI runs could stop on it.
+- Design review row P11 (held parity reports whose wait has ended, with every hold taken) is
+  reproduced only by a directed case of the locator's unit test. No top-level test is known to
+  hold a parity report. A bank sends the victim report of a fill, and its OP_VICTIM_DONE for a
+  valid victim, before it installs the line, and the memory interface sends FillSent before the
+  fill data leaves for the bank, so the fill's miss register is normally freed before a near
+  probe can find a flipped tag in the new line. A held report needs a report that overtakes its
+  bank's own OP_VICTIM_DONE or OP_CMD_DONE (see below), or a maintenance operation or migration of
+  a line whose tag already fails parity.
+  With ``+trace_locator``, ``parity_fill_small``, ``model_parity_wait``, ``model_parity_fence``,
+  ``parity_flood_small``, ``parity_empty_inflight`` and ``migration_steps`` in the small build
+  (seed 1) and ``regress_migration_small`` seed 21 held no report. The top-level testbench does
+  not count ``parity_taken_from_full_holds``.
 - The rule that limits the CPU time and memory of a model run in ``model/Makefile`` is rejected by
   the shell that make uses, so a model run is limited by its wall-clock time-out alone.
 - The long random runs of the default, three-bankset and four-bankset builds were made before the
@@ -366,17 +372,24 @@ Weaknesses
   report. Found by reading the RTL, and no test reaches it.
 - A bank's tag parity report is arbitrated round robin against its earlier locator messages, so
   under long response-class backpressure it could overtake an OP_VICTIM or OP_CMD_DONE that
-  changes the way it names. Overtaking the OP_CMD_DONE of a parity eviction drops the report, and
-  overtaking the OP_VICTIM of a fill into the way would evict or repair the way against a stale
-  table entry. Only the memory latency between a victim report and the install that could take a
-  fault keeps the second case apart. Found by reading the RTL, and no test reaches it.
+  changes the way it names. The Protocol chapter sets no order between OP_PARITY_ERR and a bank's
+  other locator messages. Overtaking the OP_CMD_DONE of a parity eviction (a way emptied with a
+  tag flip of INJECT.KIND 3 and found at once) drops the report, and because the bank keeps a
+  report outstanding until the eviction or repair of its way, that bank then sends no further
+  report, and requests to its later ways in error are retried until the request bound.
+  Overtaking the OP_VICTIM of a fill into the way would evict or repair the way against a stale
+  table entry. A repair then empties the way that the table names for the new line. Only the
+  memory latency between a victim report and the install that could take a fault keeps the
+  second case apart. Found by reading the RTL, and no test reaches either case.
 - A parity report that waits in the locator's report queue or hold behind the parity eviction of
   its own way is looked up after the eviction has emptied the way, and starts a repair. The bank
   leaves a sound way alone, but if the way was filled again in the meantime and that line took a
-  new tag fault, the repair removes the line while the locator table names it. This needs a second
-  report of the way, which a bank sends only after reporting another way, and a second fault in
-  the window. The locator testbench reaches the stale repair of a sound way (its bank model
-  reports every Retry), and no test reaches the second fault.
+  new tag fault, the repair removes the line while the locator table names it. A bank reports a
+  way again only after the eviction or repair of its earlier report has ended, so the second
+  report can reach the locator ahead of that OP_CMD_DONE only by the overtaking described above.
+  The locator testbench reached the stale repair of a sound way while its bank model reported
+  every Retry, and reaches none in seeds 1 to 24 since the model follows the bank's rule. No test
+  reaches the second fault.
 - The random tests arm only data flips and tag flips on valid tags. A tag flip on an empty way is
   armed only by directed tests.
 - The message model breaks the invariant that every cached copy has its sharer bit set when a run
