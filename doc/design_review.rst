@@ -249,8 +249,9 @@ Unit protocol
        a report into the locator at once and holds at most one parity error, so it does not
        represent the report queue, and its run ``parity`` passes unchanged.
      - top-level test ``parity_flood_small``, which fails without the fix (46 reports instead of
-       3, and the load of the dropped way's line unanswered after 8,000 cycles), bank and locator
-       unit tests
+       3, and the load of the dropped way's line unanswered after 8,000 cycles), top-level test
+       ``parity_one_report_small`` (two ways of one bank in two sets), bank and locator unit
+       tests
    * - P11
      - Both parity report holds take a report whose line is transient, and both waits end. The
        lookup takes a parity report only while a hold is free, in case the report must wait

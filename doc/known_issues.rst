@@ -366,10 +366,6 @@ Weaknesses
   point ``snoop_meets_answer`` read locator and adapter signals by hierarchical reference,
   because the block reports neither migration events, near-probe answers nor that cycle on a
   port or register.
-- A bank remembers only the last way it reported in tag parity error. When it reports a way of
-  another set before the first way's parity eviction or repair has ended and then finds the first
-  way again, it reports and logs that error a second time, and the locator drops the second
-  report. Found by reading the RTL, and no test reaches it.
 - A bank's tag parity report is arbitrated round robin against its earlier locator messages, so
   under long response-class backpressure it could overtake an OP_VICTIM or OP_CMD_DONE that
   changes the way it names. The Protocol chapter sets no order between OP_PARITY_ERR and a bank's

@@ -371,6 +371,13 @@ Directed tests
        48 fills. The tag parity record must count exactly one error per way in error, at a line
        that a request to that set named.
      - R8, ``parity_empty_one``, ``parity_empty_several``, ``parity_empty_inflight``
+   * - two ways in tag parity error in one bank
+     - A yard bank holds a flipped tag in one way of each of two sets. The first is reported by a
+       forward, and its parity eviction waits 600 cycles for a core that holds its snoops. Retried
+       forwards find the second way and a near probe finds the first way again meanwhile. No
+       second report may be sent before the eviction ends, and after it the tag parity record
+       must count exactly two errors.
+     - R8, P10, ``parity_one_report_small``
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.

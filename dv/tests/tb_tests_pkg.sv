@@ -25,6 +25,7 @@ package tb_tests_pkg;
   `include "tb_test_parity_repair.svh"
   `include "tb_test_parity_empty.svh"
   `include "tb_test_parity_flood.svh"
+  `include "tb_test_parity_report.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -107,6 +108,10 @@ package tb_tests_pkg;
       end
       "parity_flood": begin
         tb_test_parity_flood selected = new(env);
+        test = selected;
+      end
+      "parity_one_report": begin
+        tb_test_parity_one_report selected = new(env);
         test = selected;
       end
       "migration_locked_victim": begin
