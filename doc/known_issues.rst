@@ -314,8 +314,10 @@ Weaknesses
   a line whose tag already fails parity.
   With ``+trace_locator``, ``parity_fill_small``, ``model_parity_wait``, ``model_parity_fence``,
   ``parity_flood_small``, ``parity_empty_inflight`` and ``migration_steps`` in the small build
-  (seed 1) and ``regress_migration_small`` seed 21 held no report. The top-level testbench does
-  not count ``parity_taken_from_full_holds``.
+  (seed 1) and ``regress_migration_small`` seed 21 held no report, nor did six runs of the small
+  build's random test with the options of ``regress_random_small`` but 30,000 cycles and no
+  resets (seeds 1 to 6, 114 reports). The top-level testbench does not count
+  ``parity_taken_from_full_holds``.
 - The rule that limits the CPU time and memory of a model run in ``model/Makefile`` is rejected by
   the shell that make uses, so a model run is limited by its wall-clock time-out alone.
 - The long random runs of the default, three-bankset and four-bankset builds were made before the
