@@ -6,11 +6,11 @@ class loc_env;
 
   // bank contents
   loc_way          ways[int];
-  int              location              [cm_laddr_t];
-  loc_message      commands[int]                      [         $];
-  loc_message      responses[int]                     [         $];
-  loc_timer        timers                [         $];
-  loc_alloc        allocs                [         $];
+  int              location                [cm_laddr_t];
+  loc_message      commands[int]                        [         $];
+  loc_message      responses[int]                       [         $];
+  loc_timer        timers                  [         $];
+  loc_alloc        allocs                  [         $];
   cm_hdr_t         report_header[int];
   cm_laddr_t       force_victim[int];
   int              victim_delay_max;
@@ -21,29 +21,29 @@ class loc_env;
   int              dirty_percent;
   int              parity_delay_min;
   int              parity_delay_max;
-  bit              hold_report_for       [cm_laddr_t];
-  bit              hold_done_for         [cm_laddr_t];
-  int              fill_delay_for        [cm_laddr_t];
-  bit              corrupt_at_install    [cm_laddr_t];
+  bit              hold_report_for         [cm_laddr_t];
+  bit              hold_done_for           [cm_laddr_t];
+  int              fill_delay_for          [cm_laddr_t];
+  bit              corrupt_at_install      [cm_laddr_t];
   int              victims;
   int              valid_victims;
 
   // migration commands in the order the locator sent them
-  cm_hdr_t         mig_seen              [         $];
+  cm_hdr_t         mig_seen                [         $];
 
   // memory interface sidebands
-  loc_alloc        fill_sent_queue       [         $];
-  longint          fill_sent_due         [         $];
-  longint          wb_return_due         [         $];
+  loc_alloc        fill_sent_queue         [         $];
+  longint          fill_sent_due           [         $];
+  longint          wb_return_due           [         $];
   bit              foreign_fill_sent;
 
   // adapters
-  loc_request      send_queue[int]                    [         $];
+  loc_request      send_queue[int]                      [         $];
   int              credits[int];
   bit              txn_busy[int][int];
-  int              line_busy[int]                     [cm_laddr_t];
+  int              line_busy[int]                       [cm_laddr_t];
   int              outstanding[int];
-  cm_laddr_t       pool                  [         $];
+  cm_laddr_t       pool                    [         $];
   int              next_id;
   bit              generate_on;
   int              max_outstanding;
@@ -256,15 +256,16 @@ class loc_env;
     loc_way slot;
     int     index;
     int     bank;
+    int     target;
     index = location[line];
     slot  = way_at(index);
     if (slot.state != WAY_VALID || slot.corrupt) fail("corrupt a line that is not resident");
     slot.corrupt = 1'b1;
     corrupt_ways++;
     if (report) begin
-      bank = index / (int'(cfg.sets) * WAYS);
-      send_parity_report(cfg.target_of(bank, line), bank, cfg.set_of(line), index % WAYS,
-                         random(1, 3));
+      bank   = index / (int'(cfg.sets) * WAYS);
+      target = cfg.target_of(bank, line);
+      void'(send_parity_report(target, bank, cfg.set_of(line), index % WAYS, random(1, 3)));
     end
   endfunction
 
@@ -751,9 +752,8 @@ class loc_env;
         slot.corrupt = 1'b1;
         corrupt_ways++;
         bank = index / (int'(cfg.sets) * WAYS);
-        set = (index / WAYS) % int'(cfg.sets);
-        void'(send_parity_report(cfg.target_of(bank, line), bank, set, index % WAYS,
-                                 random(1, 3)));
+        set  = (index / WAYS) % int'(cfg.sets);
+        void'(send_parity_report(cfg.target_of(bank, line), bank, set, index % WAYS, random(1, 3)));
         return;
       end
     end
