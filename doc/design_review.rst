@@ -265,8 +265,9 @@ Unit protocol
        a report into the locator at once and holds at most one parity error, so it does not
        represent the report queue, and its run ``parity`` passes unchanged.
      - top-level test ``parity_flood_small``, which fails without the fix (46 reports instead of
-       3, and the load of the dropped way's line unanswered after 8,000 cycles), bank and locator
-       unit tests
+       3, and the load of the dropped way's line unanswered after 8,000 cycles), top-level test
+       ``parity_one_report_small`` (two ways of one bank in two sets), bank and locator unit
+       tests
    * - P11
      - Both parity report holds take a report whose line is transient, and both waits end. The
        lookup takes a parity report only while a hold is free, in case the report must wait
@@ -278,9 +279,13 @@ Unit protocol
        is in the lookup at a time. Assertion ``parity_hold_without_room`` checks that a held
        report is written only into an empty hold, and cover point
        ``parity_taken_from_full_holds`` counts takes with every hold full.
-     - no test. ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case
-       on the RTL before the second local port of the edge nodes, and no directed test reaches
-       two held reports
+     - locator unit test, in a directed case where two banks report ways whose fills are still in
+       flight and a third bank reports a resident line while both reports are held. The held
+       reports must leave the holds once the fills end, and all three lines must be evicted and
+       their requests answered. Without the fix the case stops with both holds taken and no
+       report evicted. No top-level test holds a parity report (see the Known Issues chapter).
+       ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case on the RTL
+       before the second local port of the edge nodes and holds no report on the present RTL
 
 Protocol models
 ---------------

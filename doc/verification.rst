@@ -113,6 +113,16 @@ report of the moving line must cancel the migration, and the line's parity evict
 Unlocks. Two slots that end in the same cycle, one after its commit and one on two Nacks, must both
 be answered on the done port, at six offsets between the two ends.
 
+The locator's bank model reports a way in tag parity error as a bank does. It keeps one report
+per bank queue outstanding until the eviction or repair of that way has ended, and a way found in
+error meanwhile is reported on a later Retry. In a directed case, misses to two bank queues are
+allocated with their fill data held for 200 cycles, and both lines install with a flipped tag.
+Each bank reports its way once the victim report has reached the locator, so both reports find
+their line transient and are held. A third bank then reports a resident line, and a request for
+each of the three lines follows. All three lines must be evicted, every request must end in an
+allocation, and a held report must be taken while both holds are full (the condition of cover
+point ``parity_taken_from_full_holds``, counted by the testbench).
+
 The locator's testbench also keeps its own copy of the locator table, updated from the table's
 write and pair ports and cleared when the tag sweep runs. In the cycle after every table read, the
 valid bit and tag of every bank and way must equal the copy of the set that was read, with a write
@@ -361,6 +371,13 @@ Directed tests
        48 fills. The tag parity record must count exactly one error per way in error, at a line
        that a request to that set named.
      - R8, ``parity_empty_one``, ``parity_empty_several``, ``parity_empty_inflight``
+   * - two ways in tag parity error in one bank
+     - A yard bank holds a flipped tag in one way of each of two sets. The first is reported by a
+       forward, and its parity eviction waits 600 cycles for a core that holds its snoops. Retried
+       forwards find the second way and a near probe finds the first way again meanwhile. No
+       second report may be sent before the eviction ends, and after it the tag parity record
+       must count exactly two errors.
+     - R8, P10, ``parity_one_report_small``
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.
