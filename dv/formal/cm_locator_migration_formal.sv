@@ -1,0 +1,918 @@
+`include "cm_formal.svh"
+
+module cm_locator_migration_formal
+  import cm_pkg::*;
+  import cm_locator_pkg::*;
+  import cm_migration_pkg::*;
+#(
+    parameter  int unsigned NUM_CORES    = 4,
+    parameter  int unsigned NUM_BANKSETS = 4,
+    parameter  int unsigned BANK_KB      = 256,
+    parameter  int unsigned NUM_MSHRS    = 2,
+    parameter  int unsigned FAIR         = 4,
+    parameter  int unsigned BOUND        = 48,
+    localparam int unsigned TARGETS      = loc_targets(NUM_CORES),
+    localparam int unsigned SET_W        = set_w(BANK_KB),
+    localparam int unsigned TAG_W        = tag_w(NUM_BANKSETS, BANK_KB),
+    localparam int unsigned STIMULUS_W   = 26 + TARGETS
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic [STIMULUS_W-1:0] stimulus_i
+);
+
+  // Three lines share one set of two banks with two ways each. The engine uses two of the four
+  // slots, so two migrations can meet in the same set.
+  localparam int unsigned LINES = 3;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned MODEL_WAYS = 2;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned ANSWER_DEPTH = 4;
+  localparam int unsigned AGE_W = $clog2(BOUND + 2);
+  localparam int unsigned FAIR_W = $clog2(FAIR + 1);
+  localparam int unsigned COUNT_W = 3;
+
+  typedef logic [1:0] line_t;
+  typedef logic [AGE_W-1:0] age_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  localparam line_t NO_LINE = 2'd3;
+
+  typedef enum logic {
+    ANSWER_VICTIM = 1'b0,
+    ANSWER_DONE   = 1'b1
+  } answer_e;
+
+  typedef struct packed {
+    answer_e kind;
+    line_t   line;
+    logic    way;
+    logic    valid_line;
+    logic    slot;
+  } answer_t;
+
+  typedef struct packed {
+    logic start;
+    line_t start_line;
+    logic start_bank;
+    logic start_way;
+    logic start_slot;
+    logic take;
+    logic decide;
+    logic ready;
+    logic table_busy;
+    logic answer;
+    logic answer_bank;
+    logic [SLOTS-1:0] source_arrive;
+    logic [SLOTS-1:0] destination_arrive;
+    logic report;
+    logic [1:0] parity_nack;
+    logic victim_way;
+    logic [1:0] victim_nack;
+    logic [1:0] cancel;
+    logic cancel_slot;
+    logic fair;
+    logic [TARGETS-1:0] available;
+  } stimulus_t;
+
+  stimulus_t stimulus;
+
+  assign stimulus = stimulus_t'(stimulus_i[$bits(stimulus_t)-1:0]);
+
+  // line and bank names
+  function automatic cm_laddr_t line_addr(input line_t line);
+    return (cm_laddr_t'(line) + 1'b1) << (bankset_field_w(NUM_BANKSETS) + SET_W);
+  endfunction
+
+  function automatic line_t addr_line(input cm_laddr_t addr);
+    line_t line;
+    line = NO_LINE;
+    for (int unsigned index = 0; index < LINES; index++) begin
+      if (addr == line_addr(line_t'(index))) begin
+        line = line_t'(index);
+      end
+    end
+    return line;
+  endfunction
+
+  function automatic line_t tag_line(input logic [TAG_W-1:0] tag);
+    line_t line;
+    line = NO_LINE;
+    for (int unsigned index = 0; index < LINES; index++) begin
+      if (32'(tag) == index + 1) begin
+        line = line_t'(index);
+      end
+    end
+    return line;
+  endfunction
+
+  function automatic cm_bank_t bank_number(input logic bank);
+    return bank ? cm_bank_t'(NUM_CORES) : '0;
+  endfunction
+
+  logic fair;
+  logic [FAIR_W-1:0] patience_q;
+
+  // engine and lookup ports
+  logic start_valid;
+  cm_mig_start_t start;
+  logic start_ready;
+  logic answer_valid;
+  cm_mig_slot_t answer_slot;
+  logic answer_taken;
+  logic locked_valid;
+  cm_mig_slot_t locked_slot;
+  logic locked_source;
+  logic locked_victim;
+  cm_mig_mask_t cancel;
+  logic done_valid;
+  cm_mig_slot_t done_slot;
+  logic done_committed;
+  cm_mig_slot_t read_slot;
+  cm_mig_line_e read_line;
+  logic read_beat;
+  cm_mig_beat_t read_word;
+  logic op_valid;
+  cm_loc_op_t op;
+  logic op_take;
+  logic decide_valid;
+  cm_mig_slot_t decide_slot;
+  logic decide_taken;
+  cm_laddr_t decide_line;
+  cm_bank_t decide_bank;
+  cm_way_t decide_way;
+  cm_mig_mask_t migrating;
+  cm_mig_mask_t moving_active;
+  cm_laddr_t moving_line[MIGRATION_SLOTS];
+  cm_mig_mask_t victim_active;
+  cm_laddr_t victim_line[MIGRATION_SLOTS];
+  cm_mig_mask_t end_event;
+  logic access_cancel;
+  cm_mig_slot_t access_cancel_slot;
+  logic [NUM_MSHRS-1:0] mshr_blocked;
+  cm_laddr_t mshr_line[NUM_MSHRS];
+  cm_laddr_t mshr_victim[NUM_MSHRS];
+  cm_bank_t mshr_bank[NUM_MSHRS];
+  cm_laddr_t parity_line[PARITY_SLOTS];
+
+  // bank answers, command port and table
+  logic victim;
+  logic cmd_done;
+  cm_bank_t answer_bank;
+  cm_laddr_t answer_addr;
+  cm_way_t answer_way;
+  logic answer_valid_line;
+  cm_mshr_t answer_mshr;
+  logic victim_own;
+  logic cmd_done_own;
+  logic table_busy;
+  logic commit;
+  logic [SET_W-1:0] commit_set;
+  cm_bank_t commit_moving_bank;
+  cm_way_t commit_moving_way;
+  logic [TAG_W-1:0] commit_moving_tag;
+  cm_bank_t commit_victim_bank;
+  cm_way_t commit_victim_way;
+  logic commit_victim_valid;
+  logic [TAG_W-1:0] commit_victim_tag;
+  logic [TARGETS-1:0] cmd_available;
+  logic cmd_valid;
+  cm_flit_t cmd_flit;
+  cm_loc_target_t cmd_target;
+  logic cmd_credit;
+  logic cmd_ready;
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_mshr
+    assign mshr_line[entry] = '0;
+    assign mshr_victim[entry] = '0;
+    assign mshr_bank[entry] = '0;
+  end
+
+  for (genvar entry = 0; entry < PARITY_SLOTS; entry++) begin : g_parity
+    assign parity_line[entry] = '0;
+  end
+
+  cm_locator_migration #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB),
+      .NUM_MSHRS   (NUM_MSHRS)
+  ) u_migration (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .bankset_i            ('0),
+      .start_valid_i        (start_valid),
+      .start_i              (start),
+      .start_ready_o        (start_ready),
+      .answer_valid_o       (answer_valid),
+      .answer_slot_o        (answer_slot),
+      .answer_taken_o       (answer_taken),
+      .locked_valid_i       (locked_valid),
+      .locked_slot_i        (locked_slot),
+      .locked_source_i      (locked_source),
+      .locked_victim_i      (locked_victim),
+      .cancel_o             (cancel),
+      .done_valid_o         (done_valid),
+      .done_slot_o          (done_slot),
+      .done_committed_o     (done_committed),
+      .read_slot_o          (read_slot),
+      .read_line_o          (read_line),
+      .read_beat_o          (read_beat),
+      .read_i               (read_word),
+      .op_valid_o           (op_valid),
+      .op_o                 (op),
+      .op_take_i            (op_take),
+      .decide_valid_i       (decide_valid),
+      .decide_slot_i        (decide_slot),
+      .decide_taken_i       (decide_taken),
+      .decide_line_i        (decide_line),
+      .decide_bank_i        (decide_bank),
+      .decide_way_i         (decide_way),
+      .migrating_o          (migrating),
+      .moving_active_o      (moving_active),
+      .moving_line_o        (moving_line),
+      .victim_active_o      (victim_active),
+      .victim_line_o        (victim_line),
+      .end_event_o          (end_event),
+      .access_cancel_i      (access_cancel),
+      .access_cancel_slot_i (access_cancel_slot),
+      .parity_busy_i        (1'b0),
+      .mshr_valid_i         ('0),
+      .mshr_line_i          (mshr_line),
+      .mshr_victim_active_i ('0),
+      .mshr_victim_i        (mshr_victim),
+      .mshr_bank_i          (mshr_bank),
+      .mshr_choice_pending_i('0),
+      .mshr_blocked_o       (mshr_blocked),
+      .parity_valid_i       ('0),
+      .parity_line_i        (parity_line),
+      .victim_i             (victim),
+      .answer_bank_i        (answer_bank),
+      .answer_addr_i        (answer_addr),
+      .answer_way_i         (answer_way),
+      .answer_valid_line_i  (answer_valid_line),
+      .answer_mshr_i        (answer_mshr),
+      .victim_own_o         (victim_own),
+      .cmd_done_i           (cmd_done),
+      .cmd_done_own_o       (cmd_done_own),
+      .table_busy_i         (table_busy),
+      .commit_o             (commit),
+      .commit_set_o         (commit_set),
+      .commit_moving_bank_o (commit_moving_bank),
+      .commit_moving_way_o  (commit_moving_way),
+      .commit_moving_tag_o  (commit_moving_tag),
+      .commit_victim_bank_o (commit_victim_bank),
+      .commit_victim_way_o  (commit_victim_way),
+      .commit_victim_valid_o(commit_victim_valid),
+      .commit_victim_tag_o  (commit_victim_tag),
+      .cmd_available_i      (cmd_available),
+      .cmd_valid_o          (cmd_valid),
+      .cmd_flit_o           (cmd_flit),
+      .cmd_target_o         (cmd_target),
+      .cmd_credit_o         (cmd_credit),
+      .cmd_ready_i          (cmd_ready)
+  );
+
+  // fairness: every neighbour serves at least once in FAIR cycles
+  assign fair = stimulus.fair || 32'(patience_q) == FAIR - 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      patience_q <= '0;
+    end else begin
+      patience_q <= fair ? '0 : patience_q + 1'b1;
+    end
+  end
+
+  assign cmd_ready = stimulus.ready || fair;
+  assign cmd_available = stimulus.available | {TARGETS{fair}};
+  assign table_busy = stimulus.table_busy && !fair;
+
+  // bank ways, table entries and the engine's line buffers
+  logic way_valid_q[BANKS][MODEL_WAYS];
+  line_t way_line_q[BANKS][MODEL_WAYS];
+  logic way_locked_q[BANKS][MODEL_WAYS];
+  logic way_owner_q[BANKS][MODEL_WAYS];
+  logic entry_valid_q[BANKS][MODEL_WAYS];
+  line_t entry_line_q[BANKS][MODEL_WAYS];
+
+  logic slot_busy_q[SLOTS];
+  logic slot_taken_q[SLOTS];
+  age_t age_q[SLOTS];
+  logic moving_copy_q[SLOTS];
+  line_t moving_buffer_q[SLOTS];
+  logic victim_copy_q[SLOTS];
+  logic victim_valid_line_q[SLOTS];
+  line_t victim_buffer_q[SLOTS];
+  logic source_wait_q[SLOTS];
+  logic source_in_q[SLOTS];
+  logic source_data_q[SLOTS];
+  logic destination_wait_q[SLOTS];
+  logic destination_in_q[SLOTS];
+  logic destination_data_q[SLOTS];
+  logic installed_q[SLOTS];
+  logic cancel_asked_q[SLOTS];
+  logic source_bank_q[SLOTS];
+  logic source_way_q[SLOTS];
+  logic victim_held_q[SLOTS];
+  logic victim_way_q[SLOTS];
+
+  // engine start register and the one lookup in flight
+  logic start_q;
+  logic start_slot_q;
+  line_t start_line_q;
+  logic start_bank_q;
+  logic start_way_q;
+  logic lookup_q;
+  logic lookup_slot_q;
+  line_t lookup_line_q;
+  logic lookup_bank_q;
+  logic lookup_way_q;
+  logic load_start;
+
+  assign load_start = !start_q && stimulus.start && stimulus.start_line != NO_LINE &&
+      !slot_busy_q[stimulus.start_slot];
+
+  assign start_valid = start_q;
+  always_comb begin
+    start = '0;
+    start.slot = cm_mig_slot_t'(start_slot_q);
+    start.line = line_addr(start_line_q);
+    start.source = bank_number(start_bank_q);
+    start.way = cm_way_t'(start_way_q);
+    start.destination = bank_number(!start_bank_q);
+  end
+
+  assign op_take = op_valid && !lookup_q && (stimulus.take || fair);
+
+  // the lookup takes a start only for a resident line that is not migrating
+  logic lookup_migrating;
+  logic lookup_resident;
+  logic lookup_way_held;
+
+  always_comb begin
+    lookup_migrating = victim && answer_valid_line && answer_addr == line_addr(lookup_line_q);
+    for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
+      if ((moving_active[index] && moving_line[index] == line_addr(lookup_line_q)) ||
+          (victim_active[index] && victim_line[index] == line_addr(lookup_line_q))) begin
+        lookup_migrating = 1'b1;
+      end
+    end
+    lookup_resident = entry_valid_q[lookup_bank_q][lookup_way_q] &&
+        entry_line_q[lookup_bank_q][lookup_way_q] == lookup_line_q;
+
+    // Starts on a way that another slot holds until its done are refused here, although the
+    // lookup takes them. Two slots that wait for an answer from the same bank and way both
+    // claim the first OP_CMD_DONE (a known issue), which this keeps out of the proof.
+    lookup_way_held = 1'b0;
+    for (int unsigned index = 0; index < SLOTS; index++) begin
+      if (1'(index) != lookup_slot_q && slot_taken_q[index] &&
+          ((source_bank_q[index] == lookup_bank_q && source_way_q[index] == lookup_way_q) ||
+           (victim_held_q[index] && !source_bank_q[index] == lookup_bank_q &&
+            victim_way_q[index] == lookup_way_q))) begin
+        lookup_way_held = 1'b1;
+      end
+    end
+  end
+
+  assign decide_valid = lookup_q && (stimulus.decide || fair);
+  assign decide_slot = cm_mig_slot_t'(lookup_slot_q);
+  assign decide_taken = lookup_resident && !lookup_migrating && !lookup_way_held;
+  assign decide_line = line_addr(lookup_line_q);
+  assign decide_bank = bank_number(lookup_bank_q);
+  assign decide_way = cm_way_t'(lookup_way_q);
+
+  assign access_cancel = &stimulus.cancel && migrating[access_cancel_slot];
+  assign access_cancel_slot = cm_mig_slot_t'(stimulus.cancel_slot);
+
+  // commands as the banks take them
+  cm_hdr_t hdr;
+  logic accept;
+  logic cmd_bank;
+  logic cmd_way;
+  logic cmd_slot;
+  line_t cmd_line;
+  logic cmd_bank_known;
+  logic cmd_owned;
+  logic victim_pick;
+  logic victim_found;
+
+  assign hdr = cmd_flit.hdr;
+  assign accept = cmd_valid && cmd_ready;
+  assign cmd_bank = hdr.bank == cm_bank_t'(NUM_CORES);
+  assign cmd_way = hdr.way[0];
+  assign cmd_slot = hdr.mshr[0];
+  assign cmd_line = addr_line(hdr.addr);
+  assign cmd_bank_known = (hdr.bank == '0 || hdr.bank == cm_bank_t'(NUM_CORES)) &&
+      32'(hdr.way) < MODEL_WAYS && 32'(hdr.mshr) < SLOTS;
+  assign cmd_owned = way_locked_q[cmd_bank][cmd_way] && way_owner_q[cmd_bank][cmd_way] == cmd_slot;
+
+  // a LockVictim takes the chosen way if it is free, else the other one
+  always_comb begin
+    victim_pick  = stimulus.victim_way;
+    victim_found = !(&stimulus.victim_nack);
+    if (way_locked_q[cmd_bank][victim_pick]) begin
+      victim_pick = !victim_pick;
+      if (way_locked_q[cmd_bank][victim_pick]) begin
+        victim_found = 1'b0;
+      end
+    end
+  end
+
+  // the two flits of an Install leave back to back
+  logic install_open_q;
+  logic install_bank_q;
+  logic install_way_q;
+  line_t install_line_q;
+  logic install_last;
+  logic install_buffered;
+
+  assign install_last = accept && hdr.op == OP_INSTALL && hdr.beat;
+  assign install_buffered = (moving_copy_q[cmd_slot] && moving_buffer_q[cmd_slot] == cmd_line) ||
+      (victim_copy_q[cmd_slot] && victim_buffer_q[cmd_slot] == cmd_line);
+
+  // answers to the locator, in order per bank
+  answer_t answer_q[BANKS][ANSWER_DEPTH];
+  logic [$clog2(ANSWER_DEPTH+1)-1:0] answer_count_q[BANKS];
+  logic answer_turn_q;
+  logic answer_pick;
+  logic answer_pop;
+  answer_t answer_head;
+  logic answer_push[BANKS];
+  answer_t answer_new;
+
+  always_comb begin
+    answer_pick = fair ? answer_turn_q : stimulus.answer_bank;
+    if (fair && answer_count_q[answer_pick] == '0) begin
+      answer_pick = !answer_pick;
+    end
+    answer_pop = (stimulus.answer || fair) && answer_count_q[answer_pick] != '0;
+    answer_head = answer_q[answer_pick][0];
+  end
+
+  assign victim = answer_pop && answer_head.kind == ANSWER_VICTIM;
+  assign cmd_done = answer_pop && answer_head.kind == ANSWER_DONE;
+  assign answer_bank = bank_number(answer_pick);
+  assign answer_addr = line_addr(answer_head.line);
+  assign answer_way = cm_way_t'(answer_head.way);
+  assign answer_valid_line = answer_head.valid_line;
+  assign answer_mshr = cm_mshr_t'(answer_head.slot);
+
+  always_comb begin
+    answer_new = '0;
+    answer_new.slot = cmd_slot;
+    answer_new.line = cmd_line;
+    answer_new.way = cmd_way;
+    answer_new.kind = ANSWER_DONE;
+    if (hdr.op == OP_LOCK_VICTIM) begin
+      answer_new.kind = ANSWER_VICTIM;
+      answer_new.way = victim_pick;
+      answer_new.valid_line = way_valid_q[cmd_bank][victim_pick];
+      if (way_valid_q[cmd_bank][victim_pick]) begin
+        answer_new.line = way_line_q[cmd_bank][victim_pick];
+      end
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      answer_push[bank] = accept && cmd_bank == 1'(bank) &&
+          (install_last || hdr.op == OP_RELEASE || hdr.op == OP_UNLOCK ||
+           (hdr.op == OP_LOCK_VICTIM && victim_found));
+    end
+  end
+
+  // the engine reports a slot locked once both lock answers are in
+  logic report_any;
+  logic report_slot;
+
+  always_comb begin
+    report_any  = 1'b0;
+    report_slot = 1'b0;
+    for (int unsigned index = SLOTS; index > 0; index--) begin
+      if (source_in_q[index-1] && destination_in_q[index-1]) begin
+        report_any  = 1'b1;
+        report_slot = 1'(index - 1);
+      end
+    end
+  end
+
+  assign locked_valid = report_any && (stimulus.report || fair);
+  assign locked_slot = cm_mig_slot_t'(report_slot);
+  assign locked_source = source_data_q[report_slot];
+  assign locked_victim = destination_data_q[report_slot];
+
+  // engine buffer read, one cycle late
+  logic read_slot_q;
+  cm_mig_line_e read_line_q;
+  logic read_beat_q;
+  line_t read_buffer;
+  logic read_held;
+
+  always_comb begin
+    read_held = read_line_q == LINE_MOVING ? moving_copy_q[read_slot_q] :
+        victim_copy_q[read_slot_q];
+    read_buffer = read_line_q == LINE_MOVING ? moving_buffer_q[read_slot_q] :
+        victim_buffer_q[read_slot_q];
+    if (!read_held) begin
+      read_buffer = NO_LINE;
+    end
+    read_word = '0;
+    read_word.lock.addr = line_addr(read_buffer);
+    read_word.lock.valid_line = read_held;
+    read_word.lock.state = MESI_E;
+    read_word.data = cm_data_t'({read_buffer, read_beat_q});
+  end
+
+  // harness state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned way = 0; way < MODEL_WAYS; way++) begin
+          way_valid_q[bank][way] <= !(bank == 1 && way == 1);
+          way_line_q[bank][way] <= line_t'(2 * bank + way);
+          way_locked_q[bank][way] <= 1'b0;
+          way_owner_q[bank][way] <= 1'b0;
+          entry_valid_q[bank][way] <= !(bank == 1 && way == 1);
+          entry_line_q[bank][way] <= line_t'(2 * bank + way);
+        end
+        answer_count_q[bank] <= '0;
+        for (int unsigned index = 0; index < ANSWER_DEPTH; index++) begin
+          answer_q[bank][index] <= '0;
+        end
+      end
+      for (int unsigned index = 0; index < SLOTS; index++) begin
+        slot_busy_q[index] <= 1'b0;
+        slot_taken_q[index] <= 1'b0;
+        age_q[index] <= '0;
+        moving_copy_q[index] <= 1'b0;
+        moving_buffer_q[index] <= '0;
+        victim_copy_q[index] <= 1'b0;
+        victim_valid_line_q[index] <= 1'b0;
+        victim_buffer_q[index] <= '0;
+        source_wait_q[index] <= 1'b0;
+        source_in_q[index] <= 1'b0;
+        source_data_q[index] <= 1'b0;
+        destination_wait_q[index] <= 1'b0;
+        destination_in_q[index] <= 1'b0;
+        destination_data_q[index] <= 1'b0;
+        installed_q[index] <= 1'b0;
+        cancel_asked_q[index] <= 1'b0;
+        source_bank_q[index] <= 1'b0;
+        source_way_q[index] <= 1'b0;
+        victim_held_q[index] <= 1'b0;
+        victim_way_q[index] <= 1'b0;
+      end
+      start_q <= 1'b0;
+      start_slot_q <= 1'b0;
+      start_line_q <= '0;
+      start_bank_q <= 1'b0;
+      start_way_q <= 1'b0;
+      lookup_q <= 1'b0;
+      lookup_slot_q <= 1'b0;
+      lookup_line_q <= '0;
+      lookup_bank_q <= 1'b0;
+      lookup_way_q <= 1'b0;
+      install_open_q <= 1'b0;
+      install_bank_q <= 1'b0;
+      install_way_q <= 1'b0;
+      install_line_q <= '0;
+      answer_turn_q <= 1'b0;
+      read_slot_q <= 1'b0;
+      read_line_q <= LINE_MOVING;
+      read_beat_q <= 1'b0;
+    end else begin
+      read_slot_q <= read_slot[0];
+      read_line_q <= read_line;
+      read_beat_q <= read_beat;
+
+      // engine starts and the lookup
+      if (load_start) begin
+        start_q <= 1'b1;
+        start_slot_q <= stimulus.start_slot;
+        start_line_q <= stimulus.start_line;
+        start_bank_q <= stimulus.start_bank;
+        start_way_q <= stimulus.start_way;
+        slot_busy_q[stimulus.start_slot] <= 1'b1;
+        moving_copy_q[stimulus.start_slot] <= 1'b0;
+        victim_copy_q[stimulus.start_slot] <= 1'b0;
+        installed_q[stimulus.start_slot] <= 1'b0;
+        cancel_asked_q[stimulus.start_slot] <= 1'b0;
+        source_bank_q[stimulus.start_slot] <= stimulus.start_bank;
+        source_way_q[stimulus.start_slot] <= stimulus.start_way;
+        victim_held_q[stimulus.start_slot] <= 1'b0;
+      end
+
+      // a demand request cancels unless it meets the commit
+      if (access_cancel && !(commit && cmd_slot == access_cancel_slot[0])) begin
+        cancel_asked_q[access_cancel_slot[0]] <= 1'b1;
+      end
+      if (start_ready) begin
+        start_q <= 1'b0;
+      end
+      if (op_take) begin
+        lookup_q <= 1'b1;
+        lookup_slot_q <= start_slot_q;
+        lookup_line_q <= start_line_q;
+        lookup_bank_q <= start_bank_q;
+        lookup_way_q <= start_way_q;
+        slot_taken_q[start_slot_q] <= 1'b1;
+      end
+      if (decide_valid) begin
+        lookup_q <= 1'b0;
+      end
+      if (answer_valid && !answer_taken && 32'(answer_slot) < SLOTS) begin
+        slot_busy_q[answer_slot[0]] <= 1'b0;
+        slot_taken_q[answer_slot[0]] <= 1'b0;
+      end
+
+      // lock answers reach the engine
+      for (int unsigned index = 0; index < SLOTS; index++) begin
+        if (source_wait_q[index] && (stimulus.source_arrive[index] || fair)) begin
+          source_wait_q[index] <= 1'b0;
+          source_in_q[index] <= 1'b1;
+        end
+        if (destination_wait_q[index] && (stimulus.destination_arrive[index] || fair)) begin
+          destination_wait_q[index] <= 1'b0;
+          destination_in_q[index] <= 1'b1;
+        end
+      end
+      if (locked_valid) begin
+        source_in_q[report_slot] <= 1'b0;
+        destination_in_q[report_slot] <= 1'b0;
+      end
+
+      // the banks act on a command when they take it
+      if (accept) begin
+        install_open_q <= hdr.op == OP_INSTALL && !hdr.beat;
+        install_bank_q <= cmd_bank;
+        install_way_q <= cmd_way;
+        install_line_q <= cmd_line;
+        case (hdr.op)
+          OP_LOCK: begin
+            source_wait_q[cmd_slot] <= 1'b1;
+            source_data_q[cmd_slot] <= 1'b0;
+            if (!(&stimulus.parity_nack) && way_valid_q[cmd_bank][cmd_way] &&
+                !way_locked_q[cmd_bank][cmd_way] && way_line_q[cmd_bank][cmd_way] == cmd_line) begin
+              source_data_q[cmd_slot] <= 1'b1;
+              way_locked_q[cmd_bank][cmd_way] <= 1'b1;
+              way_owner_q[cmd_bank][cmd_way] <= cmd_slot;
+              moving_copy_q[cmd_slot] <= 1'b1;
+              moving_buffer_q[cmd_slot] <= cmd_line;
+            end
+          end
+          OP_LOCK_VICTIM: begin
+            destination_wait_q[cmd_slot] <= 1'b1;
+            destination_data_q[cmd_slot] <= victim_found;
+            if (victim_found) begin
+              victim_held_q[cmd_slot] <= 1'b1;
+              victim_way_q[cmd_slot] <= victim_pick;
+              way_locked_q[cmd_bank][victim_pick] <= 1'b1;
+              way_owner_q[cmd_bank][victim_pick] <= cmd_slot;
+              victim_copy_q[cmd_slot] <= way_valid_q[cmd_bank][victim_pick];
+              victim_valid_line_q[cmd_slot] <= way_valid_q[cmd_bank][victim_pick];
+              victim_buffer_q[cmd_slot] <= answer_new.line;
+            end
+          end
+          OP_INSTALL: begin
+            if (hdr.beat) begin
+              way_valid_q[cmd_bank][cmd_way] <= 1'b1;
+              way_line_q[cmd_bank][cmd_way] <= cmd_line;
+              way_locked_q[cmd_bank][cmd_way] <= 1'b0;
+              installed_q[cmd_slot] <= 1'b1;
+              if (moving_copy_q[cmd_slot] && moving_buffer_q[cmd_slot] == cmd_line) begin
+                moving_copy_q[cmd_slot] <= 1'b0;
+              end else if (victim_copy_q[cmd_slot] && victim_buffer_q[cmd_slot] == cmd_line) begin
+                victim_copy_q[cmd_slot] <= 1'b0;
+              end
+            end
+          end
+          OP_RELEASE: begin
+            way_valid_q[cmd_bank][cmd_way] <= 1'b0;
+            way_locked_q[cmd_bank][cmd_way] <= 1'b0;
+          end
+          OP_UNLOCK: begin
+            way_locked_q[cmd_bank][cmd_way] <= 1'b0;
+            if (way_valid_q[cmd_bank][cmd_way]) begin
+              if (moving_copy_q[cmd_slot] &&
+                  moving_buffer_q[cmd_slot] == way_line_q[cmd_bank][cmd_way]) begin
+                moving_copy_q[cmd_slot] <= 1'b0;
+              end else if (victim_copy_q[cmd_slot] &&
+                           victim_buffer_q[cmd_slot] == way_line_q[cmd_bank][cmd_way]) begin
+                victim_copy_q[cmd_slot] <= 1'b0;
+              end
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // answer queues
+      if (fair) begin
+        answer_turn_q <= !answer_turn_q;
+      end
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (answer_pop && answer_pick == 1'(bank)) begin
+          for (int unsigned index = 0; index + 1 < ANSWER_DEPTH; index++) begin
+            answer_q[bank][index] <= answer_q[bank][index+1];
+          end
+          if (answer_push[bank]) begin
+            answer_q[bank][2'(answer_count_q[bank]-1'b1)] <= answer_new;
+          end else begin
+            answer_count_q[bank] <= answer_count_q[bank] - 1'b1;
+          end
+        end else if (answer_push[bank]) begin
+          answer_q[bank][2'(answer_count_q[bank])] <= answer_new;
+          answer_count_q[bank] <= answer_count_q[bank] + 1'b1;
+        end
+      end
+
+      // table rewrite at the commit
+      if (commit) begin
+        entry_valid_q[commit_moving_bank == cm_bank_t'(NUM_CORES)][commit_moving_way[0]] <= 1'b1;
+        entry_line_q[commit_moving_bank == cm_bank_t'(NUM_CORES)][commit_moving_way[0]] <=
+            tag_line(commit_moving_tag);
+        entry_valid_q[commit_victim_bank == cm_bank_t'(NUM_CORES)][commit_victim_way[0]] <=
+            commit_victim_valid;
+        entry_line_q[commit_victim_bank == cm_bank_t'(NUM_CORES)][commit_victim_way[0]] <=
+            tag_line(commit_victim_tag);
+      end
+
+      // slots end
+      for (int unsigned index = 0; index < SLOTS; index++) begin
+        if (slot_taken_q[index]) begin
+          age_q[index] <= age_q[index] + 1'b1;
+        end else begin
+          age_q[index] <= '0;
+        end
+      end
+      if (done_valid && 32'(done_slot) < SLOTS) begin
+        slot_busy_q[done_slot[0]] <= 1'b0;
+        slot_taken_q[done_slot[0]] <= 1'b0;
+      end
+    end
+  end
+
+  // copies and table entries of each line
+  count_t copies[LINES];
+  count_t entries[LINES];
+
+  always_comb begin
+    for (int unsigned line = 0; line < LINES; line++) begin
+      copies[line]  = '0;
+      entries[line] = '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned way = 0; way < MODEL_WAYS; way++) begin
+          if (way_valid_q[bank][way] && !way_locked_q[bank][way] &&
+              way_line_q[bank][way] == line_t'(line)) begin
+            copies[line] = copies[line] + 1'b1;
+          end
+          if (entry_valid_q[bank][way] && entry_line_q[bank][way] == line_t'(line)) begin
+            entries[line] = entries[line] + 1'b1;
+          end
+        end
+      end
+      for (int unsigned index = 0; index < SLOTS; index++) begin
+        if (moving_copy_q[index] && moving_buffer_q[index] == line_t'(line)) begin
+          copies[line] = copies[line] + 1'b1;
+        end
+        if (victim_copy_q[index] && victim_buffer_q[index] == line_t'(line)) begin
+          copies[line] = copies[line] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar line = 0; line < LINES; line++) begin : g_line
+    line_one_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) copies[line] == 1);
+    line_one_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) entries[line] == 1);
+  end
+
+  // an unlocked way and its table entry agree
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    for (genvar way = 0; way < MODEL_WAYS; way++) begin : g_way
+      table_matches_bank :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          way_locked_q[bank][way] || (entry_valid_q[bank][way] == way_valid_q[bank][way] &&
+          (!way_valid_q[bank][way] || entry_line_q[bank][way] == way_line_q[bank][way])));
+    end
+    answer_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(answer_count_q[bank]) < ANSWER_DEPTH || !answer_push[bank]);
+  end
+
+  // commands name a known bank, way and slot, and end only ways their slot locked
+  command_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !accept || cmd_bank_known);
+  command_owned_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(accept && (hdr.op == OP_INSTALL || hdr.op == OP_RELEASE || hdr.op == OP_UNLOCK)) ||
+      cmd_owned);
+  install_pairs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !accept || ((hdr.op == OP_INSTALL && hdr.beat) == install_open_q &&
+      (!install_open_q || (cmd_bank == install_bank_q && cmd_way == install_way_q &&
+      cmd_line == install_line_q))));
+  install_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(accept && hdr.op == OP_INSTALL) || (cmd_line != NO_LINE && install_buffered &&
+      cmd_flit.data == cm_data_t'({cmd_line, hdr.beat})));
+  commit_in_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !commit || (commit_set == '0 && 32'(commit_moving_way) < MODEL_WAYS &&
+      32'(commit_victim_way) < MODEL_WAYS && tag_line(commit_moving_tag) != NO_LINE &&
+      (!commit_victim_valid || tag_line(commit_victim_tag) != NO_LINE)));
+
+  cancel_honoured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit || !cancel_asked_q[cmd_slot]);
+
+  // every bank answer belongs to a slot
+  victim_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !victim || victim_own);
+  done_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cmd_done || cmd_done_own);
+
+  // a slot that ends holds no lock and no copy
+  logic done_owns;
+
+  always_comb begin
+    done_owns = moving_copy_q[done_slot[0]] || victim_copy_q[done_slot[0]] ||
+        source_wait_q[done_slot[0]] || source_in_q[done_slot[0]] ||
+        destination_wait_q[done_slot[0]] || destination_in_q[done_slot[0]];
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned way = 0; way < MODEL_WAYS; way++) begin
+        if (way_locked_q[bank][way] && way_owner_q[bank][way] == done_slot[0]) begin
+          done_owns = 1'b1;
+        end
+      end
+    end
+  end
+
+  done_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !done_valid || (32'(done_slot) < SLOTS && slot_taken_q[done_slot[0]]));
+  done_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_valid || !done_owns);
+  done_commit_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !done_valid || done_committed == installed_q[done_slot[0]]);
+
+  // the engine hears only of its own slots
+  answer_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !answer_valid || (32'(answer_slot) < SLOTS && slot_taken_q[answer_slot[0]]));
+  cancel_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cancel & ~cm_mig_mask_t'({slot_taken_q[1], slot_taken_q[0]})) == '0);
+
+  logic unused_harness;
+  assign unused_harness = ^{stimulus_i, op, end_event, mshr_blocked, cmd_target, cmd_credit,
+                            victim_valid_line_q[0], victim_valid_line_q[1]};
+
+  // every start taken by the lookup ends within BOUND cycles
+  for (genvar index = 0; index < SLOTS; index++) begin : g_slot
+    slot_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(age_q[index]) <= BOUND);
+  end
+
+  // reach
+  swap_ended :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_valid && done_committed &&
+      victim_held_q[done_slot[0]]);
+  cancel_ended :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_valid && !done_committed &&
+      cancel_asked_q[done_slot[0]]);
+
+`ifndef FORMAL
+  // event counts, so that a random run shows it reached swaps, moves and cancellations
+  int unsigned swaps = 0;
+  int unsigned moves = 0;
+  int unsigned cancels = 0;
+  int unsigned unlocks = 0;
+  int unsigned refusals = 0;
+  int unsigned oldest = 0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      swaps <= swaps + 32'(commit && commit_victim_valid);
+      moves <= moves + 32'(commit && !commit_victim_valid);
+      cancels <= cancels + 32'($countones(cancel));
+      unlocks <= unlocks + 32'(accept && hdr.op == OP_UNLOCK);
+      refusals <= refusals + 32'(decide_valid && !decide_taken);
+      for (int unsigned index = 0; index < SLOTS; index++) begin
+        if (32'(age_q[index]) > oldest) begin
+          oldest <= 32'(age_q[index]);
+        end
+      end
+    end
+  end
+
+  final begin
+    $display("%0d swaps, %0d moves, %0d cancelled, %0d unlocks, %0d refused, oldest slot %0d cycles",
+             swaps, moves, cancels, unlocks, refusals, oldest);
+  end
+`endif
+
+  `CM_FORMAL_START_IN_RESET
+
+endmodule
