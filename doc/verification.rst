@@ -1246,8 +1246,9 @@ the unit has an obligation on its user, and keeps a scoreboard. Every item pushe
 number in its queue, so a pop that returns another number is a lost, duplicated or reordered
 item. One item, chosen freely in reset by its queue and number, also keeps its payload, which must
 come out unchanged. A proof starts in reset, and the reset is free afterwards, so every property
-also holds across a reset under traffic. All proofs use ABC's property-directed reachability and
-are unbounded.
+also holds across a reset under traffic. All proofs but the migration proof use ABC's
+property-directed reachability and are unbounded. The migration proof is bounded (see Migration
+proof below).
 
 .. list-table::
    :header-rows: 1
@@ -1297,6 +1298,20 @@ are unbounded.
      - abc pdr
      - pass
      - 119
+   * - ``cm_locator_migration`` (the locator's migration slots, NUM_CORES 4, two slots in use,
+       one set of two banks with two ways each, three lines)
+     - Every line has exactly one copy, in an unlocked valid way or in a line buffer of the engine
+       (``line_one_copy``), exactly one valid table entry names it (``line_one_entry``), and an
+       unlocked way matches its table entry (``table_matches_bank``). Install, Release and Unlock
+       go only to a way locked by their own slot (``command_owned_way``), and an Install carries
+       its slot's buffered line in two flits in a row (``install_pairs``, ``install_data``). A slot
+       cancelled by a demand request before its commit never commits (``cancel_honoured``). Every
+       victim report and OP_CMD_DONE is claimed (``victim_claimed``, ``done_claimed``), and a slot
+       ends with no lock and no buffered line and the right committed flag (``done_clean``,
+       ``done_commit_flag``).
+     - smtbmc bitwuzla
+     - pass, depth 15
+     - 128
 
 The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
 five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
@@ -1307,8 +1322,9 @@ Every property of a harness is written once, as a concurrent assertion
 (``assert property (@(posedge clk_i) disable iff (!rst_ni) ...)``) of one expression, which both
 SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
 stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
-``formal_rr_arbiter``, ``formal_vc_buffer`` and ``formal_vc_buffer_bypass``) for 200,000 cycles
-with a rare reset under traffic, with the harness properties and the units' own assertions on.
+``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass`` and
+``formal_locator_migration``) for 200,000 cycles with a rare reset under traffic, with the harness
+properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
 runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, at least
@@ -1351,11 +1367,61 @@ test.
      - ``cm_mesh_vc_buffer`` returns no credit for the second of two pops in a row
      - ``vc_credits`` at step 5
      - ``vc_credits``
+   * - 11
+     - the locator sends OP_RELEASE to X in a swap instead of installing the victim
+     - ``table_matches_bank`` at step 12
+     - ``table_matches_bank``
+   * - 12
+     - the locator ignores the cancellation of a migration by a demand request
+     - ``cancel_honoured`` at step 9
+     - ``cancel_honoured``
+   * - 13
+     - a move rewrites the table as if it were a swap
+     - ``line_one_entry`` at step 10
+     - ``line_one_entry``
 
-The proofs cover these four units alone. There is no proof of the core port's reorder buffer
+Migration proof
+~~~~~~~~~~~~~~~
+
+The harness of ``cm_locator_migration`` plays the engine, the lookup pipeline, the table and two
+banks of one bankset, the yard bank 0 and the hub bank. It models one set with two ways in each
+bank and three lines, so one way starts empty and both moves and swaps occur. The engine starts
+any of the three lines from either bank and way on either of two slots, so stale candidates are
+offered too. The lookup takes a start when the table names the line in that bank and way and the
+line is neither migrating nor named by a victim report in the same cycle. The banks act on each
+command when they take it, as the Protocol chapter describes. A Lock can be answered with OP_NACK
+at any time (a tag parity fault), a LockVictim takes either free way or answers OP_NACK, and the
+answers to the locator leave in order per bank after any delay. A demand request can cancel any
+migrating slot in any cycle, and the table is rewritten from the commit port. A line counts as
+one copy in an unlocked valid way, and in its slot's line buffer from its lock data until its
+Install or Unlock is taken. A locked way holds no copy.
+
+The lookup of the harness also refuses a start on a bank and way that another slot holds until
+its done. The locator does not refuse such a start, and without this rule the proof fails at step
+17 on ``done_claimed`` (see the Known Issues chapter, section Weaknesses).
+
+Once in every FAIR cycles (4) every neighbour serves: the command port is ready, every credit is
+available, the table is free, one bank sends its oldest answer, the engine takes the lock answers
+and reports one locked slot, and the lookup takes and decides a start. Under this assumption a
+start taken by the lookup must end, with its done or its refusal, within BOUND cycles (48,
+``slot_bound``). The proof is bounded below BOUND, so it cannot fail ``slot_bound``, and the bound
+is checked in simulation only. The longest slot in ``formal_locator_migration`` seeds 1 to 16 took
+36 cycles, and each run made about 760 swaps, 400 moves and 5,800 cancellations.
+
+The shortest migration that commits and ends takes 14 cycles after reset (``commit_ended``,
+found by a SymbiYosys cover run of the same harness to depth 24, which has no make target). Depth
+15 therefore holds one migration from reset to its done, and two migrations that overlap in part. The proof took 128 s of wall time and 37 s of CPU
+time in a run of ``make -j2 formal`` under load, in which the six proofs took 266 s of wall time
+and 130 s of CPU time together. ``formal_locator_migration`` runs in ``make test``.
+
+The lookup pipeline, the table RAM, the conflict queue, the miss registers and parity reports of
+the locator are not part of this proof. The harness stands in for the first three and drives
+neither miss registers nor parity reports.
+
+The proofs cover these five units alone. There is no proof of the core port's reorder buffer
 (``cm_core_port_rob``), whose 32 slots are fixed by the package and cannot be made small, nor of
-the locator, the bank, the migration engine or the coherence protocol at the RTL level. The
-protocol is model-checked by the Murphi models of ``make model`` instead. The mesh VC buffer
+the rest of the locator, the bank, the migration engine or the coherence protocol at the RTL
+level. The protocol is model-checked by the Murphi models of ``make model`` instead. The mesh VC buffer
 proof checks the header fields and data bit that the sender sets, not every bit of the flit, and
 the arbiter bound counts arbitrations that advance, so a user that never advances can still
 starve a requester.

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 15
-timeout 1800
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -14,7 +14,7 @@ module cm_locator_migration_formal
     localparam int unsigned TARGETS      = loc_targets(NUM_CORES),
     localparam int unsigned SET_W        = set_w(BANK_KB),
     localparam int unsigned TAG_W        = tag_w(NUM_BANKSETS, BANK_KB),
-    localparam int unsigned STIMULUS_W   = 26 + TARGETS
+    localparam int unsigned STIMULUS_W   = 28 + TARGETS
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -71,7 +71,7 @@ module cm_locator_migration_formal
     logic [1:0] victim_nack;
     logic [1:0] cancel;
     logic cancel_slot;
-    logic fair;
+    logic [2:0] fair;
     logic [TARGETS-1:0] available;
   } stimulus_t;
 
@@ -274,7 +274,7 @@ module cm_locator_migration_formal
   );
 
   // fairness: every neighbour serves at least once in FAIR cycles
-  assign fair = stimulus.fair || 32'(patience_q) == FAIR - 1;
+  assign fair = &stimulus.fair || 32'(patience_q) == FAIR - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,7 +302,6 @@ module cm_locator_migration_formal
   logic moving_copy_q[SLOTS];
   line_t moving_buffer_q[SLOTS];
   logic victim_copy_q[SLOTS];
-  logic victim_valid_line_q[SLOTS];
   line_t victim_buffer_q[SLOTS];
   logic source_wait_q[SLOTS];
   logic source_in_q[SLOTS];
@@ -361,9 +360,9 @@ module cm_locator_migration_formal
     lookup_resident = entry_valid_q[lookup_bank_q][lookup_way_q] &&
         entry_line_q[lookup_bank_q][lookup_way_q] == lookup_line_q;
 
-    // Starts on a way that another slot holds until its done are refused here, although the
-    // lookup takes them. Two slots that wait for an answer from the same bank and way both
-    // claim the first OP_CMD_DONE (a known issue), which this keeps out of the proof.
+    // Refuse a start on a way that another slot holds until its done, although the locator
+    // takes it. Two slots that wait for an answer from the same bank and way would both claim
+    // the first OP_CMD_DONE.
     lookup_way_held = 1'b0;
     for (int unsigned index = 0; index < SLOTS; index++) begin
       if (1'(index) != lookup_slot_q && slot_taken_q[index] &&
@@ -545,7 +544,6 @@ module cm_locator_migration_formal
         moving_copy_q[index] <= 1'b0;
         moving_buffer_q[index] <= '0;
         victim_copy_q[index] <= 1'b0;
-        victim_valid_line_q[index] <= 1'b0;
         victim_buffer_q[index] <= '0;
         source_wait_q[index] <= 1'b0;
         source_in_q[index] <= 1'b0;
@@ -667,7 +665,6 @@ module cm_locator_migration_formal
               way_locked_q[cmd_bank][victim_pick] <= 1'b1;
               way_owner_q[cmd_bank][victim_pick] <= cmd_slot;
               victim_copy_q[cmd_slot] <= way_valid_q[cmd_bank][victim_pick];
-              victim_valid_line_q[cmd_slot] <= way_valid_q[cmd_bank][victim_pick];
               victim_buffer_q[cmd_slot] <= answer_new.line;
             end
           end
@@ -866,8 +863,7 @@ module cm_locator_migration_formal
       (cancel & ~cm_mig_mask_t'({slot_taken_q[1], slot_taken_q[0]})) == '0);
 
   logic unused_harness;
-  assign unused_harness = ^{stimulus_i, op, end_event, mshr_blocked, cmd_target, cmd_credit,
-                            victim_valid_line_q[0], victim_valid_line_q[1]};
+  assign unused_harness = ^{stimulus_i, op, end_event, mshr_blocked, cmd_target, cmd_credit};
 
   // every start taken by the lookup ends within BOUND cycles
   for (genvar index = 0; index < SLOTS; index++) begin : g_slot
@@ -876,7 +872,7 @@ module cm_locator_migration_formal
   end
 
   // reach
-  swap_ended :
+  commit_ended :
   cover property (@(posedge clk_i) disable iff (!rst_ni) done_valid && done_committed &&
       victim_held_q[done_slot[0]]);
   cancel_ended :
@@ -885,24 +881,31 @@ module cm_locator_migration_formal
 
 `ifndef FORMAL
   // event counts, so that a random run shows it reached swaps, moves and cancellations
-  int unsigned swaps = 0;
-  int unsigned moves = 0;
-  int unsigned cancels = 0;
-  int unsigned unlocks = 0;
-  int unsigned refusals = 0;
-  int unsigned oldest = 0;
+  int unsigned swaps;
+  int unsigned moves;
+  int unsigned cancels;
+  int unsigned unlocks;
+  int unsigned refusals;
+  int unsigned oldest;
 
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      swaps <= swaps + 32'(commit && commit_victim_valid);
-      moves <= moves + 32'(commit && !commit_victim_valid);
-      cancels <= cancels + 32'($countones(cancel));
-      unlocks <= unlocks + 32'(accept && hdr.op == OP_UNLOCK);
-      refusals <= refusals + 32'(decide_valid && !decide_taken);
-      for (int unsigned index = 0; index < SLOTS; index++) begin
-        if (32'(age_q[index]) > oldest) begin
-          oldest <= 32'(age_q[index]);
-        end
+  initial begin
+    swaps = 0;
+    moves = 0;
+    cancels = 0;
+    unlocks = 0;
+    refusals = 0;
+    oldest = 0;
+  end
+
+  always @(posedge clk_i) begin
+    swaps <= swaps + 32'(commit && commit_victim_valid);
+    moves <= moves + 32'(commit && !commit_victim_valid);
+    cancels <= cancels + 32'($countones(cancel));
+    unlocks <= unlocks + 32'(accept && hdr.op == OP_UNLOCK);
+    refusals <= refusals + 32'(decide_valid && !decide_taken);
+    for (int unsigned index = 0; index < SLOTS; index++) begin
+      if (rst_ni && 32'(age_q[index]) > oldest) begin
+        oldest <= 32'(age_q[index]);
       end
     end
   end
