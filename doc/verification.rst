@@ -1370,7 +1370,7 @@ test.
    * - 11
      - the locator sends OP_RELEASE to X in a swap instead of installing the victim
      - ``table_matches_bank`` at step 12
-     - ``table_matches_bank``
+     - ``command_owned_way``
    * - 12
      - the locator ignores the cancellation of a migration by a demand request
      - ``cancel_honoured`` at step 9
@@ -1412,7 +1412,8 @@ The shortest migration that commits and ends takes 14 cycles after reset (``comm
 found by a SymbiYosys cover run of the same harness to depth 24, which has no make target). Depth
 15 therefore holds one migration from reset to its done, and two migrations that overlap in part. The proof took 128 s of wall time and 37 s of CPU
 time in a run of ``make -j2 formal`` under load, in which the six proofs took 266 s of wall time
-and 130 s of CPU time together. ``formal_locator_migration`` runs in ``make test``.
+and 130 s of CPU time together. Alone (``make formal.cm_locator_migration``) it took 35 s of wall
+time and 30 s of CPU time. ``formal_locator_migration`` runs in ``make test``.
 
 The lookup pipeline, the table RAM, the conflict queue, the miss registers and parity reports of
 the locator are not part of this proof. The harness stands in for the first three and drives
