@@ -156,14 +156,19 @@ model:
 	$(MAKE) -C model BUILD_DIR=$(BUILD)/model
 
 # SymbiYosys proofs of dv/formal, one job each, and their deliberate faults outside CI
-FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+# proofs too slow for CI run in make formal-long
+FORMAL_LONG := cm_locator_migration_deep
+FORMAL_PROOFS := $(filter-out $(FORMAL_LONG),$(sort $(basename $(notdir $(wildcard dv/formal/*.sby)))))
 
-.PHONY: $(addprefix formal.,$(FORMAL_PROOFS))
+.PHONY: $(addprefix formal.,$(FORMAL_PROOFS) $(FORMAL_LONG)) formal-long
 
 formal: $(addprefix formal.,$(FORMAL_PROOFS))
 	@scripts/formal.sh summary $(FORMAL_PROOFS)
 
-$(addprefix formal.,$(FORMAL_PROOFS)): formal.%:
+formal-long: $(addprefix formal.,$(FORMAL_LONG))
+	@scripts/formal.sh summary $(FORMAL_LONG)
+
+$(addprefix formal.,$(FORMAL_PROOFS) $(FORMAL_LONG)): formal.%:
 	@scripts/formal.sh prove $*
 
 formal-faults:

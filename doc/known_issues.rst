@@ -45,7 +45,8 @@ Features not complete
        sets rather than every bit of a flit, and the arbiter's bound holds only for a user that
        advances it.
    * - Migration proof
-     - Bounded at depth 15, with one set of two banks, three lines and two of the four slots. Its
+     - Bounded, at depth 15 in ``make formal`` and at depth 18 in ``make formal-long`` (outside CI
+       for its run time), with one set of two banks, three lines and two of the four slots. Its
        lookup model refuses starts that the locator takes (see Weaknesses). The bound on each
        request (48 cycles under the harness fairness) lies beyond the depth and is checked in
        simulation only. The lookup, the table, the banks and the engine are models in the

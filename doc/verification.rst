@@ -1312,6 +1312,11 @@ proof below).
      - smtbmc bitwuzla
      - pass, depth 15
      - 128
+   * - ``cm_locator_migration_deep`` (as above, in ``make formal-long``)
+     - The same properties.
+     - abc bmc3
+     - pass, depth 18
+     - 352
 
 The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
 five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
@@ -1413,7 +1418,9 @@ found by a SymbiYosys cover run of the same harness to depth 24, which has no ma
 15 therefore holds one migration from reset to its done, and two migrations that overlap in part. The proof took 128 s of wall time and 37 s of CPU
 time in a run of ``make -j2 formal`` under load, in which the six proofs took 266 s of wall time
 and 130 s of CPU time together. Alone (``make formal.cm_locator_migration``) it took 35 s of wall
-time and 30 s of CPU time. ``formal_locator_migration`` runs in ``make test``.
+time and 30 s of CPU time. The same harness runs to depth 18 in ``make formal-long``, outside CI,
+because that took 352 s of wall time and 294 s of CPU time. ``formal_locator_migration`` runs in
+``make test``.
 
 The lookup pipeline, the table RAM, the conflict queue, the miss registers and parity reports of
 the locator are not part of this proof. The harness stands in for the first three and drives
@@ -1551,7 +1558,8 @@ Make targets
      - the SymbiYosys proofs of ``dv/formal`` (section Formal proofs). It prints one line per
        proof with its engine, depth or "unbounded", result and seconds, and fails if any proof
        fails, is undecided or cannot run. ``make formal-faults`` runs the proofs against their
-       deliberate faults, outside CI.
+       deliberate faults, and ``make formal-long`` the proofs too slow for CI (the migration proof
+       to depth 18), both outside CI.
    * - ``mutants``
      - 30 one-line faults drawn across the units, half in control logic, each applied to a copy of
        the RTL and run against the test named in the mutant table. A surviving fault gets a new

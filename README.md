@@ -80,6 +80,7 @@ build runs their tests in CI.
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of every build in the table below, failing on latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer, all unbounded, and the locator's migration slots to depth 15), one result line per proof |
+| `make formal-long` | the proof of the locator's migration slots to depth 18, outside CI for its run time |
 | `make formal-faults` | each deliberate fault of `dv/formal/faults.tsv` on a copy of the RTL against its proof and simulation test, outside CI |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points over the small-build tests of `dv/coverage.list`, outside CI |
 | `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
@@ -139,6 +140,7 @@ Results are listed with the target that measured them.
 | cover points hit by those runs | 51 of 52 (`full.axi_writes` missed) | every point | `make coverage` |
 | SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter and mesh VC buffer | 5 of 5 pass, all unbounded, 112 to 142 s of CPU time | every proof passes | `make formal` |
 | SymbiYosys proof of the locator's migration slots (two banks, three lines, two slots) | pass to depth 15, 128 s of wall time and 37 s of CPU time | every proof passes | `make formal` |
+| the same proof to depth 18 | pass, 352 s of wall time and 294 s of CPU time | every proof passes | `make formal-long` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
