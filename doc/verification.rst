@@ -1384,6 +1384,10 @@ test.
      - a move rewrites the table as if it were a swap
      - ``line_one_entry`` at step 10
      - ``line_one_entry``
+   * - 14
+     - an Install flit that waits for the command port takes the next word of the line buffer
+     - ``install_data`` at step 10
+     - the unit's ``migration_cmd_stable`` first
 
 Migration proof
 ~~~~~~~~~~~~~~~
