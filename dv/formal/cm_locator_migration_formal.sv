@@ -183,9 +183,9 @@ module cm_locator_migration_formal
   logic cmd_ready;
 
   for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_mshr
-    assign mshr_line[entry] = '0;
+    assign mshr_line[entry]   = '0;
     assign mshr_victim[entry] = '0;
-    assign mshr_bank[entry] = '0;
+    assign mshr_bank[entry]   = '0;
   end
 
   for (genvar entry = 0; entry < PARITY_SLOTS; entry++) begin : g_parity
@@ -348,12 +348,15 @@ module cm_locator_migration_formal
   logic lookup_migrating;
   logic lookup_resident;
   logic lookup_way_held;
+  cm_laddr_t lookup_addr;
+
+  assign lookup_addr = line_addr(lookup_line_q);
 
   always_comb begin
-    lookup_migrating = victim && answer_valid_line && answer_addr == line_addr(lookup_line_q);
+    lookup_migrating = victim && answer_valid_line && answer_addr == lookup_addr;
     for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
-      if ((moving_active[index] && moving_line[index] == line_addr(lookup_line_q)) ||
-          (victim_active[index] && victim_line[index] == line_addr(lookup_line_q))) begin
+      if ((moving_active[index] && moving_line[index] == lookup_addr) ||
+          (victim_active[index] && victim_line[index] == lookup_addr)) begin
         lookup_migrating = 1'b1;
       end
     end
@@ -377,7 +380,7 @@ module cm_locator_migration_formal
   assign decide_valid = lookup_q && (stimulus.decide || fair);
   assign decide_slot = cm_mig_slot_t'(lookup_slot_q);
   assign decide_taken = lookup_resident && !lookup_migrating && !lookup_way_held;
-  assign decide_line = line_addr(lookup_line_q);
+  assign decide_line = lookup_addr;
   assign decide_bank = bank_number(lookup_bank_q);
   assign decide_way = cm_way_t'(lookup_way_q);
 
@@ -418,13 +421,24 @@ module cm_locator_migration_formal
     end
   end
 
+  // commit port in the model's terms
+  logic  commit_moving_hub;
+  logic  commit_victim_hub;
+  line_t commit_moving_line;
+  line_t commit_victim_line;
+
+  assign commit_moving_hub  = commit_moving_bank == cm_bank_t'(NUM_CORES);
+  assign commit_victim_hub  = commit_victim_bank == cm_bank_t'(NUM_CORES);
+  assign commit_moving_line = tag_line(commit_moving_tag);
+  assign commit_victim_line = tag_line(commit_victim_tag);
+
   // the two flits of an Install leave back to back
-  logic install_open_q;
-  logic install_bank_q;
-  logic install_way_q;
+  logic  install_open_q;
+  logic  install_bank_q;
+  logic  install_way_q;
   line_t install_line_q;
-  logic install_last;
-  logic install_buffered;
+  logic  install_last;
+  logic  install_buffered;
 
   assign install_last = accept && hdr.op == OP_INSTALL && hdr.beat;
   assign install_buffered = (moving_copy_q[cmd_slot] && moving_buffer_q[cmd_slot] == cmd_line) ||
@@ -445,7 +459,7 @@ module cm_locator_migration_formal
     if (fair && answer_count_q[answer_pick] == '0) begin
       answer_pick = !answer_pick;
     end
-    answer_pop = (stimulus.answer || fair) && answer_count_q[answer_pick] != '0;
+    answer_pop  = (stimulus.answer || fair) && answer_count_q[answer_pick] != '0;
     answer_head = answer_q[answer_pick][0];
   end
 
@@ -493,8 +507,8 @@ module cm_locator_migration_formal
     end
   end
 
-  assign locked_valid = report_any && (stimulus.report || fair);
-  assign locked_slot = cm_mig_slot_t'(report_slot);
+  assign locked_valid  = report_any && (stimulus.report || fair);
+  assign locked_slot   = cm_mig_slot_t'(report_slot);
   assign locked_source = source_data_q[report_slot];
   assign locked_victim = destination_data_q[report_slot];
 
@@ -617,7 +631,7 @@ module cm_locator_migration_formal
         lookup_q <= 1'b0;
       end
       if (answer_valid && !answer_taken && 32'(answer_slot) < SLOTS) begin
-        slot_busy_q[answer_slot[0]] <= 1'b0;
+        slot_busy_q[answer_slot[0]]  <= 1'b0;
         slot_taken_q[answer_slot[0]] <= 1'b0;
       end
 
@@ -625,11 +639,11 @@ module cm_locator_migration_formal
       for (int unsigned index = 0; index < SLOTS; index++) begin
         if (source_wait_q[index] && (stimulus.source_arrive[index] || fair)) begin
           source_wait_q[index] <= 1'b0;
-          source_in_q[index] <= 1'b1;
+          source_in_q[index]   <= 1'b1;
         end
         if (destination_wait_q[index] && (stimulus.destination_arrive[index] || fair)) begin
           destination_wait_q[index] <= 1'b0;
-          destination_in_q[index] <= 1'b1;
+          destination_in_q[index]   <= 1'b1;
         end
       end
       if (locked_valid) begin
@@ -641,7 +655,7 @@ module cm_locator_migration_formal
       if (accept) begin
         install_open_q <= hdr.op == OP_INSTALL && !hdr.beat;
         install_bank_q <= cmd_bank;
-        install_way_q <= cmd_way;
+        install_way_q  <= cmd_way;
         install_line_q <= cmd_line;
         case (hdr.op)
           OP_LOCK: begin
@@ -682,7 +696,7 @@ module cm_locator_migration_formal
             end
           end
           OP_RELEASE: begin
-            way_valid_q[cmd_bank][cmd_way] <= 1'b0;
+            way_valid_q[cmd_bank][cmd_way]  <= 1'b0;
             way_locked_q[cmd_bank][cmd_way] <= 1'b0;
           end
           OP_UNLOCK: begin
@@ -724,13 +738,10 @@ module cm_locator_migration_formal
 
       // table rewrite at the commit
       if (commit) begin
-        entry_valid_q[commit_moving_bank == cm_bank_t'(NUM_CORES)][commit_moving_way[0]] <= 1'b1;
-        entry_line_q[commit_moving_bank == cm_bank_t'(NUM_CORES)][commit_moving_way[0]] <=
-            tag_line(commit_moving_tag);
-        entry_valid_q[commit_victim_bank == cm_bank_t'(NUM_CORES)][commit_victim_way[0]] <=
-            commit_victim_valid;
-        entry_line_q[commit_victim_bank == cm_bank_t'(NUM_CORES)][commit_victim_way[0]] <=
-            tag_line(commit_victim_tag);
+        entry_valid_q[commit_moving_hub][commit_moving_way[0]] <= 1'b1;
+        entry_line_q[commit_moving_hub][commit_moving_way[0]]  <= commit_moving_line;
+        entry_valid_q[commit_victim_hub][commit_victim_way[0]] <= commit_victim_valid;
+        entry_line_q[commit_victim_hub][commit_victim_way[0]]  <= commit_victim_line;
       end
 
       // slots end
@@ -742,14 +753,14 @@ module cm_locator_migration_formal
         end
       end
       if (done_valid && 32'(done_slot) < SLOTS) begin
-        slot_busy_q[done_slot[0]] <= 1'b0;
+        slot_busy_q[done_slot[0]]  <= 1'b0;
         slot_taken_q[done_slot[0]] <= 1'b0;
       end
     end
   end
 
   // copies and table entries of each line
-  count_t copies[LINES];
+  count_t copies [LINES];
   count_t entries[LINES];
 
   always_comb begin
@@ -816,9 +827,10 @@ module cm_locator_migration_formal
       cmd_flit.data == cm_data_t'({cmd_line, hdr.beat})));
   commit_in_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !commit || (commit_set == '0 && 32'(commit_moving_way) < MODEL_WAYS &&
-      32'(commit_victim_way) < MODEL_WAYS && tag_line(commit_moving_tag) != NO_LINE &&
-      (!commit_victim_valid || tag_line(commit_victim_tag) != NO_LINE)));
+      !commit || (commit_set == '0 && (commit_moving_hub || commit_moving_bank == '0) &&
+      (commit_victim_hub || commit_victim_bank == '0) && 32'(commit_moving_way) < MODEL_WAYS &&
+      32'(commit_victim_way) < MODEL_WAYS && commit_moving_line != NO_LINE &&
+      (!commit_victim_valid || commit_victim_line != NO_LINE)));
 
   cancel_honoured :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !commit || !cancel_asked_q[cmd_slot]);
@@ -911,8 +923,9 @@ module cm_locator_migration_formal
   end
 
   final begin
-    $display("%0d swaps, %0d moves, %0d cancelled, %0d unlocks, %0d refused, oldest slot %0d cycles",
-             swaps, moves, cancels, unlocks, refusals, oldest);
+    $display(
+        "%0d swaps, %0d moves, %0d cancelled, %0d unlocks, %0d refused, oldest slot %0d cycles",
+        swaps, moves, cancels, unlocks, refusals, oldest);
   end
 `endif
 
