@@ -1316,7 +1316,7 @@ proof below).
      - The same properties.
      - abc bmc3
      - pass, depth 18
-     - 352
+     - 310
 
 The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
 five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
@@ -1421,9 +1421,9 @@ The shortest migration that commits and ends takes 14 cycles after reset (``comm
 found by a SymbiYosys cover run of the same harness to depth 24, which has no make target). Depth
 15 therefore holds one migration from reset to its done, and two migrations that overlap in part. The proof took 128 s of wall time and 37 s of CPU
 time in a run of ``make -j2 formal`` under load, in which the six proofs took 266 s of wall time
-and 130 s of CPU time together. Alone (``make formal.cm_locator_migration``) it took 35 s of wall
-time and 30 s of CPU time. The same harness runs to depth 18 in ``make formal-long``, outside CI,
-because that took 352 s of wall time and 294 s of CPU time. ``formal_locator_migration`` runs in
+and 130 s of CPU time together. Alone (``make formal.cm_locator_migration``) it took 28 s of wall
+time and 28 s of CPU time. The same harness runs to depth 18 in ``make formal-long``, outside CI,
+because that took 310 s of wall time and 305 s of CPU time. ``formal_locator_migration`` runs in
 ``make test``.
 
 The lookup pipeline, the table RAM, the conflict queue, the miss registers and parity reports of

@@ -140,7 +140,7 @@ Results are listed with the target that measured them.
 | cover points hit by those runs | 51 of 52 (`full.axi_writes` missed) | every point | `make coverage` |
 | SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter and mesh VC buffer | 5 of 5 pass, all unbounded, 112 to 142 s of CPU time | every proof passes | `make formal` |
 | SymbiYosys proof of the locator's migration slots (two banks, three lines, two slots) | pass to depth 15, 128 s of wall time and 37 s of CPU time | every proof passes | `make formal` |
-| the same proof to depth 18 | pass, 352 s of wall time and 294 s of CPU time | every proof passes | `make formal-long` |
+| the same proof to depth 18 | pass, 310 s of wall time and 305 s of CPU time | every proof passes | `make formal-long` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
