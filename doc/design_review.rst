@@ -265,6 +265,18 @@ Unit protocol
      - no test. ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case
        on the RTL before the second local port of the edge nodes, and no directed test reaches
        two held reports
+   * - P12
+     - Two cores hold a line in S and both ask for M, at least one with a ReadUnique. The bank
+       serves one request and sends the other core an Invalidate as sharer, which that core's
+       adapter holds until its own ReadUnique is answered, while the bank serves that ReadUnique
+       only after the Invalidate is answered. Neither request completes, and the held snoop
+       blocks every later snoop and fence of the core.
+     - critical
+     - The adapter delivers a sharer Invalidate at once when the core's unanswered request is a
+       ReadUnique, as it does for an Upgrade. Cover point ``snoop_sharer_read_unique`` in the
+       snoop unit counts these deliveries.
+     - top-level test ``sharer_read_unique`` (default and small builds), message model
+       counterexample run ``sharer_unique``
 
 Protocol models
 ---------------

@@ -597,6 +597,11 @@ replaced rule in the configuration named and fails unless the checker reports th
    * - a parity report for a way that the locator holds empty is dropped (FIX_PARITY_REPAIR)
      - parity_repair
      - the way stays in error, and a fill of its set waits for a victim way forever (deadlock)
+   * - a sharer Invalidate waits behind the core's own unanswered ReadUnique (FIX_SHARER_UNIQUE)
+     - sharer_unique
+     - the adapter of a core in S holds the Invalidate of another core's request until its own
+       ReadUnique is answered, and the bank serves that ReadUnique only after the Invalidate is
+       answered (deadlock)
 
 The counterexamples target was not run as a whole with the present rules. Nine of its runs were
 made through the Makefile with the present rules, each failing as listed: victim_nack (deadlock
@@ -608,8 +613,9 @@ after 8 steps), and the pipeline runs drop_behind (4 steps), victim_event (6 ste
 runs start_victim (7 steps), victim_event (6 steps) and mshr_ahead (3 steps) were made again and
 failed as listed. With the parity repair, parity_repair (deadlock after 15 steps) and parity_wait
 (assertion "parity error on a way the locator holds empty" after 11 steps) were made through the
-Makefile and failed as listed. The ten other older message model counterexamples, sharer_unique
-and the unchecked run were not run again with the present rules.
+Makefile and failed as listed, and so did sharer_unique (deadlock after 20 steps). The ten other
+older message model counterexamples and the unchecked run were not run again with the present
+rules.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.

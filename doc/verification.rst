@@ -352,6 +352,13 @@ Directed tests
        delays after the miss. Every request completes and the error is logged (test
        ``parity_fill``).
      - R8, P4
+   * - tag parity reports while evictions wait
+     - Two ways of one set of a yard bank and one way each of two other banks take tag faults
+       while one core holds its snoops for 600 cycles, so that both parity eviction slots wait
+       for its answers. Near probes and retried forwards meet the faulty set meanwhile, and the
+       error of the last bank is found while both slots are taken. Every request must complete
+       within 8,000 cycles, and the line of the last fault must be delivered poisoned.
+     - P10, ``parity_flood_small``
    * - tag parity on an empty way
      - A tag flip on an empty way (INJECT.KIND 3) is armed and lands on the invalidation of a
        maintenance operation by address. This is done for one way of a yard set and of a hub set,
@@ -552,6 +559,19 @@ when it never does.
      - ``model_victim_event``
      - A miss to a full set while two other cores read and store its pseudo-LRU victim 0 to 8
        cycles later with zero memory latency. The new line must be read from memory once.
+   * - start_victim
+     - ``migration_victim_race``
+     - A set whose only choosable way holds a line of core 0's yard, a read of that line by core
+       1 and a read by core 0 that starts a LockVictim in the set, at offsets from -18 to 15
+       cycles (Migration tests below).
+   * - parity_repair
+     - ``parity_repair_small``
+     - A tag flip on an empty way lands on the invalidation of a maintenance operation by
+       address. Fills of the set must then take the repaired way.
+   * - sharer_unique
+     - ``sharer_read_unique``
+     - Two cores hold a line in S and store to it in the same cycle, with two ReadUniques in
+       three rounds and a ReadUnique against an Upgrade in three more. Both must complete in M.
 
 Migration tests
 ~~~~~~~~~~~~~~~
