@@ -277,6 +277,17 @@ Unit protocol
        snoop unit counts these deliveries.
      - top-level test ``sharer_read_unique`` (default and small builds), message model
        counterexample run ``sharer_unique``
+   * - P13
+     - A near probe reaches a bank behind a Lock, a parity eviction or a maintenance invalidation
+       of its line and waits for that command's transaction. The command waits for its fence,
+       and the fence waits at the adapter for the probe's answer.
+     - critical
+     - A near probe whose line has such a command ahead of it is answered with OP_RSP_MISS at
+       once, as for a locked line. No assertion or cover point marks the case.
+     - bank unit test ``bank``, whose seeds 1, 3, 4 and 5 time out with the change withdrawn
+       (seeds 2 and 6 pass). No top-level test fails without the change. Top-level test
+       ``probe_fence_small`` sweeps a near probe against a clean and invalidate of its line and
+       passes with and without it.
 
 Protocol models
 ---------------

@@ -304,6 +304,13 @@ Failing tests
 Weaknesses
 ----------
 
+- Design review row P13 (a near probe behind a Lock, parity eviction or maintenance invalidation
+  of its line) has no top-level test that fails without its change, and no assertion or cover
+  point in the bank. Only the bank unit test times out without it. With the change withdrawn,
+  ``random_small_set``, ``random_small_shared``, ``set_conflict_small``,
+  ``refill_conflict_small``, ``random_small``, ``random_small_migration``,
+  ``migration_random_small``, ``probe_fence_small`` and fourteen directed maintenance, fence,
+  parity and migration tests of the small build still pass.
 - Design review row P11 (held parity reports whose wait has ended, with every hold taken) has the
   cover point ``parity_taken_from_full_holds`` in the locator but no directed test, and no run was
   checked for it.

@@ -352,6 +352,14 @@ Directed tests
        delays after the miss. Every request completes and the error is logged (test
        ``parity_fill``).
      - R8, P4
+   * - near probe beside a maintenance invalidation
+     - A line held in S or M by a second core lies in the prober's yard bank or in the hub, and
+       a clean and invalidate by address of the line starts from 8 cycles before to 54 cycles
+       after the prober's load, with and without six loads of a third core to the same bank.
+       The operation and the load must each complete within 6,000 cycles, the second core must
+       lose its copy and memory must hold the line's last value. The test passes with the
+       change of P13 withdrawn as well, so it does not reach that case.
+     - P13, ``probe_fence_small``
    * - tag parity reports while evictions wait
      - Two ways of one set of a yard bank and one way each of two other banks take tag faults
        while one core holds its snoops for 600 cycles, so that both parity eviction slots wait

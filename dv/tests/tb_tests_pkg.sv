@@ -25,6 +25,7 @@ package tb_tests_pkg;
   `include "tb_test_parity_repair.svh"
   `include "tb_test_parity_empty.svh"
   `include "tb_test_parity_flood.svh"
+  `include "tb_test_probe_fence.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -239,6 +240,10 @@ package tb_tests_pkg;
       end
       "snoop_wait": begin
         tb_test_snoop_wait selected = new(env);
+        test = selected;
+      end
+      "probe_fence": begin
+        tb_test_probe_fence selected = new(env);
         test = selected;
       end
       "snoop_answer": begin
