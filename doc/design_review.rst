@@ -203,7 +203,8 @@ Unit protocol
      - While a snoop waits for the core's ready, the reorder buffer holds back the first beat of a
        response to the snoop's line. An assertion in the reorder buffer checks that no snoop is
        taken between the beats of a response to its line.
-     - top-level test ``snoop_wait``, random runs
+     - top-level test ``snoop_wait``, whose small form fails on the RTL before the change (the
+       core takes its ReadUnique response before the Downgrade that lowered it), random runs
    * - P8
      - The first answer to a request reaches the adapter in the cycle in which a snoop to the
        line is ordered. The snoop sees the request as unanswered and is delivered now, while the
@@ -275,8 +276,9 @@ Unit protocol
      - The adapter delivers a sharer Invalidate at once when the core's unanswered request is a
        ReadUnique, as it does for an Upgrade. Cover point ``snoop_sharer_read_unique`` in the
        snoop unit counts these deliveries.
-     - top-level test ``sharer_read_unique`` (default and small builds), message model
-       counterexample run ``sharer_unique``
+     - top-level test ``sharer_read_unique`` (default and small builds), whose small form
+       leaves a store unanswered on the RTL before the change, message model counterexample run
+       ``sharer_unique``
    * - P13
      - A near probe reaches a bank behind a Lock, a parity eviction or a maintenance invalidation
        of its line and waits for that command's transaction. The command waits for its fence,
