@@ -1596,8 +1596,10 @@ Each mutant is applied to its own copy of the RTL and built and run against the 
 column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
 that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to 41 (the
 locator's maintenance walk) are run in the small build with a test that reaches the faulty logic
-within its first few thousand cycles. Each of them was also run against the unit testbench of the
-core port or of the locator and survived there (rows 28 and 32 are waived as equivalent).
+within its first few thousand cycles. Rows 28 to 30 and 39 to 41 were also run against the unit
+testbench of the core port or of the locator and survived there (row 28 is waived as equivalent).
+Row 32 survives ``states_small`` and every other test that it was run against (see the Known
+Issues chapter).
 
 The edge node's second local port rewrote the statement of row 23 for two ejection buffers
 (``eject_pop[vc]`` became ``eject_pop[port][vc]``), so the row names the rewritten statement with
