@@ -50,8 +50,9 @@ class tb_test_probe_fence extends tb_test_maint_base;
       else do_load(sharer, addr, op);
       if (crowd) begin
         for (int index = 0; index < 6; index++) begin
-          ops.push_back(agent(crowder).load(geometry.find_line(
-                        bankset, set_index + 3 * (index + 1), bank, 61000 + round * 300)));
+          ops.push_back(
+              agent(crowder).load(
+              geometry.find_line(bankset, set_index + 3 * (index + 1), bank, 61000 + round * 300)));
         end
       end
 
