@@ -203,7 +203,8 @@ Unit protocol
      - While a snoop waits for the core's ready, the reorder buffer holds back the first beat of a
        response to the snoop's line. An assertion in the reorder buffer checks that no snoop is
        taken between the beats of a response to its line.
-     - top-level test ``snoop_wait``, random runs
+     - top-level test ``snoop_wait``, whose small form fails on the RTL before the change (the
+       core takes its ReadUnique response before the Downgrade that lowered it), random runs
    * - P8
      - The first answer to a request reaches the adapter in the cycle in which a snoop to the
        line is ordered. The snoop sees the request as unanswered and is delivered now, while the
@@ -286,6 +287,30 @@ Unit protocol
        report evicted. No top-level test holds a parity report (see the Known Issues chapter).
        ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case on the RTL
        before the second local port of the edge nodes and holds no report on the present RTL
+   * - P12
+     - Two cores hold a line in S and both ask for M, at least one with a ReadUnique. The bank
+       serves one request and sends the other core an Invalidate as sharer, which that core's
+       adapter holds until its own ReadUnique is answered, while the bank serves that ReadUnique
+       only after the Invalidate is answered. Neither request completes, and the held snoop
+       blocks every later snoop and fence of the core.
+     - critical
+     - The adapter delivers a sharer Invalidate at once when the core's unanswered request is a
+       ReadUnique, as it does for an Upgrade. Cover point ``snoop_sharer_read_unique`` in the
+       snoop unit counts these deliveries.
+     - top-level test ``sharer_read_unique`` (default and small builds), whose small form
+       leaves a store unanswered on the RTL before the change, message model counterexample run
+       ``sharer_unique``
+   * - P13
+     - A near probe reaches a bank behind a Lock, a parity eviction or a maintenance invalidation
+       of its line and waits for that command's transaction. The command waits for its fence,
+       and the fence waits at the adapter for the probe's answer.
+     - critical
+     - A near probe whose line has such a command ahead of it is answered with OP_RSP_MISS at
+       once, as for a locked line. No assertion or cover point marks the case.
+     - bank unit test ``bank``, whose seeds 1, 3, 4 and 5 time out with the change withdrawn
+       (seeds 2 and 6 pass). No top-level test fails without the change. Top-level test
+       ``probe_fence_small`` sweeps a near probe against a clean and invalidate of its line and
+       passes with and without it.
 
 Protocol models
 ---------------

@@ -341,6 +341,13 @@ Weaknesses
   build's random test with the options of ``regress_random_small`` but 30,000 cycles and no
   resets (seeds 1 to 6, 114 reports). The top-level testbench does not count
   ``parity_taken_from_full_holds``.
+- Design review row P13 (a near probe behind a Lock, parity eviction or maintenance invalidation
+  of its line) has no top-level test that fails without its change, and no assertion or cover
+  point in the bank. Only the bank unit test times out without it. With the change withdrawn,
+  ``random_small_set``, ``random_small_shared``, ``set_conflict_small``,
+  ``refill_conflict_small``, ``random_small``, ``random_small_migration``,
+  ``migration_random_small``, ``probe_fence_small`` and fourteen directed maintenance, fence,
+  parity and migration tests of the small build still pass.
 - The rule that limits the CPU time and memory of a model run in ``model/Makefile`` is rejected by
   the shell that make uses, so a model run is limited by its wall-clock time-out alone.
 - The long random runs of the default, three-bankset and four-bankset builds were made before the
@@ -457,4 +464,13 @@ Mutants
 Row 28 (reset value of the adapter's response lock) survives its test. The lock register feeds
 only the mask of response sources, where all ones and all zeros both pass every valid source, and
 its next value never depends on itself, so the fault is equivalent. This is argued from the source
-and not proved by eqy, and it takes the second of the two waivers in ``dv/mutants_waived.txt``.
+and not proved by eqy, and it takes the only waiver in ``dv/mutants_waived.txt``.
+
+Row 32 (the adapter's near-answer wait taken as the AND of the yard and hub waits instead of the
+OR) survives ``states_small`` seed 1, so ``make mutants`` fails on it. Its first form only added
+spaces, because the draw ran before the script kept ``&`` literal, and it was waived as
+equivalent. The row now holds the fault that its operator names, and no test kills it yet. With
+the fault applied, ``core_port`` seeds 1 and 2, ``regs_small``, ``random_small``,
+``random_small_conflict``, ``upgrade_race_small``, ``migration_probe_race_small``,
+``model_victim_fence``, ``sharer_read_unique_small``, ``snoop_wait_small``, ``keep_race_small``
+and ``alias_small`` pass as well.

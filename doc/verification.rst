@@ -362,6 +362,21 @@ Directed tests
        delays after the miss. Every request completes and the error is logged (test
        ``parity_fill``).
      - R8, P4
+   * - near probe beside a maintenance invalidation
+     - A line held in S or M by a second core lies in the prober's yard bank or in the hub, and
+       a clean and invalidate by address of the line starts from 8 cycles before to 54 cycles
+       after the prober's load, with and without six loads of a third core to the same bank.
+       The operation and the load must each complete within 6,000 cycles, the second core must
+       lose its copy and memory must hold the line's last value. The test passes with the
+       change of P13 withdrawn as well, so it does not reach that case.
+     - P13, ``probe_fence_small``
+   * - tag parity reports while evictions wait
+     - Two ways of one set of a yard bank and one way each of two other banks take tag faults
+       while one core holds its snoops for 600 cycles, so that both parity eviction slots wait
+       for its answers. Near probes and retried forwards meet the faulty set meanwhile, and the
+       error of the last bank is found while both slots are taken. Every request must complete
+       within 8,000 cycles, and the line of the last fault must be delivered poisoned.
+     - P10, ``parity_flood_small``
    * - tag parity on an empty way
      - A tag flip on an empty way (INJECT.KIND 3) is armed and lands on the invalidation of a
        maintenance operation by address. This is done for one way of a yard set and of a hub set,
@@ -569,6 +584,19 @@ when it never does.
      - ``model_victim_event``
      - A miss to a full set while two other cores read and store its pseudo-LRU victim 0 to 8
        cycles later with zero memory latency. The new line must be read from memory once.
+   * - start_victim
+     - ``migration_victim_race``
+     - A set whose only choosable way holds a line of core 0's yard, a read of that line by core
+       1 and a read by core 0 that starts a LockVictim in the set, at offsets from -18 to 15
+       cycles (Migration tests below).
+   * - parity_repair
+     - ``parity_repair_small``
+     - A tag flip on an empty way lands on the invalidation of a maintenance operation by
+       address. Fills of the set must then take the repaired way.
+   * - sharer_unique
+     - ``sharer_read_unique``
+     - Two cores hold a line in S and store to it in the same cycle, with two ReadUniques in
+       three rounds and a ReadUnique against an Upgrade in three more. Both must complete in M.
 
 Migration tests
 ~~~~~~~~~~~~~~~
@@ -1664,8 +1692,10 @@ Each mutant is applied to its own copy of the RTL and built and run against the 
 column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
 that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to 41 (the
 locator's maintenance walk) are run in the small build with a test that reaches the faulty logic
-within its first few thousand cycles. Each of them was also run against the unit testbench of the
-core port or of the locator and survived there (rows 28 and 32 are waived as equivalent).
+within its first few thousand cycles. Rows 28 to 30 and 39 to 41 were also run against the unit
+testbench of the core port or of the locator and survived there (row 28 is waived as equivalent).
+Row 32 survives ``states_small`` and every other test that it was run against (see the Known
+Issues chapter).
 
 The edge node's second local port rewrote the statement of row 23 for two ejection buffers
 (``eject_pop[vc]`` became ``eject_pop[port][vc]``), so the row names the rewritten statement with
