@@ -700,6 +700,9 @@ parity error in its set.
    * - ``+write_stalls=N``
      - each AXI port holds either its write address and data channels or its write responses for
        N/2 to N cycles, then runs freely for N to 3N cycles, while traffic goes on
+   * - ``+read_stalls=N``
+     - each AXI port holds either its read address channel or its read data for N/2 to N cycles,
+       then runs freely for N to 3N cycles, paced independently of the write stalls
    * - ``+read_errors=N``, ``+write_errors=N``
      - AXI read and write errors per thousand transactions
    * - ``+inject=N``
@@ -707,7 +710,7 @@ parity error in its set.
        cycles
    * - ``+stall_parity=N``
      - while an AXI port holds its write responses, a tag parity flip on a valid tag armed about
-       every N cycles in a bank of a bankset of that port, half of the time in the bank of that
+       every N cycles in a bank of each bankset of that port, half of the time in the bank of that
        bankset's conflict set
    * - ``+resets=N``
      - resets at random cycles in the middle half of the run

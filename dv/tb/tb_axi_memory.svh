@@ -17,6 +17,33 @@ class tb_axi_read;
   longint unsigned accept_cycle;
 endclass
 
+// A stall holds the request channels or the response channel for half to all of max_cycles,
+// and the free run after it lasts one to three times max_cycles.
+class tb_stall_pace;
+  int unsigned max_cycles;
+  bit request_held;
+  bit response_held;
+  longint unsigned change;
+
+  function void step(tb_rng rng);
+    if (max_cycles == 0) begin
+      request_held  = 1'b0;
+      response_held = 1'b0;
+      return;
+    end
+    if (tb_cycle < change) return;
+    if (request_held || response_held) begin
+      request_held = 1'b0;
+      response_held = 1'b0;
+      change = tb_cycle + 64'(rng.range(max_cycles, 3 * max_cycles));
+    end else begin
+      if (rng.chance(50)) request_held = 1'b1;
+      else response_held = 1'b1;
+      change = tb_cycle + 64'(rng.range(max_cycles / 2, max_cycles));
+    end
+  endfunction
+endclass
+
 typedef struct {
   bit [AXI_DATA_W-1:0] data;
   bit [AXI_DATA_W/8-1:0] strb;
@@ -33,6 +60,7 @@ class tb_axi_memory;
   tb_ref_model ref_model;
   tb_coverage coverage;
   tb_rng rng;
+  tb_rng read_stall_rng;
   virtual tb_axi_if vif;
 
   tb_axi_write address_queue[$];
@@ -73,11 +101,9 @@ class tb_axi_memory;
   bit hold_read_lines[tb_addr_t];
   bit aw_offered[tb_addr_t];
 
-  // stretches of held write addresses or held write responses of at most write_stall_max cycles
-  int unsigned write_stall_max;
-  bit stall_writes;
-  bit stall_responses;
-  longint unsigned stall_change;
+  // write stalls hold AW and W or B, read stalls hold AR or R
+  tb_stall_pace write_stalls;
+  tb_stall_pace read_stalls;
   longint unsigned read_count[tb_addr_t];
   longint unsigned write_count[tb_addr_t];
 
@@ -101,6 +127,9 @@ class tb_axi_memory;
     this.coverage = coverage;
     this.vif = vif;
     rng = new(cfg.seed, 64'h200 + 64'(port));
+    read_stall_rng = new(cfg.seed, 64'h210 + 64'(port));
+    write_stalls = new;
+    read_stalls = new;
     idle_outputs();
   endfunction
 
@@ -364,39 +393,20 @@ class tb_axi_memory;
     drive();
   endfunction
 
-  // a stall lasts half to all of write_stall_max cycles, and the gap after it one to three times
-  local function void pace_write_stalls();
-    if (write_stall_max == 0) begin
-      stall_writes = 1'b0;
-      stall_responses = 1'b0;
-      return;
-    end
-    if (tb_cycle < stall_change) return;
-    if (stall_writes || stall_responses) begin
-      stall_writes = 1'b0;
-      stall_responses = 1'b0;
-      stall_change = tb_cycle + 64'(rng.range(write_stall_max, 3 * write_stall_max));
-    end else begin
-      if (rng.chance(50)) stall_writes = 1'b1;
-      else stall_responses = 1'b1;
-      stall_change = tb_cycle + 64'(rng.range(write_stall_max / 2, write_stall_max));
-    end
-  endfunction
-
   local function void drive();
     bit fixed;
     bit writes_held;
     fixed = cfg.fixed_latency;
-    pace_write_stalls();
-    writes_held = hold_writes || stall_writes;
+    write_stalls.step(rng);
+    read_stalls.step(read_stall_rng);
+    writes_held = hold_writes || write_stalls.request_held;
     vif.awready = !writes_held && (fixed || rng.chance(cfg.axi_ready_percent));
     vif.wready = !writes_held && (fixed || rng.chance(cfg.axi_ready_percent));
-    vif.arready = fixed || rng.chance(cfg.axi_ready_percent);
+    vif.arready = !read_stalls.request_held && (fixed || rng.chance(cfg.axi_ready_percent));
 
     // write responses in any order
-    if (response_current == null && !hold_responses && !stall_responses && (fixed || rng.chance(
-            cfg.axi_valid_percent
-        ))) begin
+    if (response_current == null && !hold_responses && !write_stalls.response_held &&
+        (fixed || rng.chance(cfg.axi_valid_percent))) begin
       int unsigned candidates[$];
       foreach (responses[index]) begin
         if (responses[index].due <= tb_cycle + 1) candidates.push_back(index);
@@ -415,7 +425,8 @@ class tb_axi_memory;
     end
 
     // read data out of order across IDs, beats of different reads interleaved
-    if (read_current == null && !hold_reads && (fixed || rng.chance(cfg.axi_valid_percent))) begin
+    if (read_current == null && !hold_reads && !read_stalls.response_held &&
+        (fixed || rng.chance(cfg.axi_valid_percent))) begin
       int unsigned candidates[$];
       foreach (reads[index]) begin
         if (reads[index].due <= tb_cycle + 1 && !hold_read_lines.exists(reads[index].addr)) begin

@@ -7,6 +7,7 @@ class tb_test_random extends tb_test;
   int unsigned wide_lines = 0;
   int unsigned conflict_sets = 1;
   int unsigned write_stall_max = 0;
+  int unsigned read_stall_max = 0;
   bit migration = 1;
   int unsigned inject_period = 0;
   int unsigned stall_parity_period = 0;
@@ -29,6 +30,7 @@ class tb_test_random extends tb_test;
     if ($value$plusargs("wide=%d", value)) wide_lines = value;
     if ($value$plusargs("conflict_sets=%d", value)) conflict_sets = value;
     if ($value$plusargs("write_stalls=%d", value)) write_stall_max = value;
+    if ($value$plusargs("read_stalls=%d", value)) read_stall_max = value;
     if ($value$plusargs("l1_lines=%d", value)) cfg.l1_lines = value;
     if ($value$plusargs("issue=%d", value)) cfg.issue_percent = value;
     if ($value$plusargs("read_errors=%d", value)) cfg.read_error_permille = value;
@@ -69,25 +71,30 @@ class tb_test_random extends tb_test;
 
   // While a port holds its write responses, victims fill every write-back credit but the one that
   // each locator keeps for parity evictions. A tag parity flip armed in a bankset of that port
-  // leads to a parity eviction, which takes the last credit. The conflict bank of the bankset is
-  // chosen half of the time, because its set sees a victim choice at every fill.
+  // leads to a parity eviction, which takes the kept credit. Every bankset of the port is armed,
+  // because the last entry of a port shared by two locators needs a parity eviction in each. The
+  // conflict bank of a bankset is chosen half of the time, because its set sees a victim choice
+  // at every fill.
   task stall_parity(tb_rng rng);
     for (int unsigned port = 0; port < MEM_PORTS; port++) begin
-      int unsigned banksets[$];
-      int unsigned bankset;
-      int unsigned bank;
-      if (!env.memories[port].stall_responses && !env.memories[port].hold_responses) continue;
-      for (int unsigned index = 0; index < cfg.num_banksets; index++) begin
-        if (index % MEM_PORTS == port) banksets.push_back(index);
+      if (!env.memories[port].write_stalls.response_held &&
+          !env.memories[port].hold_responses) begin
+        continue;
       end
-      bankset = banksets[rng.range(0, banksets.size() - 1)];
-      bank = rng.range(0, cfg.num_cores);
-      if (conflict_banks.exists(bankset) && rng.chance(50)) bank = conflict_banks[bankset];
-      if (cfg.trace) begin
-        tb_note($sformatf("arm tag parity flip in bank %0d of bankset %0d while port %0d holds B",
-                          bank, bankset, port));
+      for (int unsigned bankset = port; bankset < cfg.num_banksets; bankset += MEM_PORTS) begin
+        int unsigned bank;
+        bank = rng.range(0, cfg.num_cores);
+        if (conflict_banks.exists(bankset) && rng.chance(50)) bank = conflict_banks[bankset];
+        if (cfg.trace) begin
+          tb_note($sformatf(
+                  "arm tag parity flip in bank %0d of bankset %0d while port %0d holds B",
+                  bank,
+                  bankset,
+                  port
+                  ));
+        end
+        arm_injection(2, rng.range(0, 30), bank, bankset);
       end
-      arm_injection(2, rng.range(0, 30), bank, bankset);
     end
   endtask
 
@@ -140,7 +147,10 @@ class tb_test_random extends tb_test;
     rng = new(cfg.seed, 64'h301);
     parity_rng = new(cfg.seed, 64'h302);
     if (!migration) disable_migration();
-    foreach (env.memories[port]) env.memories[port].write_stall_max = write_stall_max;
+    foreach (env.memories[port]) begin
+      env.memories[port].write_stalls.max_cycles = write_stall_max;
+      env.memories[port].read_stalls.max_cycles  = read_stall_max;
+    end
     fill_pool(shared, 34'h0_0100_0000 + tb_addr_t'(rng.range(0, 1 << 20)), shared_lines);
     conflict_pool(conflict, conflict_lines);
     foreach (env.agents[core]) begin
@@ -179,7 +189,10 @@ class tb_test_random extends tb_test;
         end
       end
     end
-    foreach (env.memories[port]) env.memories[port].write_stall_max = 0;
+    foreach (env.memories[port]) begin
+      env.memories[port].write_stalls.max_cycles = 0;
+      env.memories[port].read_stalls.max_cycles  = 0;
+    end
     env.drain();
     env.read_back();
   endtask
