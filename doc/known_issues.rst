@@ -61,18 +61,14 @@ Features not complete
        the locator without a credit or a queue limit and the pipeline model takes arrivals at the
        lookup as inputs.
    * - ``make regress``
-     - Not run as a whole. Every long random run of the default, three-bankset and four-bankset
-       builds was made, and of the small build the two conflict runs, ``regress_random_small``
-       seeds 11 to 14 and ``regress_migration_small`` seeds 21 and 22. Runs made and their
-       results are in the Verification chapter (section Long random runs) and under Failing tests
-       below. ``regress_random_small`` (seeds 11 to 14) is the only long random test that passes
-       with every required cover point. The runs of the other builds were made before the option
-       ``+stall_parity``, which reaches ``full.axi_writes``, was added to them, and they miss that
-       point. ``full.miss_registers`` is missed in every build with 16 miss registers. Every data
-       and protocol check passes in every run made with the present copy check. The runs of the
-       default, three-bankset and four-bankset builds were made on the RTL before the hub switch
-       turn registers, the second edge port, the registered migration read and the parity report
-       fix, and were not repeated after them.
+     - Not run as a whole. Every long random run (``regress_random_*``, ``regress_migration_*``
+       and ``regress_parity_data_quad``) was made on the present RTL, and the results are in the
+       Verification chapter (section Long run results) and under Failing tests below. The small
+       build passes every run with every required cover point. In the other builds,
+       ``regress_random_quad`` seed 13 and the conflict runs pass, four runs stop on the memory
+       check after a tag parity fault, and the rest pass every check but miss
+       ``full.miss_registers`` (builds with 16 miss registers) or ``full.axi_writes``. The
+       directed runs of ``dv/regress.list`` were not made.
 
 Targets not met
 ---------------
@@ -269,37 +265,37 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
-   * - ``regress_migration_small``
-     - Seed 22 passes every check but misses ``full.axi_writes`` (at most 15 writes of a port
-       waited for B), with ``+stall_parity=200`` and without it. Seed 21 passes in both forms.
-       On the RTL before the second local port of the edge nodes and the registered read word of
-       the migration engine, it found design review rows P10 and P11 with the option and, without
-       it, a copy check that did not allow a fill's locked victim way beside a migrating line.
-       The timing of those later changes hides both sequences in that seed.
    * - ``snoop_answer_small``
      - No round reaches the cycle in which the first answer to a request meets a snoop to its
        line (cover point ``snoop_meets_answer``, design review row P8). Sweeps of 480 rounds over
        every request pair, line place and delay (options ``+kinds=15 +places=31 +span=24``), with
        migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
        of 320 rounds with a burst of 16 over 40 delays, did not reach it either.
-   * - ``regress_random_quad``, ``regress_migration_quad``
-     - Seeds 11 to 14 and 21 and 22, run before ``+stall_parity`` was added to them, pass every
-       check and reach every other cover point, but miss ``full.axi_writes``. Seeds 11, 14, 21 and 22 first stopped on the copy check at the end of a
-       migration commit before its correction for a fill into a way that a Release emptied, and
-       pass every check with it.
-   * - ``regress_random_default``
-     - Seeds 11 to 13 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``,
-       and seed 12 also ``state.ReadShared.I.S`` and ``state.ReadShared.I.E``. Seed 13 first
-       stopped at cycle 54,501 on the copy check at the end of a migration commit before its
-       correction for a fill into a way that a Release emptied, and passes every check with it.
-   * - ``regress_migration_default``
-     - Seed 21 passes every check but misses ``state.ReadShared.I.E``, ``full.miss_registers``
-       and ``full.axi_writes``.
-   * - ``regress_random_three``
-     - Seeds 11 to 13 pass every check but miss ``full.miss_registers`` and ``full.axi_writes``.
-   * - ``regress_migration_three``
-     - Seed 21 passes every check but misses ``state.ReadUnique.I.E``, ``full.miss_registers``
-       and ``full.axi_writes``.
+   * - ``regress_parity_data_quad``
+     - Seed 13 stops at cycle 70,079 on the memory check. Line 000005e91 is held in E by core 0,
+       which stores to word 3 and then issues a WriteBack. Core 2's ReadUnique fills the line into
+       bankset 1, bank 4, set 36 at cycle 65,275, where an armed tag parity flip is taken, and the
+       bank reports a parity error in that set at 65,284. Core 2 gets M and stores to word 7 at
+       65,292. The Invalidate of the parity eviction finds core 2 in M with dirty data at 65,315,
+       and core 0, whose WriteBack is still in flight, answers it at 65,324. Port 1 writes the
+       line without poison at 68,193. The read of the line at 70,079 must return the current
+       value (both stores) or poisoned data, and returns unpoisoned data that differs from it.
+   * - ``regress_migration_quad``
+     - Seed 21 stops at cycle 8,028 and seed 22 at cycle 104,387 on the same memory check, for
+       lines 00002c399 and 0000297da, each after a tag parity fault taken at the install of that
+       line and a parity error reported in its set. Neither reaches ``full.axi_writes``.
+   * - ``regress_random_quad``
+     - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
+       waiting for B at most). Seed 13 passes with every cover point.
+   * - ``regress_random_default``, ``regress_migration_default``
+     - Seed 13 stops at cycle 108,140 on the memory check for line 0001c82a3, after two tag
+       parity faults taken at installs into bankset 3, bank 2, set 168 (lines 000187ea3 and
+       0001c82a3) and one parity error report of that set at 100,384. Seeds 11, 12 and 21 pass
+       every check but miss ``full.miss_registers`` (12 or 13 reads of one bankset at most), and
+       seeds 11 and 21 also ``full.axi_writes``.
+   * - ``regress_random_three``, ``regress_migration_three``
+     - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (10 to 13 reads of
+       one bankset at most), and seeds 12 and 13 also ``full.axi_writes``.
 
 Weaknesses
 ----------
@@ -312,9 +308,6 @@ Weaknesses
   assertion, so seeds of that testbench other than the two that CI runs could stop on it.
 - The rule that limits the CPU time and memory of a model run in ``model/Makefile`` is rejected by
   the shell that make uses, so a model run is limited by its wall-clock time-out alone.
-- The long random runs of the default, three-bankset and four-bankset builds were made before the
-  hub switch turn registers, the second edge port, the registered migration read and the parity
-  report fix, and were not repeated after them.
 - With a register for every flit that turns inside the hub switch (one more cycle between the
   locator, the hub sub-banks and the migration engine), ``migration_random_small`` seed 1 failed
   the copy check at the end of a migration commit of another line of the same set: way 15 of yard
@@ -324,9 +317,15 @@ Weaknesses
   withdrawn, so that run was not repeated with the present check.
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
-  evictions. The 16th write needs a tag parity eviction while B is held, which ``+stall_parity``
-  arranges. ``regress_random_small`` seeds 11 to 14 reach the point with it, and
-  ``regress_migration_small`` seed 22 does not. No other build has been run with it.
+  evictions. The last writes need tag parity evictions while B is held, which ``+stall_parity``
+  arranges. Every long run of the small build reaches the point, and 4 of the 14 long runs of the
+  builds in which two locators share a port.
+- No run of a build with 16 miss registers has reached ``full.miss_registers``. With
+  ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 14, and 8 to 12
+  without it.
+  What keeps a locator below 16 was not found.
+- The memory check of the reference model prints words 0 and 4 of the two lines it compares, so
+  a mismatch in another word shows two equal-looking values.
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
   No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
   delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did, and the

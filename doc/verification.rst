@@ -725,269 +725,362 @@ Long random runs
 ~~~~~~~~~~~~~~~~
 
 ``make regress`` runs the random tests of ``dv/regress.list`` outside CI, on further seeds and for
-60,000 cycles in the default build and 100,000 cycles in the others. The runs named
-``regress_random_BUILD`` and ``regress_migration_BUILD`` require every cover point of the groups
-``state``, ``transient``, ``full`` and ``reset``. The ``migration`` runs use the test
-``migration_random``. The ``_conflict`` runs use small pools and one conflict set and require no
-cover point.
+100,000 cycles of traffic (60,000 in ``regress_random_default_conflict``). The runs named ``regress_random_BUILD`` and
+``regress_migration_BUILD`` require every cover point of the groups ``state``, ``transient``,
+``full`` and ``reset``. The ``migration`` runs use the test ``migration_random``. The ``_conflict``
+runs use small pools and one conflict set and require no cover point.
 
-Two cover points need stimulus that the short runs do not give. A write-back to memory comes only
-from a victim, and migration spreads the lines of one set index over every bank of the bankset,
-so a conflict set causes victims only when it has more lines than (NUM_CORES + 1) x 16 ways. The
-long runs therefore use four conflict sets of 100 lines in the builds with four cores and of 200
-lines in the builds with eight cores (three sets in the build with three banksets), in the
-banksets in turn. Memory then sees about one write-back every 50 cycles on each port. The
-``+write_stalls=4000`` option holds the write address and data channels or the write responses
-of each port for 2,000 to 4,000 cycles at a time. Victims that are read again while their
-write waits in the buffer reach ``transient.read_from_writeback_buffer``, and held write
-responses let writes pile up toward ``full.axi_writes``. Each locator keeps one write-back credit
-for parity evictions, so victims alone fill at most 15 entries of a port whose share one locator
-owns, and 14 in the builds where two locators share a port. The last entries are taken only by
-tag parity evictions while the other writes wait for B. The long runs that require cover points
-therefore add ``+stall_parity=200``, which arms tag parity faults in the banksets of a port while
-its write responses are held, so that a parity eviction can take the credit kept for it.
+Four kinds of cover point need stimulus that the short runs do not give. A write-back to memory
+comes only from a victim, and migration spreads the lines of one set index over every bank of the
+bankset, so a conflict set causes victims only when it has more lines than (NUM_CORES + 1) x 16
+ways. The long runs therefore use four conflict sets of 100 lines in the builds with four cores
+and of 200 lines in the builds with eight cores (three sets in the build with three banksets), in
+the banksets in turn. Memory then sees about one write-back every 50 cycles on each port. The
+``+write_stalls=4000`` option holds the write address and data channels or the write responses of
+each port for 2,000 to 4,000 cycles at a time. Victims that are read again while their write waits
+in the buffer reach ``transient.read_from_writeback_buffer``, and held write responses let writes
+pile up toward ``full.axi_writes``.
+
+Each locator keeps one write-back credit for parity evictions, so victims alone fill at most 15
+entries of a port whose share one locator owns, and 14 in the builds where two locators share a
+port. The last entries are taken only by tag parity evictions while the other writes wait for B.
+The option ``+stall_parity`` arms a tag parity fault in every bankset of a port while its write
+responses are held, so that a parity eviction can take the kept credit of each locator of the
+port. It is set to 200 in the small build and to 100 in the builds where two locators share a
+port, because both of them need a parity eviction within the same stall.
+
+``full.miss_registers`` needs every miss-status register of one locator to hold an AXI read at
+once. Each locator of the default build has 8 write-back credits, one of them kept, and every miss
+takes one until its victim report or VictimDone shows no write-back, so 16 misses in flight need
+at least 9 with an empty or clean victim. Before read stalls, the runs of the builds with 16 miss
+registers had at most 8 to 12 reads of one bankset outstanding. The option ``+read_stalls=N``
+holds the read address channel or the read data of each port for N/2 to N cycles at a time. Only
+a held R channel lets accepted reads pile up, because reads are counted from their AR handshake
+and a released AR channel lets the waiting reads through over many cycles while the first ones
+already return. It is set to 1,000 in the builds with four miss registers and to 4,000
+in the others.
+
+The ``state`` points ``ReadShared.I.S``, ``ReadShared.I.E`` and ``ReadUnique.I.E`` need a request
+from I to a line that another L1 holds in S or E, and ``Upgrade.S.S`` and ``ReadUnique.S.S`` a
+line held in S by two L1s. Only the shared pool and the conflict sets are common to all cores, and
+conflict lines rarely stay in two L1s because their set keeps evicting them. The chance that a
+request meets a line that another L1 holds grows in proportion to the shared pool, so the long
+runs of the builds with eight cores, whose pools hold 900 to 1,300 lines per core, use 128 shared
+lines (``+shared=128``) instead of 16.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 34 16 36
+   :widths: 14 44 16 26
 
    * - Build
      - Runs
      - Seeds
-     - Cycles per run
+     - Options that differ
    * - default
      - ``regress_random_default``, ``regress_migration_default``,
        ``regress_random_default_conflict``
      - 11 to 13, 21, 14
-     - 60,000
+     - ``+shared=128 +read_stalls=4000 +stall_parity=100``
    * - small
      - ``regress_random_small``, ``regress_migration_small``, ``regress_random_small_conflict``
      - 11 to 14, 21 and 22, 15 and 16
-     - 100,000
+     - ``+read_stalls=1000 +stall_parity=200``
    * - three
      - ``regress_random_three``, ``regress_migration_three``
      - 11 to 13, 21
-     - 100,000
+     - ``+shared=128 +read_stalls=4000 +stall_parity=100``
    * - quad
-     - ``regress_random_quad``, ``regress_migration_quad``, ``regress_random_quad_conflict``
-     - 11 to 14, 21 and 22, 15
-     - 100,000
+     - ``regress_random_quad``, ``regress_migration_quad``, ``regress_random_quad_conflict``,
+       ``regress_parity_data_quad``
+     - 11 to 14, 21 and 22, 15, 13
+     - ``+read_stalls=1000 +stall_parity=100``
+
+The ``_conflict`` runs use none of these options, and ``regress_parity_data_quad`` keeps the
+options of the first quad runs (quad A below) for the seed that stopped on the memory check.
+
+Long run results
+~~~~~~~~~~~~~~~~
 
 The table gives every long run made at the present RTL. A run ends with a drain and a read-back
 of every line, and counts as passing only with every check and every required cover point. The
 cycles are those the testbench simulated, reset, drain and read-back included, or those up to the
-failing check. A run stopped by a failing check prints no cycle count of its own, so its rate is
-taken from the cycle of its last message. The rate is per CPU second of the simulator (section
-Simulation speed), with at most three runs and two builds at once on the shared 8-core machine
-under a load average of 15 to 20. The copy check accepts a fill into a way that a migration slot's
-Release emptied (section Testbench) only since a correction that came after the first default
-build (default 1), the three-bankset build and the first four-bankset build (quad 1) were made.
-The small build and the second default and four-bankset builds (default 2, quad 2) have it. The
-runs that stopped on that check were made again in those, where the check met 1 to 15 such fills
-per run, each named by the table within 22 cycles.
+failing check. The rate is per CPU second of the simulator (section Simulation speed), taken from
+the cycle of the last message where a run stopped on a check. Up to eight runs and two builds ran
+at once on the shared 8-core machine, under a load average of 3 to 35. The first default runs
+(default A) used 60,000 cycles, ``+shared=64``, ``+read_stalls=1000`` and ``+stall_parity=200``,
+and the first quad runs (quad A) ``+stall_parity=200``. Both were then changed to the options of
+the table above. "Most reads" and "most writes" are the largest number of AXI reads outstanding
+for one bankset and of writes of one port waiting for B.
 
 .. list-table::
    :header-rows: 1
-   :widths: 9 25 6 9 22 21 8
+   :widths: 9 27 6 9 17 24 8
 
    * - Build
      - Run
      - Seed
      - Cycles
      - Result
-     - Cover points missed
+     - Missed (most reads, most writes)
      - Cycles/s
-   * - default 1
+   * - default A
      - ``regress_random_default``
      - 11
-     - 84,615
-     - every check passes, fails on a required cover point
-     - ``full.miss_registers``, ``full.axi_writes``
-     - 529
-   * - default 1
+     - 83,404
+     - cover point missed
+     - ``full.miss_registers``, ``full.axi_writes`` (11, 15)
+     - 776
+   * - default A
      - ``regress_random_default``
      - 12
-     - 85,044
-     - every check passes, fails on a required cover point
-     - ``state.ReadShared.I.S``, ``state.ReadShared.I.E``, ``full.miss_registers``,
-       ``full.axi_writes``
-     - 472
-   * - default 1
+     - 84,521
+     - cover point missed
+     - ``state.Upgrade.S.S``, ``full.miss_registers``, ``full.axi_writes`` (14, 15)
+     - 761
+   * - default A
      - ``regress_random_default``
      - 13
-     - 54,503
-     - fails the end-of-slot copy check at cycle 54,501 before its correction
-     - not judged, stopped early
-     - 445
-   * - default 2
-     - ``regress_random_default``
-     - 13
-     - 88,461
-     - every check passes, fails on a required cover point
-     - ``full.miss_registers``, ``full.axi_writes``
-     - 466
-   * - default 1
+     - 85,270
+     - cover point missed
+     - ``full.miss_registers``, ``full.axi_writes`` (12, 15)
+     - 761
+   * - default A
      - ``regress_migration_default``
      - 21
-     - 88,685
-     - every check passes, fails on a required cover point
-     - ``state.ReadShared.I.E``, ``full.miss_registers``, ``full.axi_writes``
-     - 370
-   * - default 1
+     - 88,119
+     - cover point missed
+     - ``full.miss_registers``, ``full.axi_writes`` (13, 14)
+     - 741
+   * - default
+     - ``regress_random_default``
+     - 11
+     - 129,217
+     - cover point missed
+     - ``full.miss_registers``, ``full.axi_writes`` (12, 15)
+     - 860
+   * - default
+     - ``regress_random_default``
+     - 12
+     - 129,175
+     - cover point missed
+     - ``full.miss_registers`` (13, 16)
+     - 854
+   * - default
+     - ``regress_random_default``
+     - 13
+     - 108,140
+     - memory check at cycle 108,140
+     - not judged (11, 15)
+     - 803
+   * - default
+     - ``regress_migration_default``
+     - 21
+     - 131,467
+     - cover point missed
+     - ``full.miss_registers``, ``full.axi_writes`` (13, 15)
+     - 835
+   * - default
      - ``regress_random_default_conflict``
      - 14
-     - 62,075
+     - 61,957
      - passes
-     - none required (``full.reorder_buffer``, ``full.miss_registers``, ``full.axi_writes`` not hit)
-     - 390
-   * - three
-     - ``regress_random_three``
+     - none required
+     - 1,077
+   * - small
+     - ``regress_random_small``
      - 11
-     - 120,413
-     - every check passes, fails on a required cover point
-     - ``full.miss_registers``, ``full.axi_writes``
-     - 616
-   * - three
-     - ``regress_random_three``
-     - 12
-     - 120,842
-     - every check passes, fails on a required cover point
-     - ``full.miss_registers``, ``full.axi_writes``
-     - 645
-   * - three
-     - ``regress_random_three``
-     - 13
-     - 119,176
-     - every check passes, fails on a required cover point
-     - ``full.miss_registers``, ``full.axi_writes``
-     - 620
-   * - three
-     - ``regress_migration_three``
-     - 21
-     - 122,689
-     - every check passes, fails on a required cover point
-     - ``state.ReadUnique.I.E``, ``full.miss_registers``, ``full.axi_writes``
-     - 626
-   * - quad 1
-     - ``regress_random_quad``
-     - 11
-     - 9,571
-     - fails the end-of-slot copy check at cycle 9,569 before its correction
-     - not judged, stopped early
-     - 912
-   * - quad 1
-     - ``regress_random_quad``
-     - 12
-     - 114,965
-     - every check passes, fails on a required cover point
-     - ``full.axi_writes``
-     - 1,203
-   * - quad 1
-     - ``regress_random_quad``
-     - 13
-     - 114,696
-     - every check passes, fails on a required cover point
-     - ``full.axi_writes``
-     - 1,191
-   * - quad 1
-     - ``regress_random_quad``
-     - 14
-     - 8,474
-     - fails the end-of-slot copy check at cycle 8,472 before its correction
-     - not judged, stopped early
-     - 1,161
-   * - quad 1
-     - ``regress_migration_quad``
-     - 21
-     - 6,730
-     - fails the end-of-slot copy check at cycle 6,728 before its correction
-     - not judged, stopped early
-     - 1,224
-   * - quad 1
-     - ``regress_migration_quad``
-     - 22
-     - 9,536
-     - fails the end-of-slot copy check at cycle 9,534 before its correction
-     - not judged, stopped early
-     - 1,289
-   * - quad 1
-     - ``regress_random_quad_conflict``
-     - 15
-     - 101,575
+     - 115,533
      - passes
-     - none required (``full.reorder_buffer``, ``full.axi_writes`` not hit)
-     - 1,360
-   * - quad 2
-     - ``regress_random_quad``
-     - 11
-     - 114,709
-     - every check passes, fails on a required cover point
-     - ``full.axi_writes``
-     - 1,428
-   * - quad 2
-     - ``regress_random_quad``
+     - none (4, 16)
+     - 2,251
+   * - small
+     - ``regress_random_small``
+     - 12
+     - 115,774
+     - passes
+     - none (4, 16)
+     - 2,120
+   * - small
+     - ``regress_random_small``
+     - 13
+     - 115,114
+     - passes
+     - none (4, 16)
+     - 2,250
+   * - small
+     - ``regress_random_small``
      - 14
-     - 115,324
-     - every check passes, fails on a required cover point
-     - ``full.axi_writes``
-     - 1,375
-   * - quad 2
-     - ``regress_migration_quad``
+     - 115,782
+     - passes
+     - none (4, 16)
+     - 2,131
+   * - small
+     - ``regress_migration_small``
      - 21
-     - 117,069
-     - every check passes, fails on a required cover point
-     - ``full.axi_writes``
-     - 1,374
-   * - quad 2
-     - ``regress_migration_quad``
+     - 117,682
+     - passes
+     - none (4, 16)
+     - 2,227
+   * - small
+     - ``regress_migration_small``
      - 22
-     - 116,819
-     - every check passes, fails on a required cover point
-     - ``full.axi_writes``
-     - 1,366
+     - 117,524
+     - passes
+     - none (4, 16)
+     - 2,090
    * - small
      - ``regress_random_small_conflict``
      - 15
-     - 101,732
+     - 101,703
      - passes
-     - none required (``full.axi_writes`` not hit)
-     - 2,241
+     - none required
+     - 2,122
    * - small
      - ``regress_random_small_conflict``
      - 16
-     - 101,535
+     - 101,489
      - passes
-     - none required (``full.axi_writes`` not hit)
-     - 2,323
+     - none required
+     - 2,108
+   * - three
+     - ``regress_random_three``
+     - 11
+     - 119,597
+     - cover point missed
+     - ``full.miss_registers`` (13, 16)
+     - 1,077
+   * - three
+     - ``regress_random_three``
+     - 12
+     - 119,753
+     - cover point missed
+     - ``full.miss_registers``, ``full.axi_writes`` (10, 15)
+     - 1,083
+   * - three
+     - ``regress_random_three``
+     - 13
+     - 118,812
+     - cover point missed
+     - ``full.miss_registers``, ``full.axi_writes`` (11, 15)
+     - 1,074
+   * - three
+     - ``regress_migration_three``
+     - 21
+     - 121,666
+     - cover point missed
+     - ``full.miss_registers`` (13, 16)
+     - 1,108
+   * - quad A
+     - ``regress_random_quad``
+     - 11
+     - 116,084
+     - cover point missed
+     - ``full.axi_writes`` (4, 15)
+     - 1,735
+   * - quad A
+     - ``regress_random_quad``
+     - 12
+     - 115,837
+     - cover point missed
+     - ``full.axi_writes`` (4, 15)
+     - 1,729
+   * - quad A
+     - ``regress_random_quad``
+     - 13
+     - 70,079
+     - memory check at cycle 70,079
+     - not judged (4, 14)
+     - 1,752
+   * - quad A
+     - ``regress_random_quad``
+     - 14
+     - 114,682
+     - cover point missed
+     - ``full.axi_writes`` (4, 15)
+     - 1,712
+   * - quad A
+     - ``regress_migration_quad``
+     - 21
+     - 117,380
+     - cover point missed
+     - ``full.axi_writes`` (4, 15)
+     - 1,686
+   * - quad A
+     - ``regress_migration_quad``
+     - 22
+     - 117,112
+     - cover point missed
+     - ``full.axi_writes`` (4, 15)
+     - 1,722
+   * - quad
+     - ``regress_random_quad``
+     - 11
+     - 114,940
+     - cover point missed
+     - ``full.axi_writes`` (4, 15)
+     - 1,819
+   * - quad
+     - ``regress_random_quad``
+     - 12
+     - 115,272
+     - cover point missed
+     - ``full.axi_writes`` (4, 15)
+     - 1,844
+   * - quad
+     - ``regress_random_quad``
+     - 13
+     - 115,367
+     - passes
+     - none (4, 16)
+     - 1,809
+   * - quad
+     - ``regress_random_quad``
+     - 14
+     - 115,006
+     - cover point missed
+     - ``full.axi_writes`` (4, 15)
+     - 1,803
+   * - quad
+     - ``regress_migration_quad``
+     - 21
+     - 8,028
+     - memory check at cycle 8,028
+     - not judged (4, 14)
+     - 1,784
+   * - quad
+     - ``regress_migration_quad``
+     - 22
+     - 104,387
+     - memory check at cycle 104,387
+     - not judged (4, 15)
+     - 1,812
+   * - quad
+     - ``regress_random_quad_conflict``
+     - 15
+     - 101,609
+     - passes
+     - none required
+     - 1,816
+   * - quad
+     - ``regress_parity_data_quad``
+     - 13
+     - 70,079
+     - memory check at cycle 70,079
+     - none required (4, 14)
+     - 1,806
 
-Runs made before these in the small build (``regress_random_small`` seed 11,
-``regress_migration_small`` seed 21, and four runs of 40,000 cycles with shorter write stalls or
-smaller conflict sets on seeds 11 and 12) passed every check, and the two listed runs reached 30 of
-31 cover points, missing ``full.axi_writes`` with at most 15 writes of a port waiting for B.
-``regress_random_quad`` seed 11 with the options before the conflict sets and write stalls passed
-every check and missed ``transient.read_from_writeback_buffer`` and ``full.axi_writes``, and
-``regress_random_quad_conflict`` seed 15 passed. Their cycle rates were not recorded.
+Every run that reached its end passed every data and protocol check. Four runs stopped on the
+memory check of the reference model, which compares the line that an AXI read returns with the
+line's current value. In each of them the line had taken a tag parity fault at its install, the
+bank had reported a parity error in its set, and the later read returned data without poison
+that differed from the current value in words other than the two that the message prints. Memory
+thus held neither the newest data of the line nor a poisoned copy. The cases are listed in the
+Known Issues chapter.
 
-The option ``+stall_parity=200`` arms tag parity faults in the banksets of a port while that
-port holds its write responses, so that a parity eviction takes the last write-back entry. It was
-added to every run that requires cover points after the runs of the table above were made.
-With it, ``regress_random_small`` seeds 11 to 14 (about 115,000 cycles each) pass and reach all
-31 cover points, ``full.axi_writes`` included, ``regress_migration_small`` seed 22 passes every
-check and misses only ``full.axi_writes``, and seed 21 found design review rows P10 and P11 and a
-copy check that did not allow a fill's locked victim way, and passes since their fixes, with and
-without the option. The runs of the other builds were not made again with it.
-
-No run of the builds with 16 miss-status registers has reached ``full.miss_registers``, which the
-builds with four reach. At most 8 to 12 AXI reads of one bankset were outstanding at once. Every
-miss takes a write-back credit, and a locator of the default build holds 8, one of them kept for
-parity evictions (Architecture chapter, section Flow control and credits). A credit taken for a
-dirty victim stays out until the write-back leaves the buffer, so at least 9 of 16 misses in
-flight for one bankset must have had invalid or clean victims, which the conflict sets and held
-write responses work against. Whether the present stimulus can reach the point was not worked out.
-The ``state`` points that some runs miss are ReadShared or ReadUnique requests from I while
-another L1 holds the line in S or E. They are rare because only 16 of the 840 to 1,240 lines in the
-pool of each core belong to the shared pool in these runs. The runs that reached them did so 1 to
-20 times.
+No run of the builds with 16 miss registers reached ``full.miss_registers``. The most reads of one
+bankset were 10 to 14 with read stalls, against 8 to 12 before them. A run of the three-bankset
+build with ``+l1_lines=64`` (seed 11, 40,000 cycles, otherwise as ``regress_random_three``) also
+reached 14. What limits the misses of a locator below 16 was not found.
 
 Targets
 -------
