@@ -281,9 +281,17 @@ Failing tests
        line without poison at 68,193. The read of the line at 70,079 must return the current
        value (both stores) or poisoned data, and returns unpoisoned data that differs from it.
    * - ``regress_migration_quad``
-     - Seed 21 stops at cycle 8,028 and seed 22 at cycle 104,387 on the same memory check, for
-       lines 00002c399 and 0000297da, each after a tag parity fault taken at the install of that
-       line and a parity error reported in its set. Neither reaches ``full.axi_writes``.
+     - Seed 21 stops at cycle 8,028 on the memory check for line 00002c399, and seed 22 at cycle
+       104,387 for line 0000297da after the same kind of parity fault. In seed 21, core 2 issues
+       a WriteBack of the line at cycle 882, which is not answered until 3,023. Meanwhile the line
+       is filled again for core 1 at 2,929 in bankset 1, bank 1, set 38, where an armed tag parity
+       flip is taken, and the set is reported at 2,935. Core 1 gets E and stores to word 5 at
+       2,938. The Invalidates of the parity eviction find core 1 in M with dirty data (2,955) and
+       core 2 in I with its WriteBack data still held, which it returns as dirty (2,964). Port 1
+       writes the line without poison at 3,002, and the read at 8,028 returns data that is not
+       the current value (core 1's store). The eviction appears to have written core 2's older
+       data, which the Protocol chapter does not cover, since it names only the dirty data that
+       an L1 returns. Neither seed reaches ``full.axi_writes``.
    * - ``regress_random_quad``
      - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
        waiting for B at most). Seed 13 passes with every cover point.
