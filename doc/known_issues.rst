@@ -296,9 +296,10 @@ Failing tests
      - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
        waiting for B at most). Seed 13 passes with every cover point.
    * - ``regress_random_default``, ``regress_migration_default``
-     - Seed 13 stops at cycle 108,140 on the memory check for line 0001c82a3, after two tag
-       parity faults taken at installs into bankset 3, bank 2, set 168 (lines 000187ea3 and
-       0001c82a3) and one parity error report of that set at 100,384. Seeds 11, 12 and 21 pass
+     - Seed 13 stops at cycle 108,140 on the memory check for line 0001c82a3 in the same
+       sequence as ``regress_migration_quad`` seed 21. The parity eviction after the fault at
+       100,381 in bankset 3, bank 2, set 168 finds core 3 in M (store at 100,393) and core 6 in I
+       with the data of its WriteBack of 99,524, which is answered only at 100,511. Seeds 11, 12 and 21 pass
        every check but miss ``full.miss_registers`` (12 or 13 reads of one bankset at most), and
        seeds 11 and 21 also ``full.axi_writes``.
    * - ``regress_random_three``, ``regress_migration_three``

@@ -1074,8 +1074,11 @@ memory check of the reference model, which compares the line that an AXI read re
 line's current value. In each of them the line had taken a tag parity fault at its install, the
 bank had reported a parity error in its set, and the later read returned data without poison
 that differed from the current value in words other than the two that the message prints. Memory
-thus held neither the newest data of the line nor a poisoned copy. The cases are listed in the
-Known Issues chapter.
+thus held neither the newest data of the line nor a poisoned copy. In the three runs traced
+(``regress_migration_quad`` seed 21, ``regress_random_quad`` seed 13 with the quad A options and
+``regress_random_default`` seed 13), the Invalidates of the parity eviction found one L1 in M
+with the newest data and another L1 in I whose WriteBack of the line was still in flight, and
+which returned that older data as dirty. The cases are listed in the Known Issues chapter.
 
 No run of the builds with 16 miss registers reached ``full.miss_registers``. The most reads of one
 bankset were 10 to 14 with read stalls, against 8 to 12 before them. A run of the three-bankset
