@@ -169,18 +169,13 @@ $(addprefix formal.,$(FORMAL_PROOFS)): formal.%:
 formal-faults:
 	scripts/formal.sh faults
 
-# line and branch coverage of the small-build tests of dv/coverage.list, in a build folder of its
-# own because a coverage build has the key of the plain one
-COVERAGE_BUILD := $(BUILD)/coverage
+# Line and branch coverage and the cover points of the runs of dv/coverage.list. Their build is
+# the coverage build (see scripts/sim.sh), and the runs are those of make test when both are made.
 COVERAGE_TESTS = $(shell sed -e 's/#.*//' dv/coverage.list)
+COVERAGE_RUNS = $(foreach test,$(COVERAGE_TESTS),$(addprefix $(test).,$(call seeds_of,$(test))))
 
-coverage:
-	rm -rf $(COVERAGE_BUILD)/data $(COVERAGE_BUILD)/results
-	status=0; COVERAGE_DIR=$(COVERAGE_BUILD)/data $(MAKE) --no-print-directory \
-	  BUILD=$(COVERAGE_BUILD) TESTS="$(COVERAGE_TESTS)" test || status=1; \
-	scripts/coverage_report.sh $(COVERAGE_BUILD)/data $(COVERAGE_BUILD)/tests/*/run.*.log || \
-	  status=1; \
-	exit $$status
+coverage: $(call RUNS_OF,$(COVERAGE_TESTS))
+	scripts/coverage_report.sh $(BUILD)/coverage-report $(COVERAGE_RUNS)
 
 # synthesis and timing of every distinct unit of the default build, ASAP7 slow corner
 SYN_DIR := $(BUILD)/synth

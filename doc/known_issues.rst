@@ -282,6 +282,12 @@ Failing tests
        every request pair, line place and delay (options ``+kinds=15 +places=31 +span=24``), with
        migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
        of 320 rounds with a burst of 16 over 40 delays, did not reach it either.
+   * - ``axi_writes_full_small``
+     - The directed route to ``full.axi_writes`` does not work. While port 0 holds its B
+       responses, clean fills in 15 sets push out one line modified in the L2 from each, but the
+       victim writes waiting for B stop at 4, and the test stops at cycle 22,566 (seed 1) before
+       it looks up the set with the bad tag. The small build has 4 miss registers per locator,
+       but the cause was not traced. CI reaches the point with ``random_small_stall_parity``.
    * - ``regress_random_quad``, ``regress_migration_quad``
      - Seeds 11 to 14 and 21 and 22, run before ``+stall_parity`` was added to them, pass every
        check and reach every other cover point, but miss ``full.axi_writes``. Seeds 11, 14, 21 and 22 first stopped on the copy check at the end of a

@@ -16,6 +16,12 @@ A test is chosen at run time with ``+TEST`` and a seed with ``+seed``. It ends b
 ``TEST PASSED``, or fails with ``$fatal`` at the first error. A cycle watchdog fails any test that
 stops making progress.
 
+Verilator ends a run at the first failed check or RTL assertion without running ``final``
+blocks, so ``dv/tb/tb_exit.cpp`` registers an exit callback that prints
+``stopped at cycle N, seed S`` in that case. The same file notes SIGTERM, which the wall-clock
+time-out of ``scripts/sim.sh`` sends, and the testbench then fails at its next cycle.
+``scripts/sim.sh`` gives the cycle on the result line of every failed run.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -1479,7 +1485,7 @@ Make targets
    * - ``coverage``
      - the small-build tests of ``dv/coverage.list`` with Verilator line coverage (section
        Coverage). It requires 90% of the lines and branches of ``rtl/`` and every sampled cover
-       point, and every exclusion carries its reason. It runs outside CI.
+       point, and every exclusion carries its reason.
    * - ``formal``
      - the SymbiYosys proofs of ``dv/formal`` (section Formal proofs). It prints one line per
        proof with its engine, depth or "unbounded", result and seconds, and fails if any proof
@@ -1511,12 +1517,13 @@ the Known Issues chapter.
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` runs ``make test mutants`` in one make with one job per core (``nproc``), and
+``.ci/run`` runs ``make test coverage mutants`` in one make with one job per core (``nproc``), and
 ``make elab lint formal`` beside it in a second make with two jobs, because elaboration and lint
 hold their job while they wait for a front-end slot. Builds, runs and mutants share the job server
 of the first make, and every run waits only for its own build, so runs of one build start while
 the others are still compiled. The runs named in ``LONG_TESTS`` of the Makefile start first,
-longest first, so that no long run is left for the end. ``make coverage`` is not part of CI.
+longest first, so that no long run is left for the end. ``make coverage`` shares its runs with
+``make test`` and adds only the merge and the report (section Coverage).
 
 Tests with the same file list, top and build options share one build. CI builds ``tb_top`` in the
 default and the small build and each unit testbench once, and lints and elaborates every build of
@@ -1618,7 +1625,7 @@ A top-level test decides a hang by the testbench's cycle watchdog: a request wit
 after 20,000 cycles, a maintenance operation or settling step past its own bound, or 2,000,000
 cycles in all. The wall-clock limit of a run (``TEST_TIMEOUT``, 7,200 seconds) is only a backstop
 far above the run time of every test on a two-core machine, and no list sets a limit of its own.
-A run that reaches it fails, and a mutant that reaches it counts as not killed. A mutant is run
+A run that reaches it fails at its next cycle, and a mutant that reaches it counts as not killed. A mutant is run
 only when its test passes unmutated with the same seed, and is reported as skipped otherwise.
 
 Random runs in CI last 4,000 cycles in the default build and 4,000 to 15,000 cycles in the

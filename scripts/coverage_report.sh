@@ -1,26 +1,45 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-# usage: scripts/coverage_report.sh DATA_DIR LOG...
+# usage: scripts/coverage_report.sh OUT_DIR NAME.SEED...
 #
-# Merges the coverage data of every run in DATA_DIR, writes the merged data, an lcov file and an
-# annotated copy of the sources there, and prints the line and branch coverage of each file of
-# rtl/ and of rtl/ as a whole. A point on a line of dv/coverage_exclusions.txt (file:line and a
-# reason) is left out. It then adds up the testbench's cover points over the run logs and names
-# every point that no run hit. Fails when no data is found, when rtl/ as a whole is below 90% of
-# its lines or branches, or when a cover point was not hit.
+# Merges the coverage data that the named runs wrote under BUILD_DIR/coverage, writes the merged
+# data, an lcov file and an annotated copy of the sources to OUT_DIR, and prints the line and
+# branch coverage of each file of rtl/ and of rtl/ as a whole. A point on a line of
+# dv/coverage_exclusions.txt (file:line and a reason) is left out. It then adds up the testbench's
+# cover points over the logs of the same runs and names every point that no run hit. Fails when a
+# run left no data or no log, when rtl/ as a whole is below 90% of its lines or branches, or when
+# a cover point was not hit.
 
-data=${1:?usage: scripts/coverage_report.sh DATA_DIR LOG...}
+out=${1:?usage: scripts/coverage_report.sh OUT_DIR NAME.SEED...}
 shift
+build_dir=${BUILD_DIR:-$(pwd)/build}
 target=90
-shopt -s nullglob
-runs=("$data"/*.*.dat)
-[[ ${#runs[@]} -gt 0 ]] || { echo "coverage: no run data in $data"; exit 1; }
+[[ $# -gt 0 ]] || { echo "coverage: no runs named"; exit 1; }
 
-verilator_coverage --write "$data/merged.dat" "${runs[@]}" >/dev/null
-verilator_coverage --write-info "$data/merged.info" "$data/merged.dat" >/dev/null
-rm -rf "$data/annotated"
-verilator_coverage --annotate "$data/annotated" "$data/merged.dat" >/dev/null
+runs=()
+logs=()
+missing=0
+declare -A keys=()
+for run in "$@"; do
+  name=${run%.*}
+  data=$build_dir/coverage/$run.dat
+  if [[ -z ${keys[$name]+set} ]]; then
+    keys[$name]=$(LIST=tests scripts/sim.sh key "$name")
+  fi
+  log=$build_dir/tests/${keys[$name]}/run.$run.log
+  [[ -f $data ]] || { echo "coverage: run $run wrote no data ($data)"; missing=1; }
+  [[ -f $log ]] || { echo "coverage: run $run has no log ($log)"; missing=1; }
+  runs+=("$data")
+  logs+=("$log")
+done
+[[ $missing -eq 0 ]] || exit 1
+
+mkdir -p "$out"
+verilator_coverage --write "$out/merged.dat" "${runs[@]}" >/dev/null
+verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" >/dev/null
+rm -rf "$out/annotated"
+verilator_coverage --annotate "$out/annotated" "$out/merged.dat" >/dev/null
 
 echo "coverage of ${#runs[@]} runs"
 status=0
@@ -28,7 +47,12 @@ awk -v target="$target" -v exclusions=dv/coverage_exclusions.txt '
   BEGIN {
     while ((getline entry < exclusions) > 0) {
       sub(/#.*/, "", entry)
-      if (split(entry, word, " ") > 0) excluded[word[1]] = 1
+      count = split(entry, word, " ")
+      if (count == 1) {
+        printf "coverage: exclusion %s gives no reason\n", word[1]
+        unexplained = 1
+      }
+      if (count > 0) excluded[word[1]] = 1
     }
   }
   /^SF:/ { file = substr($0, 4); next }
@@ -60,9 +84,9 @@ awk -v target="$target" -v exclusions=dv/coverage_exclusions.txt '
       printf "coverage: rtl/ is below the %d%% target\n", target
       exit 1
     }
-  }' "$data/merged.info" || status=1
+    if (unexplained) exit 1
+  }' "$out/merged.info" || status=1
 
-[[ $# -gt 0 ]] || { echo "coverage: no run logs"; exit 1; }
 awk '
   $2 == "cover" && NF == 4 && $4 ~ /^[0-9]+$/ { hits[$3] += $4 }
   END {
@@ -74,5 +98,5 @@ awk '
     close("sort")
     printf "cover points hit: %d of %d\n", covered, points
     exit (points == 0 || covered < points)
-  }' "$@" || status=1
+  }' "${logs[@]}" || status=1
 exit $status

@@ -27,7 +27,8 @@ A run passes only if it exits with status 0 within TEST_TIMEOUT seconds and prin
 exactly "TEST PASSED". The time-out is a backstop far above every run time, because the testbench's
 cycle watchdog decides a hang. A run that prints "simulated N cycles" (every run of tb_top does)
 also reports its cycles per CPU second, and any other run its CPU time, in its log and on the line
-the run command prints. A build reports the wall and CPU time of its front end and of its C++
+the run command prints. A run of tb_top that fails prints "stopped at cycle N, seed S", and its
+result line gives that cycle. A build reports the wall and CPU time of its front end and of its C++
 compile in the same way. The summary reports every listed run, counts a run without a result as
 failed and marks failures of tests named in dv/known_issues.txt as known. It fails if any other run
 failed. The slot command runs a command that needs as much memory as a front end, such as
@@ -39,9 +40,11 @@ the current directory), LIST (tests or regress, default tests), SEEDS (default "
 default -O2), UNIT_OPT_FAST (the same for every other top, default -O0), OUTPUT_GROUPS (C++ files
 of a build, default 32), CCACHE_DIR (default BUILD_DIR/ccache), SKIP_TESTS (names of tests to
 report as skipped), LOCK_DIR (front-end slot locks, shared by builds that share a machine, default
-BUILD_DIR/locks), FRONT_END_SLOTS (front ends at once, default one per 8 GiB) and COVERAGE_DIR
-(when set, every build takes line and branch coverage and every run writes its coverage data to
-COVERAGE_DIR/NAME.SEED.dat).
+BUILD_DIR/locks) and FRONT_END_SLOTS (front ends at once, default one per 8 GiB).
+
+The build of the tests named in dv/coverage.list takes line and branch coverage, and so does every
+other build with the same key. Each run of such a build writes its coverage data to
+BUILD_DIR/coverage/NAME.SEED.dat (coverage-regress with LIST=regress).
 USAGE
   exit 2
 }
@@ -57,7 +60,11 @@ unit_opt_fast=${UNIT_OPT_FAST:--O0}
 groups=${OUTPUT_GROUPS:-32}
 export CCACHE_DIR=${CCACHE_DIR:-$build_dir/ccache}
 results_dir=$build_dir/results
-[[ $list == tests ]] || results_dir=$build_dir/results-$list
+coverage_dir=$build_dir/coverage
+if [[ $list != tests ]]; then
+  results_dir=$build_dir/results-$list
+  coverage_dir=$build_dir/coverage-$list
+fi
 
 trim() {
   sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'
@@ -92,6 +99,14 @@ build_key() {
   top=$(field "$1" 3) || return 1
   printf '%s.%s' "$top" "$(printf '%s|%s|%s' "$(field "$1" 2)" "$top" "$(field "$1" 4)" |
     md5sum | cut -c1-8)"
+}
+
+# the keys of the builds that take coverage, from the tests of dv/coverage.list
+coverage_keys() {
+  local name
+  for name in $(sed -e 's/#.*//' "$root/dv/coverage.list"); do
+    LIST=tests "$0" key "$name" || echo "unknown test $name in dv/coverage.list" >&2
+  done | sort -u
 }
 
 result() {
@@ -169,7 +184,10 @@ case ${1:-} in
     file_list=$(field "$name" 2)
     top=$(field "$name" 3)
     options=$(field "$name" 4)
-    [[ -z ${COVERAGE_DIR:-} ]] || options="$options --coverage-line"
+    if coverage_keys | grep -qx "$key"; then
+      options="$options --coverage-line"
+      touch "$dir/coverage"
+    fi
     echo "build $key"
     status=0
     if [[ $top == tb_top ]]; then
@@ -226,19 +244,29 @@ case ${1:-} in
     fi
     top=$(cat "$dir/build.ok")
     options=$(field "$name" 5)
-    if [[ -n ${COVERAGE_DIR:-} ]]; then
-      mkdir -p "$COVERAGE_DIR"
-      options="$options +verilator+coverage+file+$COVERAGE_DIR/$name.$seed.dat"
+    # an instrumented model would otherwise write coverage.dat into the working folder
+    if [[ -f $dir/coverage ]]; then
+      mkdir -p "$coverage_dir"
+      rm -f "$coverage_dir/$name.$seed.dat"
+      options="$options +verilator+coverage+file+$coverage_dir/$name.$seed.dat"
     fi
     status=0
     # the testbench prints the cycles it simulated, and bash times the run in CPU seconds
     TIMEFORMAT='%U %S %R'
+    # The testbench stops at its next cycle on SIGTERM and prints it. KILL follows for a model
+    # that no longer reaches a cycle.
     # shellcheck disable=SC2086
-    { time { (cd "$src_root" && timeout "$timeout_seconds" "$dir/V$top" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" +seed="$seed" $options) >"$log" 2>&1; }; } 2>"$log.time" ||
-      status=$?
+    { time { (cd "$src_root" && timeout -k 60 "$timeout_seconds" "$dir/V$top" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $options) >"$log" 2>&1; }; } \
+      2>"$log.time" || status=$?
     read -r user_seconds system_seconds wall_seconds <"$log.time" || true
     cycles=$(sed -n 's/^simulated \([0-9]*\) cycles$/\1/p' "$log" | tail -n 1)
+    stopped=$(sed -n 's/^stopped at cycle \([0-9]*\), seed [0-9]*$/\1/p' "$log" | tail -n 1)
+    at=
+    if [[ -n $stopped ]]; then
+      at=" at cycle $stopped"
+      cycles=${cycles:-$stopped}
+    fi
     speed=
     if [[ -z $cycles && -n $wall_seconds ]]; then
       speed=$(awk -v user="$user_seconds" -v sys="$system_seconds" -v wall="$wall_seconds" \
@@ -256,15 +284,16 @@ case ${1:-} in
       echo "speed $speed" >>"$log"
     fi
     if [[ $status -eq 124 ]]; then
-      result "$name" "$seed" "FAIL $name seed=$seed: timed out after ${timeout_seconds} s"
+      result "$name" "$seed" "FAIL $name seed=$seed: timed out after ${timeout_seconds} s$at"
     elif [[ $status -ne 0 ]]; then
-      result "$name" "$seed" "FAIL $name seed=$seed: exit status $status, see $log"
+      result "$name" "$seed" "FAIL $name seed=$seed: exit status $status$at, see $log"
     elif ! grep -qx 'TEST PASSED' "$log"; then
-      result "$name" "$seed" "FAIL $name seed=$seed: no TEST PASSED line, see $log"
+      result "$name" "$seed" \
+        "FAIL $name seed=$seed: no TEST PASSED line${cycles:+ after $cycles cycles}, see $log"
     else
       result "$name" "$seed" "PASS $name seed=$seed"
     fi
-    echo "run $name seed=$seed: $(cut -d' ' -f1 "$results_dir/$name.$seed")${speed:+, $speed}"
+    echo "run $name seed=$seed: $(cut -d' ' -f1 "$results_dir/$name.$seed")$at${speed:+, $speed}"
     ;;
 
   summary)

@@ -12,3 +12,4 @@ dv/tb/tb_lifetime_steps.sv
 dv/tb/tb_copy_probe.sv
 dv/tb/tb_locator_trace.sv
 dv/tb/tb_top.sv
+dv/tb/tb_exit.cpp

@@ -63,6 +63,7 @@ class tb_env;
 
   local function void step();
     if (tb_cycle > cfg.max_cycles) tb_fail($sformatf("watchdog: %0d cycles", cfg.max_cycles));
+    if (tb_terminated()) tb_fail("terminated by a signal");
     if (in_reset || !ctrl.rst_n) return;
     foreach (memories[port]) memories[port].step();
     foreach (agents[core]) agents[core].step();

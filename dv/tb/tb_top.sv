@@ -385,12 +385,23 @@ module tb_top;
     end
   end
 
+  longint unsigned seed;
+
+  // A failed check or assertion ends the run through an exit that skips final blocks, so the
+  // cycle and seed of a failing run are printed from an exit callback instead.
+  import "DPI-C" context function void tb_report_at_exit();
+  export "DPI-C" function tb_report_stop;
+
+  function automatic void tb_report_stop();
+    $display("stopped at cycle %0d, seed %0d", tb_pkg::tb_cycle, seed);
+  endfunction
+
   initial begin
     tb_pkg::tb_config cfg;
     tb_pkg::tb_env env;
     string test_name;
-    longint unsigned seed;
 
+    tb_report_at_exit();
     // a falling edge before the first clock edge resets every flop asynchronously
     ctrl.rst_n = 1'b1;
     #1;

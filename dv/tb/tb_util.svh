@@ -8,6 +8,9 @@ typedef struct packed {
 
 longint unsigned tb_cycle;
 
+// set once the run has received SIGTERM, as from the wall-clock time-out of scripts/sim.sh
+import "DPI-C" function bit tb_terminated();
+
 // a failing run still reports the cover points it reached
 typedef class tb_coverage;
 tb_coverage tb_active_coverage;

@@ -25,6 +25,7 @@ package tb_tests_pkg;
   `include "tb_test_parity_repair.svh"
   `include "tb_test_parity_empty.svh"
   `include "tb_test_parity_flood.svh"
+  `include "tb_test_axi_writes_full.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -347,6 +348,10 @@ package tb_tests_pkg;
       end
       "parity_empty_inflight": begin
         tb_test_parity_empty_inflight selected = new(env);
+        test = selected;
+      end
+      "axi_writes_full": begin
+        tb_test_axi_writes_full selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));

@@ -62,14 +62,16 @@ target took about 90 minutes.
 make -j$(nproc) lint test elab
 ```
 
-This is the test command. CI (`.ci/run`) runs its targets, `mutants` and `formal` in two makes
-side by side. Every build, test run and mutant shares one job server sized from `nproc`, and lint,
+This is the test command. CI (`.ci/run`) runs its targets, `coverage`, `mutants` and `formal` in
+two makes side by side. Every build, test run and mutant shares one job server sized from `nproc`, and lint,
 elaboration and the proofs run in a second make with two jobs, because each of them holds its job while it waits
 for a front-end slot and would otherwise keep the test runs from starting. Tests that share a
 build configuration share one Verilator build, and the C++ is compiled through ccache when it is
 installed, so a mutant recompiles only the files its fault changes. The model of `tb_top` is
 compiled at `-O2` and the unit testbenches and their mutants at `-O0` (`OPT_FAST` and
 `UNIT_OPT_FAST` set other levels). `make test` builds `tb_top` in the default and the small build.
+The small build takes line and branch coverage, and `make coverage` merges the data of its runs,
+so in CI coverage costs only the instrumentation of that build.
 The runs of the three-bankset and four-bankset builds are in `dv/regress.list`, and the small
 build runs their tests in CI.
 
@@ -81,7 +83,7 @@ build runs their tests in CI.
 | `make elab` | Yosys elaboration of every build in the table below, failing on latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer), all unbounded, one result line per proof |
 | `make formal-faults` | each deliberate fault of `dv/formal/faults.tsv` on a copy of the RTL against its proof and simulation test, outside CI |
-| `make coverage` | line and branch coverage of `rtl/` and the cover points over the small-build tests of `dv/coverage.list`, outside CI |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points over the small-build runs of `dv/coverage.list`, which are also runs of `make test` |
 | `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
 | `make mutants UNITS="..."` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy of the RTL against the test named in its row |
 | `make regress` | the long random runs, the three-bankset and four-bankset builds and the full forms of shortened tests, all from `dv/regress.list`, outside CI |
