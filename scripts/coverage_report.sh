@@ -8,8 +8,8 @@ set -euo pipefail
 # branch coverage of each file of rtl/ and of rtl/ as a whole. A point on a line of
 # dv/coverage_exclusions.txt (file:line and a reason) is left out. It then adds up the testbench's
 # cover points over the logs of the same runs and names every point that no run hit. Fails when a
-# run left no data or no log, when rtl/ as a whole is below 90% of its lines or branches, or when
-# a cover point was not hit.
+# run left no data or no log, when rtl/ as a whole is below 90% of its lines or branches, when an
+# exclusion gives no reason or names a line without a point, or when a cover point was not hit.
 
 out=${1:?usage: scripts/coverage_report.sh OUT_DIR NAME.SEED...}
 shift
@@ -59,7 +59,7 @@ awk -v target="$target" -v exclusions=dv/coverage_exclusions.txt '
   file !~ /^rtl\// { next }
   /^DA:/ {
     split(substr($0, 4), field, ",")
-    if ((file ":" field[1]) in excluded) next
+    if ((file ":" field[1]) in excluded) { used[file ":" field[1]] = 1; next }
     lines[file]++; if (field[2] > 0) lines_hit[file]++
   }
   /^BRDA:/ {
@@ -83,6 +83,12 @@ awk -v target="$target" -v exclusions=dv/coverage_exclusions.txt '
     if (line_percent < target || branch_percent < target) {
       printf "coverage: rtl/ is below the %d%% target\n", target
       exit 1
+    }
+    for (entry in excluded) {
+      if (!(entry in used)) {
+        printf "coverage: exclusion %s names no line point\n", entry
+        unexplained = 1
+      }
     }
     if (unexplained) exit 1
   }' "$out/merged.info" || status=1
