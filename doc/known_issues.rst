@@ -32,10 +32,9 @@ Features not complete
        which is wider than the rule (a LockVictim pending in that bank and set). Test
        ``maint_migration`` runs operations by way and flushes beside a migration of the same set.
    * - ``make coverage``
-     - Not part of CI, because its build and runs take about 35 minutes of CPU time on top of the
-       CI time budget. It covers the small build alone, and it fails because the cover point
-       ``full.axi_writes`` is not reached (see Weaknesses). Lines and branches meet the target
-       (Verification chapter, section Coverage).
+     - Runs in CI from the small-build runs of ``make test`` and covers the small build alone.
+       The time of ``.ci/run`` with coverage was estimated from the parts it adds (Verification
+       chapter, section Coverage) and has not been measured.
    * - ``make formal``
      - Proves the FIFO, the credit counter, the round-robin arbiter and both forms of the mesh
        VC buffer (Verification chapter, section Formal proofs). There is no proof of the core
@@ -332,7 +331,10 @@ Weaknesses
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The 16th write needs a tag parity eviction while B is held, which ``+stall_parity``
   arranges. ``regress_random_small`` seeds 11 to 14 reach the point with it, and
-  ``regress_migration_small`` seed 22 does not. No other build has been run with it.
+  ``regress_migration_small`` seed 22 does not. No other build has been run with it. In CI only
+  ``random_small_stall_parity`` (seed 11 of ``regress_random_small``) reaches it, so the point
+  depends on the timing of one random run, and the directed test ``axi_writes_full_small`` does
+  not reach it (see Failing tests).
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
   No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
   delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did, and the

@@ -1369,16 +1369,21 @@ starve a requester.
 Coverage
 --------
 
-``make coverage`` builds ``tb_top`` in the small build of the tests (4 cores, 2 banksets, 32 KiB
-banks, 4 miss registers) with Verilator line coverage, runs the tests named in
-``dv/coverage.list`` on their seeds of ``dv/tests.list``, and merges the data with
-``verilator_coverage``. The list holds every test of that build except
-``migration_cancel_cases_small``, which is left out for its run time. The build and the runs are
-those of ``scripts/sim.sh`` with ``COVERAGE_DIR`` set, in a build folder of their own. The target
-prints the lines and branches hit for every file of ``rtl/`` and for ``rtl/`` as a whole, and
-fails when the whole is below 90% of its lines or of its branches. It then adds up the cover points
+The small build of the tests (4 cores, 2 banksets, 32 KiB banks, 4 miss registers) is built with
+Verilator line coverage. ``scripts/sim.sh`` instruments every build whose key is that of a test
+named in ``dv/coverage.list``, and every run of such a build writes its data to
+``build/coverage/NAME.SEED.dat``. The runs of ``make test`` in that build are therefore the runs
+of ``make coverage``, which depends on the runs of the listed tests on their seeds of
+``dv/tests.list`` and merges their data with ``verilator_coverage``. The mutants of that build are
+instrumented too, so that they reuse its compiled objects. The list holds every test of the small
+build except the two that fail as known issues (``snoop_answer_small`` and
+``axi_writes_full_small``), because a failed run writes no data.
+
+The target prints the lines and branches hit for every file of ``rtl/`` and for ``rtl/`` as a
+whole, and fails when the whole is below 90% of its lines or of its branches, when a listed run
+left no data or no log, or when an exclusion gives no reason. It then adds up the cover points
 that each run prints and fails when a point was hit by no run. The merged data, an lcov file and
-an annotated copy of the sources are written to ``build/coverage/data``.
+an annotated copy of the sources are written to ``build/coverage-report``.
 
 Lines and branches are counted as Verilator counts them. A line point is a statement in a
 procedural block or function, and a branch point is each arm of an ``if``, ``case`` or ``?:``
@@ -1388,8 +1393,9 @@ does not instrument, and ``cm_bank_buffer``, ``cm_ram_shape_1p``, ``cm_ram_shape
 instances, have no point. The macro wrappers ``cm_ram_macro_1p`` and ``cm_ram_macro_1r1w`` are
 built for synthesis only and are not in the simulated design.
 
-The run below passed all 69 runs. It took 130 s of CPU time for the front end, 1,062 s for the
-C++ and 906 s for the runs.
+The run below passed all 73 listed runs (``make test coverage`` of the small build). It took
+104 s of CPU time for the front end, 788 s for the C++ with an empty compiler cache and 635 s for
+the 75 runs of the build, the two known failures included.
 
 .. list-table::
    :header-rows: 1
@@ -1399,14 +1405,14 @@ C++ and 906 s for the runs.
      - Lines hit
      - Branches hit
    * - ``rtl/`` as a whole
-     - 4,219/4,251 (99.2%)
-     - 5,821/5,900 (98.7%)
+     - 4,264/4,293 (99.3%)
+     - 5,921/5,989 (98.9%)
    * - ``cm_bank_decide.sv``
      - 532/532 (100.0%)
-     - 1183/1202 (98.4%)
+     - 1,182/1,202 (98.3%)
    * - ``cm_bank_event.sv``
      - 21/22 (95.5%)
-     - 58/64 (90.6%)
+     - 60/64 (93.8%)
    * - ``cm_bank_txn_table.sv``
      - 91/93 (97.8%)
      - 232/242 (95.9%)
@@ -1423,8 +1429,8 @@ C++ and 906 s for the runs.
      - 87/90 (96.7%)
      - 48/50 (96.0%)
    * - ``cm_locator_parity.sv``
-     - 53/62 (85.5%)
-     - 15/18 (83.3%)
+     - 57/63 (90.5%)
+     - 17/20 (85.0%)
    * - ``cm_maint.sv``
      - 137/143 (95.8%)
      - 47/54 (87.0%)
@@ -1434,18 +1440,16 @@ C++ and 906 s for the runs.
    * - ``cm_maint_errors.sv``
      - 76/77 (98.7%)
      - 56/57 (98.2%)
-   * - ``cm_mem_if.sv``
-     - 73/73 (100.0%)
-     - 174/176 (98.9%)
    * - ``cm_mem_if_wb.sv``
      - 207/209 (99.0%)
-     - 488/502 (97.2%)
+     - 496/502 (98.8%)
 
-Every other file of ``rtl/`` with a point is at 100% of its lines and branches (43 files). The
+Every other file of ``rtl/`` with a point is at 100% of its lines and branches (45 files). The
 misses include the locator's parity hold waits for a victim of a miss register and for a
 migration slot, the maintenance unit's reads of the error records and the clear of the event
-counters. Of the 52 cover points, 51 were hit. ``full.axi_writes`` was not (see the Known Issues
-chapter, section Weaknesses), so ``make coverage`` fails.
+counters. All 56 cover points were hit. ``full.axi_writes`` is reached only by
+``random_small_stall_parity``, which runs ``regress_random_small`` on seed 11 alone and itself
+requires every point of the groups ``state``, ``transient``, ``full`` and ``reset``.
 
 Lines left out of the count are listed in ``dv/coverage_exclusions.txt``, each with its reason.
 
@@ -1455,13 +1459,24 @@ Lines left out of the count are listed in ``dv/coverage_exclusions.txt``, each w
 
    * - Lines
      - Reason
-   * - ``cm_mesh.sv`` 73 to 97
+   * - ``cm_mesh.sv`` 73 to 109
      - constant functions of the router grid, evaluated only when the mesh is elaborated
-   * - ``cm_locator_parity.sv`` 86 to 91
+   * - ``cm_hub_switch.sv`` 61 to 83
+     - constant functions of the switch masks, evaluated only when the switch is elaborated
+   * - ``cm_locator_parity.sv`` 86 to 90
      - the line rebuilt for three banksets, which the two-bankset build never runs
 
-``make coverage`` is not part of CI, because its build and runs take about 35 minutes of CPU time
-on top of the CI time budget.
+An exclusion that names a line without a point fails the target, so a change that moves these
+lines must move the exclusions too.
+
+Instrumenting the small build costs CI about 10 minutes of CPU time. Measured with
+``taskset -c 2-7`` on the shared machine (load average about 25), the build took 892 s of CPU
+time against 626 s without coverage, both with an empty compiler cache. The 73 runs that both
+forms share took 554 s against 413 s, because every run writes its data at the end and the
+counters slow the model by about a third. The two runs added here took 81 s, the report 13 s, and
+a mutant of the small build 118 s against about 107 s. With the 143 CPU minutes of the last 8-core
+run of ``.ci/run``, CI then takes about 153 CPU minutes, which is about 90 minutes on 2 cores at
+the rate of the last 2-core run. Neither figure has been measured with ``.ci/run`` itself.
 
 Make targets
 ------------

@@ -63,17 +63,17 @@ make -j$(nproc) lint test elab
 ```
 
 This is the test command. CI (`.ci/run`) runs its targets, `coverage`, `mutants` and `formal` in
-two makes side by side. Every build, test run and mutant shares one job server sized from `nproc`, and lint,
-elaboration and the proofs run in a second make with two jobs, because each of them holds its job while it waits
-for a front-end slot and would otherwise keep the test runs from starting. Tests that share a
-build configuration share one Verilator build, and the C++ is compiled through ccache when it is
-installed, so a mutant recompiles only the files its fault changes. The model of `tb_top` is
-compiled at `-O2` and the unit testbenches and their mutants at `-O0` (`OPT_FAST` and
-`UNIT_OPT_FAST` set other levels). `make test` builds `tb_top` in the default and the small build.
-The small build takes line and branch coverage, and `make coverage` merges the data of its runs,
-so in CI coverage costs only the instrumentation of that build.
-The runs of the three-bankset and four-bankset builds are in `dv/regress.list`, and the small
-build runs their tests in CI.
+two makes side by side. Every build, test run and mutant shares one job server sized from
+`nproc`, and lint, elaboration and the proofs run in a second make with two jobs, because each of
+them holds its job while it waits for a front-end slot and would otherwise keep the test runs from
+starting. Tests that share a build configuration share one Verilator build, and the C++ is
+compiled through ccache when it is installed, so a mutant recompiles only the files its fault
+changes. The model of `tb_top` is compiled at `-O2` and the unit testbenches and their mutants at
+`-O0` (`OPT_FAST` and `UNIT_OPT_FAST` set other levels). `make test` builds `tb_top` in the
+default and the small build. The small build takes line and branch coverage, and `make coverage`
+merges the data of its runs, so in CI coverage adds the instrumentation of that build and the
+report. The runs of the three-bankset and four-bankset builds are in `dv/regress.list`, and the
+small build runs their tests in CI.
 
 | target | what it runs |
 |---|---|
@@ -137,8 +137,9 @@ Results are listed with the target that measured them.
 | worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, from +74 ps (`bank_yard`) to +690 ps (`maint`); `router_center` -22 ps (missed) | 0 ps or more | `make synth` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds and syntheses used the other six cores of the machine and its memory | 82.2 minutes, 149 runs passed, 2 failed (both known issues), 43 mutants (41 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
 | `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 18.7 minutes (128 minutes of user and 16 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed | under 30 on 8 cores | `.ci/run` |
-| RTL lines and branches hit by the small-build tests of `dv/coverage.list` | 99.2% and 98.7% | at least 90% | `make coverage` |
-| cover points hit by those runs | 51 of 52 (`full.axi_writes` missed) | every point | `make coverage` |
+| RTL lines and branches hit by the small-build runs of `dv/coverage.list` | 99.3% and 98.9% | at least 90% | `make coverage` |
+| cover points hit by those runs | 56 of 56 | every point | `make coverage` |
+| CPU time that coverage adds to CI (instrumented small build, its runs and mutants, two more runs, the report), against the same part without coverage | about 10 minutes (build, runs and report 1,540 s against 1,039 s without coverage) | the whole of `.ci/run` under 30 minutes on 8 cores and under 100 on 2 | `make test coverage` of the small build, `scripts/mutants_run.sh run 30 1` |
 | SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter and mesh VC buffer | 5 of 5 pass, all unbounded, 112 to 142 s of CPU time | every proof passes | `make formal` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
@@ -182,6 +183,8 @@ a machine with no other build running. Its mutant phase found rows 17 and 19 sta
 parity report change moved their lines by two. Both rows were moved to their lines, and
 `make mutant.17 mutant.19` then killed both. The 2-core run above was made on the previous
 release, before the proofs, the five formal harness tests and the new directed tests were added.
+Both runs were made before coverage joined CI, and neither has been repeated since. The
+Verification chapter (section Coverage) gives what coverage adds.
 
 ## Build and simulation speed
 
