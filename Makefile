@@ -174,7 +174,11 @@ formal-faults:
 COVERAGE_TESTS = $(shell sed -e 's/#.*//' dv/coverage.list)
 COVERAGE_RUNS = $(foreach test,$(COVERAGE_TESTS),$(addprefix $(test).,$(call seeds_of,$(test))))
 
+COVERAGE_UNKNOWN = $(strip $(foreach test,$(COVERAGE_TESTS),$(if $(call seeds_of,$(test)),,$(test))))
+
 coverage: $(call RUNS_OF,$(COVERAGE_TESTS))
+	@if [[ -n "$(COVERAGE_UNKNOWN)" ]]; then \
+	  echo "coverage: not in the test list: $(COVERAGE_UNKNOWN)"; exit 1; fi
 	scripts/coverage_report.sh $(BUILD)/coverage-report $(COVERAGE_RUNS)
 
 # synthesis and timing of every distinct unit of the default build, ASAP7 slow corner

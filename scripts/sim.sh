@@ -101,11 +101,15 @@ build_key() {
     md5sum | cut -c1-8)"
 }
 
-# the keys of the builds that take coverage, from the tests of dv/coverage.list
+# the keys of the builds that take coverage, from the tests of dv/coverage.list in dv/tests.list
 coverage_keys() {
-  local name
-  for name in $(sed -e 's/#.*//' "$root/dv/coverage.list"); do
-    LIST=tests "$0" key "$name" || echo "unknown test $name in dv/coverage.list" >&2
+  local names
+  names=" $(sed -e 's/#.*//' "$root/dv/coverage.list" | tr '\n' ' ') "
+  (list=tests && test_table) | while IFS='|' read -r name file_list top options _; do
+    [[ $names == *" $(trim <<<"$name") "* ]] || continue
+    top=$(trim <<<"$top")
+    printf '%s.%s\n' "$top" "$(printf '%s|%s|%s' "$(trim <<<"$file_list")" "$top" \
+      "$(trim <<<"$options")" | md5sum | cut -c1-8)"
   done | sort -u
 }
 
