@@ -1395,7 +1395,8 @@ built for synthesis only and are not in the simulated design.
 
 The run below passed all 73 listed runs (``make test coverage`` of the small build). It took
 104 s of CPU time for the front end, 788 s for the C++ with an empty compiler cache and 635 s for
-the 75 runs of the build, the two known failures included.
+the 75 runs of the build, the two known failures included. A later ``make coverage`` with the
+exclusions below gave the same figures.
 
 .. list-table::
    :header-rows: 1
