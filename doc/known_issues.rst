@@ -32,10 +32,9 @@ Features not complete
        which is wider than the rule (a LockVictim pending in that bank and set). Test
        ``maint_migration`` runs operations by way and flushes beside a migration of the same set.
    * - ``make coverage``
-     - Not part of CI, because its build and runs take about 35 minutes of CPU time on top of the
-       CI time budget. It covers the small build alone, and it fails because the cover point
-       ``full.axi_writes`` is not reached (see Weaknesses). Lines and branches meet the target
-       (Verification chapter, section Coverage).
+     - Runs in CI from the small-build runs of ``make test`` and covers the small build alone.
+       The time of ``.ci/run`` with coverage was estimated from the parts it adds (Verification
+       chapter, section Coverage) and has not been measured.
    * - ``make formal``
      - Proves the FIFO, the credit counter, the round-robin arbiter and both forms of the mesh
        VC buffer, and the locator's migration slots to depth 15 (Verification chapter, section
@@ -314,6 +313,12 @@ Failing tests
    * - ``regress_random_three``, ``regress_migration_three``
      - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (10 to 13 reads of
        one bankset at most), and seeds 12 and 13 also ``full.axi_writes``.
+   * - ``axi_writes_full_small``
+     - The directed route to ``full.axi_writes`` does not work. While port 0 holds its B
+       responses, clean fills in 15 sets push out one line modified in the L2 from each, but the
+       victim writes waiting for B stop at 4, and the test stops at cycle 22,566 (seed 1) before
+       it looks up the set with the bad tag. The small build has 4 miss registers per locator,
+       but the cause was not traced. CI reaches the point with ``random_small_stall_parity``.
 
 Weaknesses
 ----------
@@ -366,7 +371,9 @@ Weaknesses
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The last writes need tag parity evictions while B is held, which ``+stall_parity``
   arranges. Every long run of the small build reaches the point, and 4 of the 14 long runs of the
-  builds in which two locators share a port.
+  builds in which two locators share a port. In CI only ``random_small_stall_parity`` (seed 11
+  of ``regress_random_small``) reaches it, so there the point depends on the timing of one random
+  run, and the directed test ``axi_writes_full_small`` does not reach it (see Failing tests).
 - No run of a build with 16 miss registers has reached ``full.miss_registers``. With
   ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 14, and 8 to 12
   without it.

@@ -27,6 +27,7 @@ package tb_tests_pkg;
   `include "tb_test_parity_flood.svh"
   `include "tb_test_parity_report.svh"
   `include "tb_test_probe_fence.svh"
+  `include "tb_test_axi_writes_full.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -357,6 +358,10 @@ package tb_tests_pkg;
       end
       "parity_empty_inflight": begin
         tb_test_parity_empty_inflight selected = new(env);
+        test = selected;
+      end
+      "axi_writes_full": begin
+        tb_test_axi_writes_full selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));
