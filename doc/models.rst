@@ -13,8 +13,11 @@ Every run is a make target of its own, which generates, compiles and checks its 
 job. The Makefile runs two jobs unless ``-j`` is given, and two locks in ``BUILD_DIR`` let only one
 compilation and one check run at a time, so one run compiles while the one before it checks. A
 check that reaches ``TIME_LIMIT`` (300 s) or ``MEMORY_LIMIT_MB`` (4096 MB of address space) is
-undecided and fails its run, as does a cover that is never hit. Runs are not repeated while their
-generated source is unchanged.
+undecided and fails its run, as does a cover that is never hit. Both limits are set with
+``ulimit`` in the shell of the check. The time limit is a soft limit on processor time, so a check
+that reaches it ends on SIGXCPU (exit status 152), and a wall-clock limit of three times
+``TIME_LIMIT`` stops a check that hangs. Runs are not repeated while their generated source is
+unchanged.
 
 Message model
 -------------

@@ -1298,16 +1298,57 @@ are unbounded.
      - pass
      - 119
 
+   * - ``cm_core_port_rob`` (``cm_core_port_rob``, DEPTH 2, two lines)
+     - Slots are given in turn (``rob_slot_turn``) and never while the request in them waits for
+       its response or a near answer (``rob_slot_free``). Each request is probed near once
+       (``rob_issue_near_once``), sent far only after two Miss answers without a hit or after a
+       Retry (``rob_issue_far_due``), and probed only when every older request to its line has
+       finished (``rob_issue_line_order``). Responses reach the core in request order, each once,
+       only while a request waits for one (``rob_rsp_pending``) and after its answer has arrived
+       (``rob_rsp_answered``), with or without data as answered (``rob_rsp_kind``), beats in order
+       (``rob_rsp_beats``) and the mark of the request's own answer (``rob_rsp_marked``). The
+       oldest request with its whole answer in leaves within DELIVER_BOUND (4) cycles in which the
+       core is ready and no snoop waits (``rob_deliver_bound``), and allocation is refused for at
+       most RETIRE_BOUND (2) cycles after the slot it would use has finished
+       (``rob_retire_bound``).
+     - abc pdr
+     - pass
+     - 199
+
 The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
 five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
 beside a Verilator build. The bypass form takes most of it. ``make formal`` runs in CI in the
 make of elaboration and lint.
 
+The reorder buffer keeps ROB_DEPTH (32) slots in the product. Its depth is the parameter DEPTH of
+``cm_core_port_rob`` (a power of two, default ROB_DEPTH), so the proof runs at 2 slots and the
+simulation test at 4. A proof at 4 slots did not finish within the 900 s time-out. The harness
+plays the core, both near banks and the far path. For every slot it tracks the answers still
+owed and sends only those that the protocol allows, one a cycle, with answers of different slots
+and sources interleaved freely:
+
+* a first answer from the yard bank and one from the hub for each near probe, of which at most one
+  is a hit (Data, Ack, or Pull for a WriteBack) and the others are Miss,
+* the second Data beat, or the Ack after a Pull, from the bank that answered first,
+* one answer to each far request (Data, Ack, Pull for a WriteBack, or Retry).
+
+The answers of one request, chosen freely in reset by its number, carry grant E, poison and a set
+low data bit, and those of every other request carry grant S and clear bits. The second data bit
+gives the beat. Two line addresses are used. The harness never lowers a grant
+(``lower_valid_i`` is 0), because the grant carries the mark, and ``snoop_taken_i`` is 0. A
+WriteBack is given to a snoop only when the snoop match names it.
+
+The harness found that a delivered request which still waits for a near Miss stays valid, so in a
+full buffer the fetch pointer came round to it and the core received its response a second time.
+The buffer now counts the requests allocated and not yet fetched, and fetches only while that count
+is not zero.
+
 Every property of a harness is written once, as a concurrent assertion
 (``assert property (@(posedge clk_i) disable iff (!rst_ni) ...)``) of one expression, which both
 SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
 stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
-``formal_rr_arbiter``, ``formal_vc_buffer`` and ``formal_vc_buffer_bypass``) for 200,000 cycles
+``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass`` and ``formal_rob``) for
+200,000 cycles
 with a rare reset under traffic, with the harness properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
@@ -1352,13 +1393,15 @@ test.
      - ``vc_credits`` at step 5
      - ``vc_credits``
 
-The proofs cover these four units alone. There is no proof of the core port's reorder buffer
-(``cm_core_port_rob``), whose 32 slots are fixed by the package and cannot be made small, nor of
-the locator, the bank, the migration engine or the coherence protocol at the RTL level. The
-protocol is model-checked by the Murphi models of ``make model`` instead. The mesh VC buffer
-proof checks the header fields and data bit that the sender sets, not every bit of the flit, and
-the arbiter bound counts arbitrations that advance, so a user that never advances can still
-starve a requester.
+The proofs cover these five units alone. There is no proof of the locator, the bank, the
+migration engine or the coherence protocol at the RTL level. The protocol is model-checked by the
+Murphi models of ``make model`` instead. The mesh VC buffer proof checks the header fields and
+data bit that the sender sets, not every bit of the flit, and the arbiter bound counts
+arbitrations that advance, so a user that never advances can still starve a requester. The
+reorder buffer proof checks the grant, poison and two data bits of a response, not its node,
+served field or event, and its bounds count only the cycles in which the core is ready and no
+snoop waits. It drives no grant lowering and no taken snoop, and it has no bound on issue, which
+waits for credits.
 
 Coverage
 --------

@@ -5,17 +5,19 @@ module cm_core_port_rob
   import cm_core_port_pkg::*;
 #(
     parameter int unsigned NUM_BANKSETS = 4,
-    parameter int unsigned BANK_KB = 256
+    parameter int unsigned BANK_KB = 256,
+    parameter int unsigned DEPTH = ROB_DEPTH,
+    localparam int unsigned SLOT_W = $clog2(DEPTH)
 ) (
     input logic     clk_i,
     input logic     rst_ni,
     input cm_core_t core_i,
 
     // allocation
-    input  logic         alloc_valid_i,
-    input  cm_core_req_t alloc_req_i,
-    output logic         alloc_ready_o,
-    output cm_txn_t      alloc_slot_o,
+    input  logic                      alloc_valid_i,
+    input  cm_core_req_t              alloc_req_i,
+    output logic                      alloc_ready_o,
+    output logic         [SLOT_W-1:0] alloc_slot_o,
 
     // issue
     input  logic         [MAX_BANKSETS-1:0]                   yard_credit_i,
@@ -24,7 +26,7 @@ module cm_core_port_rob
     input  logic                                              issue_enable_i,
     output logic                                              issue_valid_o,
     output logic                                              issue_far_o,
-    output cm_txn_t                                           issue_slot_o,
+    output logic         [      SLOT_W-1:0]                   issue_slot_o,
     output cm_core_req_t                                      issue_req_o,
     output cm_bankset_t                                       issue_bankset_o,
     output cm_subbank_t                                       issue_subbank_o,
@@ -50,9 +52,9 @@ module cm_core_port_rob
     input  logic            snoop_taken_i,
 
     // probe fence
-    input  cm_laddr_t     fence_addr_i,
-    output cm_slot_mask_t fence_match_o,
-    output cm_slot_mask_t near_wait_o,
+    input  cm_laddr_t             fence_addr_i,
+    output logic      [DEPTH-1:0] fence_match_o,
+    output logic      [DEPTH-1:0] near_wait_o,
 
     // responses to the core
     output logic         rsp_valid_o,
@@ -61,81 +63,85 @@ module cm_core_port_rob
     output cm_event_t    event_o
 );
 
-  localparam int unsigned RAM_DEPTH = ROB_DEPTH * BEATS;
+  localparam int unsigned RAM_DEPTH = DEPTH * BEATS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
 
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [DEPTH-1:0] slot_mask_t;
+  typedef logic [SLOT_W:0] slot_count_t;
+
   typedef struct packed {
-    cm_txn_t      slot;
+    slot_t        slot;
     cm_core_rsp_t rsp;
   } out_entry_t;
 
-  function automatic cm_txn_t slot_index(input cm_slot_mask_t mask);
-    cm_txn_t index;
+  function automatic slot_t slot_index(input slot_mask_t mask);
+    slot_t index;
     index = '0;
-    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       if (mask[slot]) begin
-        index = index | cm_txn_t'(slot);
+        index = index | slot_t'(slot);
       end
     end
     return index;
   endfunction
 
   // slot control
-  cm_slot_mask_t valid_q;
-  cm_slot_mask_t valid_d;
-  cm_slot_mask_t tail_q;
-  cm_slot_mask_t tail_d;
-  cm_slot_mask_t held_q;
-  cm_slot_mask_t held_d;
-  cm_slot_mask_t sent_q;
-  cm_slot_mask_t sent_d;
-  cm_slot_mask_t yard_wait_q;
-  cm_slot_mask_t yard_wait_d;
-  cm_slot_mask_t hub_wait_q;
-  cm_slot_mask_t hub_wait_d;
-  cm_slot_mask_t hit_q;
-  cm_slot_mask_t hit_d;
-  cm_slot_mask_t far_q;
-  cm_slot_mask_t far_d;
-  cm_slot_mask_t far_out_q;
-  cm_slot_mask_t far_out_d;
-  cm_slot_mask_t answered_q;
-  cm_slot_mask_t answered_d;
-  cm_slot_mask_t present_q;
-  cm_slot_mask_t present_d;
-  cm_slot_mask_t delivered_q;
-  cm_slot_mask_t delivered_d;
-  cm_slot_mask_t has_data_q;
-  cm_slot_mask_t has_data_d;
-  cm_slot_mask_t given_q;
-  cm_slot_mask_t given_d;
+  slot_mask_t  valid_q;
+  slot_mask_t  valid_d;
+  slot_mask_t  tail_q;
+  slot_mask_t  tail_d;
+  slot_mask_t  held_q;
+  slot_mask_t  held_d;
+  slot_mask_t  sent_q;
+  slot_mask_t  sent_d;
+  slot_mask_t  yard_wait_q;
+  slot_mask_t  yard_wait_d;
+  slot_mask_t  hub_wait_q;
+  slot_mask_t  hub_wait_d;
+  slot_mask_t  hit_q;
+  slot_mask_t  hit_d;
+  slot_mask_t  far_q;
+  slot_mask_t  far_d;
+  slot_mask_t  far_out_q;
+  slot_mask_t  far_out_d;
+  slot_mask_t  answered_q;
+  slot_mask_t  answered_d;
+  slot_mask_t  present_q;
+  slot_mask_t  present_d;
+  slot_mask_t  delivered_q;
+  slot_mask_t  delivered_d;
+  slot_mask_t  has_data_q;
+  slot_mask_t  has_data_d;
+  slot_mask_t  given_q;
+  slot_mask_t  given_d;
 
   // slot payload
-  cm_laddr_t     addr_q        [ROB_DEPTH];
-  cm_req_e       op_q          [ROB_DEPTH];
-  cm_bankset_t   bankset_q     [ROB_DEPTH];
-  cm_subbank_t   subbank_q     [ROB_DEPTH];
-  cm_txn_t       dep_q         [ROB_DEPTH];
-  cm_mesi_e      grant_q       [ROB_DEPTH];
-  cm_served_e    served_q      [ROB_DEPTH];
-  cm_ep_t        node_q        [ROB_DEPTH];
-  cm_stamp_t     stamp_q       [ROB_DEPTH];
+  cm_laddr_t   addr_q        [DEPTH];
+  cm_req_e     op_q          [DEPTH];
+  cm_bankset_t bankset_q     [DEPTH];
+  cm_subbank_t subbank_q     [DEPTH];
+  slot_t       dep_q         [DEPTH];
+  cm_mesi_e    grant_q       [DEPTH];
+  cm_served_e  served_q      [DEPTH];
+  cm_ep_t      node_q        [DEPTH];
+  cm_stamp_t   stamp_q       [DEPTH];
 
-  cm_txn_t       alloc_ptr_q;
-  cm_txn_t       retire_ptr_q;
-  cm_txn_t       deliver_ptr_q;
-  cm_txn_t       fetch_slot_q;
-  logic          fetch_beat_q;
-  cm_stamp_t     cycle_q;
+  slot_t       alloc_ptr_q;
+  slot_t       retire_ptr_q;
+  slot_t       deliver_ptr_q;
+  slot_t       fetch_slot_q;
+  logic        fetch_beat_q;
+  cm_stamp_t   cycle_q;
 
-  cm_slot_mask_t done;
-  cm_slot_mask_t line_match;
-  logic          line_hit;
-  cm_txn_t       line_slot;
-  logic          alloc;
-  cm_bankset_t   alloc_bankset;
-  cm_subbank_t   alloc_subbank;
+  slot_mask_t  done;
+  slot_mask_t  line_match;
+  logic        line_hit;
+  slot_t       line_slot;
+  logic        alloc;
+  cm_bankset_t alloc_bankset;
+  cm_subbank_t alloc_subbank;
 
   // decode of the new request
   assign alloc = alloc_valid_i && alloc_ready_o;
@@ -149,7 +155,7 @@ module cm_core_port_rob
 
   // same-line hold behind the youngest older request to the line
   always_comb begin
-    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       line_match[slot] = valid_q[slot] && tail_q[slot] && !done[slot] &&
                          (addr_q[slot] == alloc_req_i.addr);
     end
@@ -159,14 +165,14 @@ module cm_core_port_rob
   assign line_slot = slot_index(line_match);
 
   // issue selection
-  cm_slot_mask_t want;
-  cm_slot_mask_t grant;
-  logic          new_want;
-  logic          issue_new;
-  cm_txn_t       issue_slot;
+  slot_mask_t want;
+  slot_mask_t grant;
+  logic       new_want;
+  logic       issue_new;
+  slot_t      issue_slot;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       want[slot] = valid_q[slot] && !held_q[slot] && !sent_q[slot] &&
                    yard_credit_i[bankset_q[slot]] && hub_credit_i[bankset_q[slot]][subbank_q[slot]];
       want[slot] = want[slot] || (valid_q[slot] && far_q[slot] && locator_credit_i[bankset_q[slot]]);
@@ -180,7 +186,7 @@ module cm_core_port_rob
                     hub_credit_i[alloc_bankset][alloc_subbank];
 
   cm_rr_arbiter #(
-      .N(ROB_DEPTH)
+      .N(DEPTH)
   ) u_issue_arbiter (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -201,7 +207,7 @@ module cm_core_port_rob
 
   // answer decode
   cm_hdr_t answer;
-  cm_txn_t answer_slot;
+  slot_t answer_slot;
   logic    from_yard;
   logic    from_hub;
   logic    first_answer;
@@ -212,7 +218,7 @@ module cm_core_port_rob
   logic    answer_pull;
 
   assign answer = answer_flit_i.hdr;
-  assign answer_slot = answer.txn;
+  assign answer_slot = answer.txn[SLOT_W-1:0];
   assign answer_data = answer_valid_i && (answer.op == OP_RSP_DATA);
   assign answer_ack = answer_valid_i && (answer.op == OP_RSP_ACK);
   assign answer_miss = answer_valid_i && (answer.op == OP_RSP_MISS);
@@ -233,13 +239,13 @@ module cm_core_port_rob
   assign release_valid_o = answer_ack && (op_q[answer_slot] == REQ_WRITEBACK);
 
   // snoop ordering
-  cm_slot_mask_t snoop_hits;
-  cm_slot_mask_t older;
-  cm_txn_t       snoop_slot;
-  cm_txn_t       snoop_age;
+  slot_mask_t snoop_hits;
+  slot_mask_t older;
+  slot_t      snoop_slot;
+  slot_t      snoop_age;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       snoop_hits[slot] = valid_q[slot] && !held_q[slot] && !delivered_q[slot] &&
                          (addr_q[slot] == snoop_addr_i);
     end
@@ -255,8 +261,8 @@ module cm_core_port_rob
   assign answer_now = ((answer_data && !answer.beat) || answer_ack) && (answer_slot == snoop_slot);
 
   always_comb begin
-    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
-      older[slot] = (cm_txn_t'(slot) - retire_ptr_q) < snoop_age;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      older[slot] = (slot_t'(slot) - retire_ptr_q) < snoop_age;
     end
   end
 
@@ -271,15 +277,15 @@ module cm_core_port_rob
   assign snoop_match_o.given = given_q[snoop_slot];
 
   // probe fence
-  cm_slot_mask_t near_wait;
-  logic          fence_issue_hit;
+  slot_mask_t near_wait;
+  logic       fence_issue_hit;
 
   assign near_wait = yard_wait_q | hub_wait_q;
   assign near_wait_o = near_wait;
   assign fence_issue_hit = issue_valid_o && !issue_far_o && (issue_req_o.addr == fence_addr_i);
 
   always_comb begin
-    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       fence_match_o[slot] = near_wait[slot] && (addr_q[slot] == fence_addr_i);
     end
     if (fence_issue_hit) begin
@@ -318,7 +324,7 @@ module cm_core_port_rob
   logic                            advance_beat;
   logic                            stage_valid_q;
   cm_core_rsp_t                    stage_rsp_q;
-  cm_txn_t                         stage_slot_q;
+  slot_t                           stage_slot_q;
   out_entry_t                      push_entry;
   logic                            push;
   logic                            push_ready;
@@ -326,7 +332,11 @@ module cm_core_port_rob
   logic                            pop;
   logic         [FIFO_COUNT_W-1:0] fifo_count;
 
-  assign fetch_ready = valid_q[fetch_slot_q] &&
+  // A delivered request stays valid until its last near answer, so in a full buffer the fetch
+  // slot can come round to it again. Only requests not yet fetched are counted as ready.
+  slot_count_t                     unfetched_q;
+
+  assign fetch_ready = (unfetched_q != '0) && valid_q[fetch_slot_q] &&
                        (has_data_q[fetch_slot_q] ?
                         (fetch_beat_q ? present_q[fetch_slot_q] : answered_q[fetch_slot_q]) :
                         present_q[fetch_slot_q]);
@@ -462,7 +472,7 @@ module cm_core_port_rob
     given_d = given_q;
 
     // wake requests whose older same-line request is done
-    for (int unsigned slot = 0; slot < ROB_DEPTH; slot++) begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       if (held_q[slot] && done[dep_q[slot]]) begin
         held_d[slot] = 1'b0;
       end
@@ -569,6 +579,7 @@ module cm_core_port_rob
       deliver_ptr_q <= '0;
       fetch_slot_q <= '0;
       fetch_beat_q <= 1'b0;
+      unfetched_q <= '0;
     end else begin
       valid_q <= valid_d;
       tail_q <= tail_d;
@@ -585,20 +596,21 @@ module cm_core_port_rob
       has_data_q <= has_data_d;
       given_q <= given_d;
       if (alloc) begin
-        alloc_ptr_q <= alloc_ptr_q + cm_txn_t'(1);
+        alloc_ptr_q <= alloc_ptr_q + slot_t'(1);
       end
       if (done[retire_ptr_q]) begin
-        retire_ptr_q <= retire_ptr_q + cm_txn_t'(1);
+        retire_ptr_q <= retire_ptr_q + slot_t'(1);
       end
       if (pop && out_entry.rsp.last) begin
-        deliver_ptr_q <= deliver_ptr_q + cm_txn_t'(1);
+        deliver_ptr_q <= deliver_ptr_q + slot_t'(1);
       end
       if (advance) begin
         fetch_beat_q <= advance_beat;
         if (!advance_beat) begin
-          fetch_slot_q <= fetch_slot_q + cm_txn_t'(1);
+          fetch_slot_q <= fetch_slot_q + slot_t'(1);
         end
       end
+      unfetched_q <= unfetched_q + slot_count_t'(alloc) - slot_count_t'(advance && !advance_beat);
     end
   end
 
@@ -629,6 +641,8 @@ module cm_core_port_rob
                            answer.sharers, answer.credit, answer.maint, answer.owner, answer.keep,
                            answer.dirty, answer.valid_line, answer.last};
 
+  // slot numbers wrap, and the transaction field of a flit must hold one
+  `CM_ASSERT_INIT(rob_depth_valid, DEPTH >= 2 && DEPTH <= ROB_DEPTH && (DEPTH & (DEPTH - 1)) == 0)
   `CM_ASSERT_NEVER(rob_overflow, alloc_valid_i && !alloc_ready_o)
   `CM_ASSERT_ONEHOT0(rob_line_match_onehot, line_match)
   `CM_ASSERT_ONEHOT0(rob_snoop_match_onehot, snoop_hits)
