@@ -37,12 +37,15 @@ Features not complete
        ``full.axi_writes`` is not reached (see Weaknesses). Lines and branches meet the target
        (Verification chapter, section Coverage).
    * - ``make formal``
-     - Proves the FIFO, the credit counter, the round-robin arbiter and both forms of the mesh
-       VC buffer (Verification chapter, section Formal proofs). There is no proof of the core
-       port's reorder buffer, whose 32 slots are fixed by the package, nor of the locator, the
-       bank, the migration engine or the coherence protocol at the RTL level. The VC buffer proof
-       checks the fields that its sender sets rather than every bit of a flit, and the arbiter's
-       bound holds only for a user that advances it.
+     - Proves the FIFO, the credit counter, the round-robin arbiter, both forms of the mesh VC
+       buffer and the core port's reorder buffer (Verification chapter, section Formal proofs).
+       The reorder buffer is proved at 2 slots and simulated at 4, and the proof at 4 slots did
+       not finish within its 900 s time-out. Its harness never lowers a grant or takes a snoop,
+       and its progress bounds count only cycles in which the core is ready and no snoop waits.
+       There is no proof of the locator, the bank, the migration engine or the coherence
+       protocol at the RTL level. The VC buffer proof checks the fields that its sender sets
+       rather than every bit of a flit, and the arbiter's bound holds only for a user that
+       advances it.
    * - ``make synth``
      - Thirteen of the thirteen units are measured (Implementation chapter), and one of them misses
        333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other
@@ -56,7 +59,9 @@ Features not complete
      - All 16 runs passed when last run as a whole, after the edge routers gained their second
        local port, which the models do not represent. That run took 96 minutes under a load
        average near 20, so the target runs outside CI. The counterexample runs
-       (``make -C model counterexamples``) were not run again. Neither model holds the far
+       (``make -C model counterexamples``) were made again after that change, and each replaced
+       rule failed as required, the inv_ordered run on another property than the one the Models
+       chapter names (section Findings). Neither model holds the far
        request credits (LOC_REQ_CREDITS, 4), because the message model takes a far request into
        the locator without a credit or a queue limit and the pipeline model takes arrivals at the
        lookup as inputs.
@@ -310,8 +315,10 @@ Weaknesses
 - The locator's unit testbench sends a tag parity report on every retry of a corrupt way, which a
   bank does not since it keeps one report outstanding. ``parity_report_dropped`` is now an
   assertion, so seeds of that testbench other than the two that CI runs could stop on it.
-- The rule that limits the CPU time and memory of a model run in ``model/Makefile`` is rejected by
-  the shell that make uses, so a model run is limited by its wall-clock time-out alone.
+- No top-level test reaches the reorder buffer case that the formal harness found (a full buffer
+  whose oldest request has been delivered and still waits for a near Miss, which the fetch
+  delivered a second time before the fix). The fix is checked by the proof and ``formal_rob``
+  alone.
 - The long random runs of the default, three-bankset and four-bankset builds were made before the
   hub switch turn registers, the second edge port, the registered migration read and the parity
   report fix, and were not repeated after them.

@@ -601,18 +601,69 @@ replaced rule in the configuration named and fails unless the checker reports th
      - parity_repair
      - the way stays in error, and a fill of its set waits for a victim way forever (deadlock)
 
-The counterexamples target was not run as a whole with the present rules. Nine of its runs were
-made through the Makefile with the present rules, each failing as listed: victim_nack (deadlock
-after 15 steps), maint_lock (deadlock after 11 steps), maint_fence (assertion "unexpected
-response" after 20 steps), maint_owner (assertion "maintenance leaves memory without the last
-write" after 8 steps), maint_wait (assertion "maintenance completes without reaching its line"
-after 8 steps), and the pipeline runs drop_behind (4 steps), victim_event (6 steps), dir_bypass
-(3 steps) and mshr_ahead (3 steps). After migration starts were added to the pipeline model, the
-runs start_victim (7 steps), victim_event (6 steps) and mshr_ahead (3 steps) were made again and
-failed as listed. With the parity repair, parity_repair (deadlock after 15 steps) and parity_wait
-(assertion "parity error on a way the locator holds empty" after 11 steps) were made through the
-Makefile and failed as listed. The ten other older message model counterexamples, sharer_unique
-and the unchecked run were not run again with the present rules.
+The counterexamples target was run as a whole with the present rules, after the edge routers
+gained their second local port, by ``make -C model -j2 COMPILE_LOCK= counterexamples``, which lets
+two verifiers compile at once. It passed in 58 minutes of wall time (2,252 s of processor time) at
+a load average of 20 to 30 on 8 processors. Every replaced rule failed its run as listed, with the
+steps below, and the unchecked run passed with 492,183 states in 50 s. The inv_ordered run stopped
+on the invariant that every cached copy has its sharer bit set, not on the assertion named in the
+table, and its trace was not read.
+
+.. list-table:: Counterexample lengths
+   :header-rows: 1
+
+   * - run
+     - steps
+     - run
+     - steps
+   * - fill_id
+     - 11
+     - maint_lock
+     - 11
+   * - victim_fence
+     - 25
+     - maint_fence
+     - 20
+   * - parity_fence
+     - 26
+     - maint_owner
+     - 8
+   * - inv_ordered
+     - 20
+     - maint_wait
+     - 8
+   * - wb_credit
+     - 18
+     - maint_drain
+     - 8
+   * - migration_fence
+     - 24
+     - sharer_unique
+     - 20 (deadlock)
+   * - release
+     - 25
+     - parity_repair
+     - 15
+   * - park
+     - 13
+     - dir_bypass
+     - 3
+   * - pulled_data
+     - 35
+     - drop_behind
+     - 4
+   * - parity_wait
+     - 11
+     - mshr_ahead
+     - 3
+   * - wb_reserve
+     - 14
+     - victim_event
+     - 6
+   * - victim_nack
+     - 15
+     - start_victim
+     - 7
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
@@ -698,8 +749,7 @@ protocol.
 
 With the locator's checks of a reported victim against the migration slots removed
 (``FIX_VICTIM_CHECK``, which also removes the Lock's wait for a pending victim choice), the model
-still holds (run unchecked of the counterexamples target, 257,419 states with the previous model;
-not run again with the present rules), because the
+still holds (run unchecked of the counterexamples target, 492,183 states), because the
 bank answers Nack to a Lock on a locked or absent line and never chooses a locked way. The checks
 are kept because they end a doomed migration early.
 

@@ -1313,7 +1313,23 @@ are unbounded.
        (``rob_retire_bound``).
      - abc pdr
      - pass
-     - 199
+     - 95
+   * - ``cm_locator_credits`` (NUM_CORES 2, 6 targets, bankset share of 8)
+     - With a user that takes a fill buffer only when one is available, returns only ids it holds,
+       takes a write-back credit for a miss only when ``wb_miss_available_o`` is set and returns up
+       to WB_RETURN_MAX credits a cycle: no fill id is given while held
+       (``credits_fill_id_free``), and a target's fill buffers are available exactly while one is
+       free (``credits_fill_available``). The write-back share is available exactly while fewer
+       credits than the share are held (``credits_wb_available``), to misses exactly while
+       PARITY_WB_RESERVE more are free (``credits_wb_miss_available``), and always to a parity
+       eviction when none holds a credit (``credits_wb_parity_reserved``). Owed request credits
+       are offered exactly while some are owed (``credits_owed_valid``), only for a core that is
+       owed one (``credits_owed_core``), and a core with credits owed waits for at most
+       NUM_CORES-1 credits sent to others (``credits_owed_bound``). The command credit counters
+       are proved as ``cm_credit_counter`` and not driven here.
+     - abc pdr
+     - pass
+     - 6
 
 The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
 five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
@@ -1322,7 +1338,8 @@ make of elaboration and lint.
 
 The reorder buffer keeps ROB_DEPTH (32) slots in the product. Its depth is the parameter DEPTH of
 ``cm_core_port_rob`` (a power of two, default ROB_DEPTH), so the proof runs at 2 slots and the
-simulation test at 4. A proof at 4 slots did not finish within the 900 s time-out. The harness
+simulation test at 4. A proof at 4 slots did not finish within the 900 s time-out, in a run that
+had about 120 s of processor time on the loaded machine. The harness
 plays the core, both near banks and the far path. For every slot it tracks the answers still
 owed and sends only those that the protocol allows, one a cycle, with answers of different slots
 and sources interleaved freely:
@@ -1347,8 +1364,8 @@ Every property of a harness is written once, as a concurrent assertion
 (``assert property (@(posedge clk_i) disable iff (!rst_ni) ...)``) of one expression, which both
 SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
 stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
-``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass`` and ``formal_rob``) for
-200,000 cycles
+``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass``, ``formal_rob`` and
+``formal_locator_credits``) for 200,000 cycles
 with a rare reset under traffic, with the harness properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
@@ -1392,9 +1409,46 @@ test.
      - ``cm_mesh_vc_buffer`` returns no credit for the second of two pops in a row
      - ``vc_credits`` at step 5
      - ``vc_credits``
+   * - 8
+     - ``cm_core_port_rob`` fetches without counting the requests not yet fetched
+     - ``rob_rsp_pending`` and ``rob_rsp_marked`` at step 7
+     - ``rob_rsp_pending``
+   * - 9
+     - ``cm_core_port_rob`` never holds a request behind an older one to its line
+     - ``rob_issue_line_order`` at step 4
+     - the unit's ``rob_snoop_match_onehot`` first
+   * - 10
+     - ``cm_core_port_rob`` goes far after a Miss even when the other near bank hit
+     - ``rob_issue_far_due`` at step 5
+     - ``rob_issue_far_due``
+   * - 11
+     - ``cm_core_port_rob`` takes the grant of a bypassed first beat from the slot store
+     - ``rob_rsp_marked`` at step 4
+     - ``rob_rsp_marked``
+   * - 12
+     - ``cm_core_port_rob`` never marks an Ack answer present
+     - ``rob_retire_bound`` at step 9
+     - ``rob_deliver_bound``
+   * - 13
+     - ``cm_core_port_rob`` writes both data beats to the beat store address of the first
+     - ``rob_rsp_beats`` at step 7
+     - ``rob_rsp_beats``
+   * - 14
+     - ``cm_locator_credits`` gives the lowest held fill id instead of the lowest free one
+     - ``credits_fill_id_free`` at step 3
+     - ``credits_fill_id_free``
+   * - 15
+     - ``cm_locator_credits`` lets a miss take the last write-back credit
+     - ``credits_wb_miss_available`` at step 9
+     - ``credits_wb_miss_available``
+   * - 16
+     - ``cm_locator_credits`` keeps an owed request credit after sending it
+     - ``credits_owed_core`` and ``credits_owed_valid`` at step 6
+     - ``credits_owed_valid``
 
-The proofs cover these five units alone. There is no proof of the locator, the bank, the
-migration engine or the coherence protocol at the RTL level. The protocol is model-checked by the
+The proofs cover these six units alone. There is no proof of the rest of the locator (its miss
+registers in particular), the bank, the migration engine or the coherence protocol at the RTL
+level. The protocol is model-checked by the
 Murphi models of ``make model`` instead. The mesh VC buffer proof checks the header fields and
 data bit that the sender sets, not every bit of the flit, and the arbiter bound counts
 arbitrations that advance, so a user that never advances can still starve a requester. The
