@@ -1264,7 +1264,7 @@ are unbounded.
        (``fifo_count``), and valid and ready follow it (``fifo_valid``, ``fifo_ready``).
      - abc pdr
      - pass
-     - 8
+     - 10
    * - ``cm_credit_counter`` (CREDITS 5, MAX_RETURN 2)
      - With a sink that holds every credit taken and returns up to MAX_RETURN a cycle, the count
        plus the credits held by the sink always equals CREDITS (``credit_conserved``), the count
@@ -1272,7 +1272,7 @@ are unbounded.
        holds fewer than CREDITS (``credit_available``).
      - abc pdr
      - pass
-     - 3
+     - 2
    * - ``cm_rr_arbiter`` (N 4)
      - The grant is one-hot or zero (``arbiter_onehot``), only to a requester
        (``arbiter_requested``), and present whenever a request is (``arbiter_any``). A request
@@ -1280,7 +1280,7 @@ are unbounded.
        (``arbiter_bound``), so it is granted within N arbitrations that advance.
      - abc pdr
      - pass
-     - 3
+     - 1
    * - ``cm_mesh_vc_buffer`` (registered form, three channels of VC_DEPTH 4)
      - A sender that sends only with a credit of the flit's channel, and a receiver that pops any
        valid head. Per channel, flits leave in arrival order, each exactly once, with their class
@@ -1290,15 +1290,14 @@ are unbounded.
        holds a flit (``vc_valid``).
      - abc pdr
      - pass
-     - 42
+     - 96
    * - ``cm_mesh_vc_buffer_bypass`` (bypass form, otherwise as above)
      - The same properties, with a flit that arrives at an empty channel visible at the head in
        the same cycle (``vc_valid``) and a bypassing flit checked against its own payload.
      - abc pdr
      - pass
-     - 119
-
-   * - ``cm_core_port_rob`` (``cm_core_port_rob``, DEPTH 2, two lines)
+     - 298
+   * - ``cm_core_port_rob`` (DEPTH 2, two lines)
      - Slots are given in turn (``rob_slot_turn``) and never while the request in them waits for
        its response or a near answer (``rob_slot_free``). Each request is probed near once
        (``rob_issue_near_once``), sent far only after two Miss answers without a hit or after a
@@ -1313,7 +1312,7 @@ are unbounded.
        (``rob_retire_bound``).
      - abc pdr
      - pass
-     - 95
+     - 126
    * - ``cm_locator_credits`` (NUM_CORES 2, 6 targets, bankset share of 8)
      - With a user that takes a fill buffer only when one is available, returns only ids it holds,
        takes a write-back credit for a miss only when ``wb_miss_available_o`` is set and returns up
@@ -1329,20 +1328,20 @@ are unbounded.
        are proved as ``cm_credit_counter`` and not driven here.
      - abc pdr
      - pass
-     - 6
+     - 11
 
-The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
-five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
-beside a Verilator build. The bypass form takes most of it. ``make formal`` runs in CI in the
-make of elaboration and lint.
+The seconds are the wall time of one ``make -j2 formal`` on a shared machine at a load average of
+20 to 30 on 8 processors. The seven proofs took 133 s of processor time together and 438 s of
+wall time in that run. The five proofs before the reorder buffer and locator credit proofs took
+96 s of processor time and 636 s of wall time in a run of the same kind. The bypass form takes
+most of it. ``make formal`` runs in CI in the make of elaboration and lint.
 
 The reorder buffer keeps ROB_DEPTH (32) slots in the product. Its depth is the parameter DEPTH of
 ``cm_core_port_rob`` (a power of two, default ROB_DEPTH), so the proof runs at 2 slots and the
 simulation test at 4. A proof at 4 slots did not finish within the 900 s time-out, in a run that
-had about 120 s of processor time on the loaded machine. The harness
-plays the core, both near banks and the far path. For every slot it tracks the answers still
-owed and sends only those that the protocol allows, one a cycle, with answers of different slots
-and sources interleaved freely:
+had about 120 s of processor time on the loaded machine. The harness plays the core, both near
+banks and the far path. For every slot it tracks the answers still owed and sends only those that
+the protocol allows, one a cycle, with answers of different slots and sources interleaved freely:
 
 * a first answer from the yard bank and one from the hub for each near probe, of which at most one
   is a hit (Data, Ack, or Pull for a WriteBack) and the others are Miss,
@@ -1365,8 +1364,8 @@ Every property of a harness is written once, as a concurrent assertion
 SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
 stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
 ``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass``, ``formal_rob`` and
-``formal_locator_credits``) for 200,000 cycles
-with a rare reset under traffic, with the harness properties and the units' own assertions on.
+``formal_locator_credits``) for 200,000 cycles with a rare reset under traffic, with the harness
+properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
 runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, at least

@@ -79,7 +79,7 @@ build runs their tests in CI.
 | `make regs` | prints the C register header `sw/include/cm_l2_regs.h` from `cm_reg_pkg` with `sw/cm_l2_regs_gen.sv` |
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of every build in the table below, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer), all unbounded, one result line per proof |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer, the core port's reorder buffer at 2 slots, the locator's credit unit), all unbounded, one result line per proof |
 | `make formal-faults` | each deliberate fault of `dv/formal/faults.tsv` on a copy of the RTL against its proof and simulation test, outside CI |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points over the small-build tests of `dv/coverage.list`, outside CI |
 | `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
@@ -137,7 +137,7 @@ Results are listed with the target that measured them.
 | `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 18.7 minutes (128 minutes of user and 16 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed | under 30 on 8 cores | `.ci/run` |
 | RTL lines and branches hit by the small-build tests of `dv/coverage.list` | 99.2% and 98.7% | at least 90% | `make coverage` |
 | cover points hit by those runs | 51 of 52 (`full.axi_writes` missed) | every point | `make coverage` |
-| SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter and mesh VC buffer | 5 of 5 pass, all unbounded, 112 to 142 s of CPU time | every proof passes | `make formal` |
+| SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter, mesh VC buffer, reorder buffer and locator credit unit | 7 of 7 pass, all unbounded, 133 s of CPU time | every proof passes | `make formal` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
