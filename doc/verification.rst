@@ -1370,7 +1370,7 @@ properties and the units' own assertions on.
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
 runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, at least
 one per proof, and never part of the product. Each was caught by both the proof and the simulation
-test.
+test in one run of ``make formal-faults`` (185 s of wall time), which the table gives.
 
 .. list-table::
    :header-rows: 1
@@ -1410,7 +1410,7 @@ test.
      - ``vc_credits``
    * - 8
      - ``cm_core_port_rob`` fetches without counting the requests not yet fetched
-     - ``rob_rsp_pending`` and ``rob_rsp_marked`` at step 7
+     - ``rob_rsp_answered``, ``rob_rsp_kind`` and ``rob_rsp_marked`` at step 10
      - ``rob_rsp_pending``
    * - 9
      - ``cm_core_port_rob`` never holds a request behind an older one to its line
