@@ -36,12 +36,15 @@ Features not complete
        The time of ``.ci/run`` with coverage was estimated from the parts it adds (Verification
        chapter, section Coverage) and has not been measured.
    * - ``make formal``
-     - Proves the FIFO, the credit counter, the round-robin arbiter and both forms of the mesh
-       VC buffer, and the locator's migration slots to depth 15 (Verification chapter, section
-       Formal proofs). There is no proof of the core port's reorder buffer, whose 32 slots are
-       fixed by the package, nor of the rest of the locator, the bank, the migration engine or the
-       coherence protocol at the RTL level. The VC buffer proof checks the fields that its sender
-       sets rather than every bit of a flit, and the arbiter's bound holds only for a user that
+     - Proves the FIFO, the credit counter, the round-robin arbiter, both forms of the mesh VC
+       buffer, the core port's reorder buffer, the locator's credit unit and, to depth 15, the
+       locator's migration slots (Verification chapter, section Formal proofs).
+       The reorder buffer is proved at 2 slots and simulated at 4, and the proof at 4 slots did
+       not finish within its 900 s time-out. Its harness never lowers a grant or takes a snoop,
+       and its progress bounds count only cycles in which the core is ready and no snoop waits.
+       There is no proof of the rest of the locator, the bank, the migration engine or the coherence
+       protocol at the RTL level. The VC buffer proof checks the fields that its sender sets
+       rather than every bit of a flit, and the arbiter's bound holds only for a user that
        advances it.
    * - Migration proof
      - Bounded, at depth 15 in ``make formal`` and at depth 18 in ``make formal-long`` (outside CI
@@ -63,7 +66,9 @@ Features not complete
      - All 16 runs passed when last run as a whole, after the edge routers gained their second
        local port, which the models do not represent. That run took 96 minutes under a load
        average near 20, so the target runs outside CI. The counterexample runs
-       (``make -C model counterexamples``) were not run again. Neither model holds the far
+       (``make -C model counterexamples``) were made again after that change, and each replaced
+       rule failed as required, the inv_ordered run on another property than the one the Models
+       chapter names (section Findings). Neither model holds the far
        request credits (LOC_REQ_CREDITS, 4), because the message model takes a far request into
        the locator without a credit or a queue limit and the pipeline model takes arrivals at the
        lookup as inputs.
@@ -358,8 +363,10 @@ Weaknesses
   ``refill_conflict_small``, ``random_small``, ``random_small_migration``,
   ``migration_random_small``, ``probe_fence_small`` and fourteen directed maintenance, fence,
   parity and migration tests of the small build still pass.
-- The rule that limits the CPU time and memory of a model run in ``model/Makefile`` is rejected by
-  the shell that make uses, so a model run is limited by its wall-clock time-out alone.
+- No top-level test reaches the reorder buffer case that the formal harness found (a full buffer
+  whose oldest request has been delivered and still waits for a near Miss, which the fetch
+  delivered a second time before the fix). The fix is checked by the proof and ``formal_rob``
+  alone.
 - With a register for every flit that turns inside the hub switch (one more cycle between the
   locator, the hub sub-banks and the migration engine), ``migration_random_small`` seed 1 failed
   the copy check at the end of a migration commit of another line of the same set: way 15 of yard

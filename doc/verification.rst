@@ -1415,7 +1415,7 @@ proof below).
        (``fifo_count``), and valid and ready follow it (``fifo_valid``, ``fifo_ready``).
      - abc pdr
      - pass
-     - 8
+     - 10
    * - ``cm_credit_counter`` (CREDITS 5, MAX_RETURN 2)
      - With a sink that holds every credit taken and returns up to MAX_RETURN a cycle, the count
        plus the credits held by the sink always equals CREDITS (``credit_conserved``), the count
@@ -1423,7 +1423,7 @@ proof below).
        holds fewer than CREDITS (``credit_available``).
      - abc pdr
      - pass
-     - 3
+     - 2
    * - ``cm_rr_arbiter`` (N 4)
      - The grant is one-hot or zero (``arbiter_onehot``), only to a requester
        (``arbiter_requested``), and present whenever a request is (``arbiter_any``). A request
@@ -1431,7 +1431,7 @@ proof below).
        (``arbiter_bound``), so it is granted within N arbitrations that advance.
      - abc pdr
      - pass
-     - 3
+     - 1
    * - ``cm_mesh_vc_buffer`` (registered form, three channels of VC_DEPTH 4)
      - A sender that sends only with a credit of the flit's channel, and a receiver that pops any
        valid head. Per channel, flits leave in arrival order, each exactly once, with their class
@@ -1441,13 +1441,45 @@ proof below).
        holds a flit (``vc_valid``).
      - abc pdr
      - pass
-     - 42
+     - 96
    * - ``cm_mesh_vc_buffer_bypass`` (bypass form, otherwise as above)
      - The same properties, with a flit that arrives at an empty channel visible at the head in
        the same cycle (``vc_valid``) and a bypassing flit checked against its own payload.
      - abc pdr
      - pass
-     - 119
+     - 298
+   * - ``cm_core_port_rob`` (DEPTH 2, two lines)
+     - Slots are given in turn (``rob_slot_turn``) and never while the request in them waits for
+       its response or a near answer (``rob_slot_free``). Each request is probed near once
+       (``rob_issue_near_once``), sent far only after two Miss answers without a hit or after a
+       Retry (``rob_issue_far_due``), and probed only when every older request to its line has
+       finished (``rob_issue_line_order``). Responses reach the core in request order, each once,
+       only while a request waits for one (``rob_rsp_pending``) and after its answer has arrived
+       (``rob_rsp_answered``), with or without data as answered (``rob_rsp_kind``), beats in order
+       (``rob_rsp_beats``) and the mark of the request's own answer (``rob_rsp_marked``). The
+       oldest request with its whole answer in leaves within DELIVER_BOUND (4) cycles in which the
+       core is ready and no snoop waits (``rob_deliver_bound``), and allocation is refused for at
+       most RETIRE_BOUND (2) cycles after the slot it would use has finished
+       (``rob_retire_bound``).
+     - abc pdr
+     - pass
+     - 126
+   * - ``cm_locator_credits`` (NUM_CORES 2, 6 targets, bankset share of 8)
+     - With a user that takes a fill buffer only when one is available, returns only ids it holds,
+       takes a write-back credit for a miss only when ``wb_miss_available_o`` is set and returns up
+       to WB_RETURN_MAX credits a cycle: no fill id is given while held
+       (``credits_fill_id_free``), and a target's fill buffers are available exactly while one is
+       free (``credits_fill_available``). The write-back share is available exactly while fewer
+       credits than the share are held (``credits_wb_available``), to misses exactly while
+       PARITY_WB_RESERVE more are free (``credits_wb_miss_available``), and always to a parity
+       eviction when none holds a credit (``credits_wb_parity_reserved``). Owed request credits
+       are offered exactly while some are owed (``credits_owed_valid``), only for a core that is
+       owed one (``credits_owed_core``), and a core with credits owed waits for at most
+       NUM_CORES-1 credits sent to others (``credits_owed_bound``). The command credit counters
+       are proved as ``cm_credit_counter`` and not driven here.
+     - abc pdr
+     - pass
+     - 11
    * - ``cm_locator_migration`` (the locator's migration slots, NUM_CORES 4, two slots in use,
        one set of two banks with two ways each, three lines)
      - Every line has exactly one copy, in an unlocked valid way or in a line buffer of the engine
@@ -1468,23 +1500,47 @@ proof below).
      - pass, depth 18
      - 310
 
-The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
-five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
-beside a Verilator build. The bypass form takes most of it. ``make formal`` runs in CI in the
-make of elaboration and lint.
+The seconds are the wall time of one ``make -j2 formal`` on a shared machine at a load average of
+20 to 30 on 8 processors. The seven proofs took 133 s of processor time together and 438 s of
+wall time in that run. The five proofs before the reorder buffer and locator credit proofs took
+96 s of processor time and 636 s of wall time in a run of the same kind. The bypass form takes
+most of it. ``make formal`` runs in CI in the make of elaboration and lint.
+
+The reorder buffer keeps ROB_DEPTH (32) slots in the product. Its depth is the parameter DEPTH of
+``cm_core_port_rob`` (a power of two, default ROB_DEPTH), so the proof runs at 2 slots and the
+simulation test at 4. A proof at 4 slots did not finish within the 900 s time-out, in a run that
+had about 120 s of processor time on the loaded machine. The harness plays the core, both near
+banks and the far path. For every slot it tracks the answers still owed and sends only those that
+the protocol allows, one a cycle, with answers of different slots and sources interleaved freely:
+
+* a first answer from the yard bank and one from the hub for each near probe, of which at most one
+  is a hit (Data, Ack, or Pull for a WriteBack) and the others are Miss,
+* the second Data beat, or the Ack after a Pull, from the bank that answered first,
+* one answer to each far request (Data, Ack, Pull for a WriteBack, or Retry).
+
+The answers of one request, chosen freely in reset by its number, carry grant E, poison and a set
+low data bit, and those of every other request carry grant S and clear bits. The second data bit
+gives the beat. Two line addresses are used. The harness never lowers a grant
+(``lower_valid_i`` is 0), because the grant carries the mark, and ``snoop_taken_i`` is 0. A
+WriteBack is given to a snoop only when the snoop match names it.
+
+The harness found that a delivered request which still waits for a near Miss stays valid, so in a
+full buffer the fetch pointer came round to it and the core received its response a second time.
+The buffer now counts the requests allocated and not yet fetched, and fetches only while that count
+is not zero.
 
 Every property of a harness is written once, as a concurrent assertion
 (``assert property (@(posedge clk_i) disable iff (!rst_ni) ...)``) of one expression, which both
 SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
 stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
-``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass`` and
-``formal_locator_migration``) for 200,000 cycles with a rare reset under traffic, with the harness
+``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass``, ``formal_rob``,
+``formal_locator_credits`` and ``formal_locator_migration``) for 200,000 cycles with a rare reset under traffic, with the harness
 properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
 runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, at least
 one per proof, and never part of the product. Each was caught by both the proof and the simulation
-test.
+test in one run of ``make formal-faults`` (185 s of wall time), which the table gives.
 
 .. list-table::
    :header-rows: 1
@@ -1522,19 +1578,55 @@ test.
      - ``cm_mesh_vc_buffer`` returns no credit for the second of two pops in a row
      - ``vc_credits`` at step 5
      - ``vc_credits``
+   * - 8
+     - ``cm_core_port_rob`` fetches without counting the requests not yet fetched
+     - ``rob_rsp_answered``, ``rob_rsp_kind`` and ``rob_rsp_marked`` at step 10
+     - ``rob_rsp_pending``
+   * - 9
+     - ``cm_core_port_rob`` never holds a request behind an older one to its line
+     - ``rob_issue_line_order`` at step 4
+     - the unit's ``rob_snoop_match_onehot`` first
+   * - 10
+     - ``cm_core_port_rob`` goes far after a Miss even when the other near bank hit
+     - ``rob_issue_far_due`` at step 5
+     - ``rob_issue_far_due``
    * - 11
+     - ``cm_core_port_rob`` takes the grant of a bypassed first beat from the slot store
+     - ``rob_rsp_marked`` at step 4
+     - ``rob_rsp_marked``
+   * - 12
+     - ``cm_core_port_rob`` never marks an Ack answer present
+     - ``rob_retire_bound`` at step 9
+     - ``rob_deliver_bound``
+   * - 13
+     - ``cm_core_port_rob`` writes both data beats to the beat store address of the first
+     - ``rob_rsp_beats`` at step 7
+     - ``rob_rsp_beats``
+   * - 14
+     - ``cm_locator_credits`` gives the lowest held fill id instead of the lowest free one
+     - ``credits_fill_id_free`` at step 3
+     - ``credits_fill_id_free``
+   * - 15
+     - ``cm_locator_credits`` lets a miss take the last write-back credit
+     - ``credits_wb_miss_available`` at step 9
+     - ``credits_wb_miss_available``
+   * - 16
+     - ``cm_locator_credits`` keeps an owed request credit after sending it
+     - ``credits_owed_core`` and ``credits_owed_valid`` at step 6
+     - ``credits_owed_valid``
+   * - 17
      - the locator sends OP_RELEASE to X in a swap instead of installing the victim
      - ``table_matches_bank`` at step 12
      - ``command_owned_way``
-   * - 12
+   * - 18
      - the locator ignores the cancellation of a migration by a demand request
      - ``cancel_honoured`` at step 9
      - ``cancel_honoured``
-   * - 13
+   * - 19
      - a move rewrites the table as if it were a swap
      - ``line_one_entry`` at step 10
      - ``line_one_entry``
-   * - 14
+   * - 20
      - an Install flit that waits for the command port takes the next word of the line buffer
      - ``install_data`` at step 10
      - the unit's ``migration_cmd_stable`` first
@@ -1580,13 +1672,16 @@ The lookup pipeline, the table RAM, the conflict queue, the miss registers and p
 the locator are not part of this proof. The harness stands in for the first three and drives
 neither miss registers nor parity reports.
 
-The proofs cover these five units alone. There is no proof of the core port's reorder buffer
-(``cm_core_port_rob``), whose 32 slots are fixed by the package and cannot be made small, nor of
-the rest of the locator, the bank, the migration engine or the coherence protocol at the RTL
-level. The protocol is model-checked by the Murphi models of ``make model`` instead. The mesh VC buffer
-proof checks the header fields and data bit that the sender sets, not every bit of the flit, and
-the arbiter bound counts arbitrations that advance, so a user that never advances can still
-starve a requester.
+The proofs cover these six units and the locator's migration slots alone. There is no proof of
+the rest of the locator (its miss registers in particular), the bank, the migration engine or the coherence protocol at the RTL
+level. The protocol is model-checked by the
+Murphi models of ``make model`` instead. The mesh VC buffer proof checks the header fields and
+data bit that the sender sets, not every bit of the flit, and the arbiter bound counts
+arbitrations that advance, so a user that never advances can still starve a requester. The
+reorder buffer proof checks the grant, poison and two data bits of a response, not its node,
+served field or event, and its bounds count only the cycles in which the core is ready and no
+snoop waits. It drives no grant lowering and no taken snoop, and it has no bound on issue, which
+waits for credits.
 
 Coverage
 --------
