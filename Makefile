@@ -61,7 +61,8 @@ $(foreach entry,$(PLAN),$(foreach seed,$(call plan_seeds,$(entry)),\
   $(eval $(call run_rule,$(call plan_name,$(entry)),$(call plan_key,$(entry)),$(seed)))))
 
 .PHONY: all lint test elab regress flush-time model format format-check mutants clean synth pnr regs
-.PHONY: lint-regs formal formal-faults coverage
+.PHONY: pnr-report
+.PHONY: lint-regs formal formal-faults coverage gates gates-test gates-reset
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
 all: lint test elab
@@ -250,11 +251,32 @@ $(SYN_DIR)/%.summary: $(SYN_DIR)/%.v syn/sta.tcl syn/cm_l2.sdc
 # one unit of the small build through the OpenROAD flow, two threads
 PNR_UNIT ?= mesh_endpoint
 
+PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD)/pnr \
+  NUM_CORES=2 PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(call UNIT_TOP,$(PNR_UNIT)) \
+  PNR_PARAMS="$(subst =, ,$(call UNIT_PARAMS,$(PNR_UNIT),small))"
+
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD)/pnr \
-	  NUM_CORES=2 PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(call UNIT_TOP,$(PNR_UNIT)) \
-	  PNR_PARAMS="$(subst =, ,$(call UNIT_PARAMS,$(PNR_UNIT),small))"
+	$(PNR_FLOW)
+	$(MAKE) pnr-report
+
+# routing, DRC, slack at every corner and cells of the finished layout
+pnr-report:
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=cm_report
+
+# the synthesized netlist of PNR_UNIT in a top-level test and, from unknown registers, through
+# reset in Icarus Verilog
+GATES_NETLIST ?= $(BUILD)/pnr/results/asap7/cm_l2_$(PNR_UNIT)/base/1_2_yosys.v
+GATES_TEST ?= random_small
+GATES_SEED ?= 1
+
+gates: gates-test gates-reset
+
+gates-test:
+	scripts/gates.sh test $(PNR_UNIT) $(GATES_NETLIST) $(GATES_TEST) $(GATES_SEED)
+
+gates-reset:
+	scripts/gates.sh reset $(PNR_UNIT) $(GATES_NETLIST)
 
 format:
 	verible-verilog-format --inplace $(SV_FILES)

@@ -2,6 +2,12 @@ set unit $::env(SYN_UNIT)
 set period 3000
 create_clock -name clk -period $period [get_ports clk_i]
 
+# Port delays are taken from the clock pin of one register of the unit, not from the clock port.
+# The register on the far side of a port sits on the same clock tree, so once the tree is built it
+# sees about the same insertion delay. From the clock port, every input would miss hold by the
+# whole insertion delay (about 260 ps at WC) and every output would lose it from its setup slack.
+set reference [lindex [all_registers -clock_pins] 0]
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 3.898 [all_outputs]
 
@@ -15,10 +21,10 @@ proc budget {share patterns} {
       error "no port matches $pattern in $::unit"
     }
     if {[llength $inputs] > 0} {
-      set_input_delay $delay -clock clk $inputs
+      set_input_delay -max $delay -clock clk -reference_pin $::reference $inputs
     }
     if {[llength $outputs] > 0} {
-      set_output_delay $delay -clock clk $outputs
+      set_output_delay -max $delay -clock clk -reference_pin $::reference $outputs
     }
   }
 }
@@ -33,14 +39,21 @@ set fabric 0.33
 set sideband 0.5
 
 # the reset leaves a synchronizer flop
-set_input_delay [expr {round($registered * $period)}] -clock clk [all_inputs -no_clocks]
-set_output_delay [expr {round($registered * $period)}] -clock clk [all_outputs]
+set_input_delay -max [expr {round($registered * $period)}] -clock clk -reference_pin $reference \
+  [all_inputs -no_clocks]
+set_output_delay -max [expr {round($registered * $period)}] -clock clk -reference_pin $reference \
+  [all_outputs]
+
+# For hold, an input may change right at the clock edge of the far register and an output is
+# captured by a register with no hold requirement, so every port has a minimum delay of zero.
+set_input_delay -min 0 -clock clk -reference_pin $reference [all_inputs -no_clocks]
+set_output_delay -min 0 -clock clk -reference_pin $reference [all_outputs]
 
 # Identity inputs are tied to constants at the top. They are timed as if launched by a register
 # at the clock edge, because some outputs only copy them and every output must be timed.
 set straps [get_ports -quiet {core_i* bankset_i* bank_i* subbank_i* router_id_i* endpoint_i* center_i*}]
 if {[llength $straps] > 0} {
-  set_input_delay 0 -clock clk $straps
+  set_input_delay -max 0 -clock clk -reference_pin $reference $straps
 }
 
 switch $unit {
@@ -63,6 +76,9 @@ switch $unit {
     budget $sideband {fill_sent_i* wb_credit_i* init_done_o parity_fatal_*}
     # the engine's read multiplexer takes the other half before its word register
     budget $sideband {mig_read_slot_o* mig_read_line_o* mig_read_beat_o}
+    # The cancel mask is decoded in the cycle of the lookup result and the slot choice. The engine
+    # only ORs it into its cancel register and gives cancel_i the other half.
+    budget $sideband {mig_cancel_o*}
   }
   migration {
     budget $client {ep_*}
@@ -100,7 +116,8 @@ switch $unit {
     for {set bit 0} {$bit < $locals * $flit_bits} {incr bit} {
       lappend local_inputs [get_ports [format {in_flit_i[%d]} $bit]]
     }
-    set_input_delay [expr {round($client * $period)}] -clock clk $local_inputs
+    set_input_delay -max [expr {round($client * $period)}] -clock clk -reference_pin $reference \
+      $local_inputs
   }
   default {
     error "no port budgets for unit $unit"
