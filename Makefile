@@ -61,7 +61,7 @@ $(foreach entry,$(PLAN),$(foreach seed,$(call plan_seeds,$(entry)),\
   $(eval $(call run_rule,$(call plan_name,$(entry)),$(call plan_key,$(entry)),$(seed)))))
 
 .PHONY: all lint test elab regress flush-time model format format-check mutants clean synth pnr regs
-.PHONY: pnr-report
+.PHONY: pnr-report pnr-synth
 .PHONY: lint-regs formal formal-faults coverage gates gates-test gates-reset
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS)) check-top
 
@@ -259,6 +259,12 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	$(PNR_FLOW)
 	$(MAKE) pnr-report
+
+# the flow's synthesis of the unit alone, to size it before a layout
+pnr-synth:
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	$(PNR_FLOW) $(BUILD)/pnr/results/asap7/cm_l2_$(PNR_UNIT)/base/1_2_yosys.v
+	grep -w cells $(BUILD)/pnr/reports/asap7/cm_l2_$(PNR_UNIT)/base/synth_stat.txt
 
 # routing, DRC, slack at every corner and cells of the finished layout
 pnr-report:

@@ -122,8 +122,8 @@ gets a third of it. A sideband between two units is split in half.
      - 2010 ps
      - they arrive from a client through the fabric
    * - sidebands (error reports, injection controls, event counts, fill and write-back credits,
-       the ports of the migration engine to its locator, and the locator's line-buffer read
-       address)
+       the ports of the migration engine to its locator other than the cancel mask, and the
+       locator's line-buffer read address)
      - 1500 ps
      - logic on both sides
    * - ports of a hub sub-bank other than its endpoint channel
@@ -133,6 +133,23 @@ gets a third of it. A sideband between two units is split in half.
    * - identity inputs
      - 0 ps
      - tied to constants at the top
+
+Every port also has a minimum delay of 0 ps for hold. Input and output delays are given from the
+clock pin of one register of the unit (``-reference_pin``), not from the clock port. With an ideal
+clock, as in ``make synth``, that pin sees the clock edge itself and nothing changes. Once the
+clock tree is built, the register on the far side of a port is taken to see the same insertion
+delay as the registers of the unit. Measured from the clock port, every input of
+``mesh_endpoint`` missed hold by the whole insertion delay (about 260 ps at WC and 150 ps at BC).
+Hold repair found 3,199 failing endpoints and stopped the flow in clock tree synthesis at its limit
+of 3,983 buffers. From a register's clock pin, the clock tree stage found no setup or hold
+violation before repair.
+
+The locator's cancel mask (``mig_cancel_o``) is decoded from the lookup result and the slot choice
+of the same cycle, and the migration engine only ORs it into its cancel register. The locator
+output therefore keeps the registered budget of 600 ps, and the engine input (``cancel_i``) gets
+the remaining 2400 ps. In ``make synth.locator`` the mask arrives at 1,795 ps, +605 ps of slack,
+and it would miss the sideband budget by 295 ps. The engine reads its cancel register only in
+assertions, so synthesis removes it and ``cancel_i`` drives no timed path.
 
 Timing changes
 --------------
@@ -477,16 +494,151 @@ The ten worst endpoints of each unit, each with its worst path, are listed in
 Layout
 ------
 
-``make pnr`` was run once for ``mesh_endpoint`` of the small build with two threads. The first
-run stopped in synthesis, because the flow refuses any inferred memory over 4,096 bits and the
-flit queues of the virtual-channel buffers are flops by design. ``syn/config.mk`` now raises that
-limit. The second run passed synthesis (24,406 cells, 3,332 um2), floorplan, global placement and
-the resizer, whose report gives a worst setup slack of +286 ps at the slow corner with parasitics
-estimated from placement. It was in detailed placement when the work stopped, so no clock tree,
-routed result, hold slack or DRC count exists.
+``make pnr`` takes one unit of the small build (``PNR_UNIT``, default ``mesh_endpoint``) through
+the stock OpenROAD flow for ASAP7 with ``syn/config.mk`` and the SDC above, on two threads, at
+3000 ps. The flow synthesizes the unit with its own script at the parameters of the small build,
+so its cell counts differ from those of ``make synth``. Timing repair and the reports cover the WC
+and BC corners. The flit queues of the virtual-channel buffers are flops by design, so
+``SYNTH_MEMORY_MAX_BITS`` lets the flow keep inferred memories of up to 16,384 bits as flops.
 
-A routed run of one unit on a machine with 24 GB of memory is practical up to about 60,000
-cells. The router units take the same parameters in the small build as in the default build, so
-the small build's routers are the netlists above, and none of them fits. ``router_edge`` at
-114,995 cells is the smallest, about twice that size. The routers were not run through
-``make pnr``.
+After the flow, ``make pnr`` runs ``make pnr-report``, which loads the final layout with the
+parasitics extracted by OpenRCX. It fails if a signal net has no wire, if the router's DRC report
+(``5_route_drc.rpt``) lists a violation, or if any path group has negative setup or hold slack at
+either corner. Its summary is written to ``cm_summary.txt`` in the flow's report folder.
+
+The small build is laid out unit by unit, because each of its routers takes more than 80,000
+cells in ``make synth`` (86,727 for ``router_edge``, the smallest). A unit with more than 40,000
+cells after the flow's synthesis is not laid out, and every other unit must pass ``make pnr``.
+``make pnr-synth`` runs the flow's synthesis alone and prints the cell count. The table gives
+the count for each unit, measured by ``make pnr-synth PNR_UNIT=<unit>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Cells
+     - Layout
+   * - ``maint``
+     - 16,503
+     - not run
+   * - ``mesh_endpoint``
+     - 17,573
+     - see below
+   * - ``migration``
+     - 27,583
+     - not run
+   * - ``edge_node``
+     - 48,329
+     - over 40,000 cells
+   * - ``core_port``
+     - 57,818
+     - over 40,000 cells
+   * - ``mem_if``
+     - 60,630
+     - over 40,000 cells
+
+The routers, the banks, the hub sub-bank, the locator and the hub switch all take more than 80,000
+cells in ``make synth`` and were not synthesized by the flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 9 11 11 11 11 13
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - DRC
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Measured by
+   * - ``mesh_endpoint``
+     - 18,889
+     - 2,608
+     - 0
+     - +260.6
+     - +16.4
+     - +632.1
+     - +5.0
+     - ``make pnr``
+
+Cells count the standard cells of the final layout without tap and filler cells, and DRC counts
+the violations left by the router. Every net of ``mesh_endpoint`` is routed. Its worst setup path
+at WC ends at the flit output to its client (``rx_flit_o``), and its worst hold path at both
+corners is the reset input to the read pointer of its ejection buffer. The router needed five
+iterations, with 3,949 violations after the first. The stages took the wall times below with two
+threads, while the machine ran other builds at a load average of 25 to 35 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Stage
+     - Wall time
+     - Peak memory
+   * - synthesis
+     - 17 s
+     - 351 MB
+   * - floorplan and power grid
+     - 32 s
+     - 398 MB
+   * - placement and resizing
+     - 4 min 11 s
+     - 712 MB
+   * - clock tree and timing repair
+     - 41 s
+     - 518 MB
+   * - global routing
+     - 11 min 2 s
+     - 807 MB
+   * - detailed routing
+     - 67 min 16 s
+     - 6,311 MB
+   * - fill, extraction and final report
+     - 1 min 21 s
+     - 905 MB
+   * - total
+     - 85 min 20 s
+     - 6,311 MB
+
+Gate-level simulation
+---------------------
+
+``make gates-test`` builds ``tb_top`` with the RTL of the ``make pnr`` unit replaced by its
+synthesized netlist (``1_2_yosys.v`` of the flow) and runs the top-level test ``GATES_TEST``
+(default ``random_small``) with seed ``GATES_SEED`` (default 1), with the build and run options
+that ``dv/tests.list`` gives it. A wrapper in ``dv/gates/`` gives the netlist the ports of the RTL
+module. For ``mesh_endpoint`` it flattens the class array of ``tx_flit_i`` with class 0 in the top
+bits, as synthesis does. Verilator cannot read the user-defined primitives of the PDK's Verilog
+models, so the cells are modelled by the functions of their Liberty views, which Yosys reads and
+flattens into one module. ``random_small`` runs the build with four miss registers, and the mesh
+endpoint takes no miss register parameter, so its netlist is that of the ``make pnr`` build. All
+five mesh endpoints of the small build (four memory links and the maintenance link) run as gates.
+
+``make gates-reset`` simulates the netlist in Icarus Verilog with the PDK's own Verilog models of
+the cells. Every register and every flit input starts unknown, and the identity inputs are those of
+the maintenance endpoint. The valid and credit inputs are held low and the ready inputs high. Reset
+is asserted for 8 cycles and released, and the test fails if ``tx_ready_o``, ``rx_valid_o``,
+``router_valid_o`` or ``router_credit_o`` is unknown, or a valid output is high, in any cycle
+during reset or in the 32 cycles after it. Icarus does not support some conditional path delays
+of the sequential cell models and skips them with a warning, which the script drops from its log.
+The delays are zero, so nothing is lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - Check
+     - Netlist
+     - Result
+     - Measured by
+   * - ``random_small`` seed 1 in ``tb_top``
+     - ``mesh_endpoint``, 17,573 cells
+     - passed, 16,899 cycles, 9,357 requests, one reset with traffic in flight
+     - ``make gates-test``
+   * - reset from unknown registers in Icarus Verilog
+     - ``mesh_endpoint``, 17,573 cells
+     - passed, every control output known from the first cycle of reset
+     - ``make gates-reset``

@@ -49,9 +49,9 @@ Features not complete
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
    * - ``make pnr``
-     - The run of ``mesh_endpoint`` passed synthesis, floorplan, global placement and resizing
-       (+286 ps worst setup slack from estimated parasitics) and was stopped in detailed
-       placement. No clock tree, routing, hold or DRC result exists.
+     - ``mesh_endpoint`` passes (Implementation chapter, section Layout). ``maint`` (16,503 cells) and ``migration`` (27,583 cells) fit under
+       40,000 cells and were not laid out. The gate-level checks (``make gates``) exist for
+       ``mesh_endpoint`` alone, and only its synthesized netlist was simulated, not the routed one.
    * - ``make model``
      - All 16 runs passed when last run as a whole, after the edge routers gained their second
        local port, which the models do not represent. That run took 96 minutes under a load
@@ -304,6 +304,16 @@ Failing tests
 Weaknesses
 ----------
 
+- The port delays of ``make pnr`` start at the clock pin of one register of the unit, so hold at a
+  port holds only if the register on the other side sees the clock no earlier than that register
+  does. The skew between units of a top-level clock tree is not known, and the hold slack of a
+  port (+5.0 ps at BC for ``mesh_endpoint``) is all the margin there is.
+- The top-level gate-level test models every cell by its Liberty function in Verilator, which has
+  no unknown values. Unknown values pass through the PDK's own cell models only in the Icarus reset
+  test, with idle inputs.
+- The migration engine's cancel input (``cancel_i``) only sets its cancel register, which only
+  assertions and a cover point read, so synthesis removes both and the engine acts on no
+  cancellation. Whether the engine needs it was not examined.
 - Design review row P11 (held parity reports whose wait has ended, with every hold taken) has the
   cover point ``parity_taken_from_full_holds`` in the locator but no directed test, and no run was
   checked for it.

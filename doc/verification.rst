@@ -223,7 +223,7 @@ Configurations
      - 2
      - 32
      - 16
-     - the ``make pnr`` build, one top-level test on the routed netlist
+     - the ``make pnr`` build (Implementation chapter, section Layout)
 
 Together they cover 4 and 8 cores, 2 to 4 banksets, banks of 32, 64 and 256 KiB and 4 to 16 miss
 registers. CI runs the default and the small build from ``dv/tests.list`` and lints and
@@ -1498,10 +1498,14 @@ Make targets
    * - ``model``
      - the Murphi models of the protocol under rumur. It runs outside CI.
    * - ``pnr``
-     - the OpenROAD flow on the ASAP7 PDK for the build with 4 cores, 2 banksets and 32 KiB banks.
-       It requires every net routed, no router DRC violation and no negative setup or hold slack
-       at the slow and fast corners at 333 MHz. The netlist must pass one top-level test and,
-       started from X in Icarus, leave reset with every control output known. It runs outside CI.
+     - the OpenROAD flow on the ASAP7 PDK for one unit of the build with 4 cores, 2 banksets and
+       32 KiB banks. It fails unless every net is routed, the router leaves no DRC violation and
+       no path has negative setup or hold slack at the slow and fast corners at 333 MHz. It runs
+       outside CI.
+   * - ``gates``
+     - the synthesized netlist of the ``make pnr`` unit in one top-level test (``gates-test``) and
+       through reset in Icarus from unknown registers (``gates-reset``), as described in the
+       Implementation chapter, section Gate-level simulation. It runs outside CI.
    * - ``synth``
      - synthesis and timing of the default build. It runs outside CI.
 

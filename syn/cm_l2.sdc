@@ -76,13 +76,15 @@ switch $unit {
     budget $sideband {fill_sent_i* wb_credit_i* init_done_o parity_fatal_*}
     # the engine's read multiplexer takes the other half before its word register
     budget $sideband {mig_read_slot_o* mig_read_line_o* mig_read_beat_o}
-    # The cancel mask is decoded in the cycle of the lookup result and the slot choice. The engine
-    # only ORs it into its cancel register and gives cancel_i the other half.
-    budget $sideband {mig_cancel_o*}
+    # The cancel mask is decoded late, from the lookup result and the slot choice of the same
+    # cycle. The engine only ORs it into its cancel register, so it keeps the registered share.
+    budget $registered {mig_cancel_o*}
   }
   migration {
     budget $client {ep_*}
-    budget $sideband {start_* answer_* locked_* cancel_i* done_* read_* drop_o}
+    budget $sideband {start_* answer_* locked_* done_* read_* drop_o}
+    # the locator takes the rest of the cycle for the cancel mask
+    budget [expr {1 - $registered}] {cancel_i*}
   }
   mem_if {
     budget $client {ep_*}

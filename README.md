@@ -88,7 +88,8 @@ build runs their tests in CI.
 | `make flush-time` | the full-length flush time measurement of the default build (`maint_flush_time_long`), outside CI |
 | `make format` | Verible formatting of `rtl/` and `dv/` |
 | `make synth` | Yosys synthesis and OpenSTA timing of every distinct unit of the default build, ASAP7 slow corner, 333 MHz |
-| `make pnr` | the OpenROAD flow for one unit of the small build (`PNR_UNIT`, default `mesh_endpoint`) |
+| `make pnr` | the OpenROAD flow for one unit of the small build (`PNR_UNIT`, default `mesh_endpoint`), failing on an unrouted net, a router DRC violation or negative setup or hold slack at either corner, outside CI |
+| `make gates` | the synthesized netlist of that unit in one top-level test (`make gates-test`, `GATES_TEST`, default `random_small`) and through reset from unknown registers in Icarus Verilog (`make gates-reset`), outside CI |
 
 | build | NUM_CORES | NUM_BANKSETS | BANK_KB | NUM_MSHRS | NAME in `make lint-NAME` and `make elab-NAME` |
 |---|---|---|---|---|---|
@@ -104,9 +105,15 @@ routers alone, so `make synth` synthesizes each distinct unit once at its defaul
 times it alone, with input and output delays that stand for what drives and loads each port at
 the top (see the Implementation chapter). On a shared machine run `make synth` without `-j`, so
 that one Yosys job runs at a time, and `make synth.UNIT` for one unit. The report is
-`build/synth/report.txt`. `make pnr` takes one
-unit of the small build (4 cores, 2 banksets, 32 KiB banks) through the stock flow from
-`syn/config.mk` and the same SDC, with two threads.
+`build/synth/report.txt`.
+
+`make pnr` takes the small build (4 cores, 2 banksets, 32 KiB banks) unit by unit, because its
+routers alone exceed 40,000 cells each. Each run takes the unit named by `PNR_UNIT` (a unit of
+`make synth`) through the stock flow from `syn/config.mk` and the same SDC, with two threads, and
+then checks the finished layout (`make pnr-report`). Every unit with fewer than 40,000 cells must
+pass, and the Implementation chapter lists those that were run. `make gates` needs the
+synthesized netlist of a `make pnr` run and a wrapper with the unit's RTL ports in `dv/gates/`,
+which exists for `mesh_endpoint` only.
 
 ## Measured results
 
@@ -133,6 +140,9 @@ Results are listed with the target that measured them.
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, from +74 ps (`bank_yard`) to +690 ps (`maint`); `router_center` -22 ps (missed) | 0 ps or more | `make synth` |
+| one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
+| the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
+| the same netlist in Icarus Verilog, every register unknown at the start, control outputs during and after reset | every control output known | every control output known | `make gates-reset` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds and syntheses used the other six cores of the machine and its memory | 82.2 minutes, 149 runs passed, 2 failed (both known issues), 43 mutants (41 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
 | `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 18.7 minutes (128 minutes of user and 16 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed | under 30 on 8 cores | `.ci/run` |
 | RTL lines and branches hit by the small-build tests of `dv/coverage.list` | 99.2% and 98.7% | at least 90% | `make coverage` |
