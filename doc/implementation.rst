@@ -642,3 +642,7 @@ The delays are zero, so nothing is lost.
      - ``mesh_endpoint``, 17,573 cells
      - passed, every control output known from the first cycle of reset
      - ``make gates-reset``
+   * - the same, on the routed netlist (``6_final.v``) with its clock tree
+     - ``mesh_endpoint``, 18,889 cells
+     - passed
+     - ``make gates-reset`` with ``GATES_NETLIST`` set to ``6_final.v`` of the flow

@@ -49,9 +49,10 @@ Features not complete
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
    * - ``make pnr``
-     - ``mesh_endpoint`` passes (Implementation chapter, section Layout). ``maint`` (16,503 cells) and ``migration`` (27,583 cells) fit under
-       40,000 cells and were not laid out. The gate-level checks (``make gates``) exist for
-       ``mesh_endpoint`` alone, and only its synthesized netlist was simulated, not the routed one.
+     - ``mesh_endpoint`` passes (Implementation chapter, section Layout). ``maint`` (16,503
+       cells) and ``migration`` (27,583 cells) fit under 40,000 cells and were not laid out. The
+       gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed netlist
+       passed the reset check, and only the synthesized netlist ran in ``tb_top``.
    * - ``make model``
      - All 16 runs passed when last run as a whole, after the edge routers gained their second
        local port, which the models do not represent. That run took 96 minutes under a load
