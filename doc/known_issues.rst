@@ -498,12 +498,3 @@ Row 28 (reset value of the adapter's response lock) survives its test. The lock 
 only the mask of response sources, where all ones and all zeros both pass every valid source, and
 its next value never depends on itself, so the fault is equivalent. This is argued from the source
 and not proved by eqy, and it takes the only waiver in ``dv/mutants_waived.txt``.
-
-Row 32 (the adapter's near-answer wait taken as the AND of the yard and hub waits instead of the
-OR) survives ``states_small`` seed 1, so ``make mutants`` fails on it. Its first form only added
-spaces, because the draw ran before the script kept ``&`` literal, and it was waived as
-equivalent. The row now holds the fault that its operator names, and no test kills it yet. With
-the fault applied, ``core_port`` seeds 1 and 2, ``regs_small``, ``random_small``,
-``random_small_conflict``, ``upgrade_race_small``, ``migration_probe_race_small``,
-``model_victim_fence``, ``sharer_read_unique_small``, ``snoop_wait_small``, ``keep_race_small``
-and ``alias_small`` pass as well.

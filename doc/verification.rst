@@ -1915,8 +1915,12 @@ that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to
 locator's maintenance walk) are run in the small build with a test that reaches the faulty logic
 within its first few thousand cycles. Rows 28 to 30 and 39 to 41 were also run against the unit
 testbench of the core port or of the locator and survived there (row 28 is waived as equivalent).
-Row 32 survives ``states_small`` and every other test that it was run against (see the Known
-Issues chapter).
+Row 32 (the near-answer wait taken as the AND of the yard and hub waits) survives
+``states_small``, ``migration_probe_race_small`` and ten other small-build tests, because a
+departure fence seldom meets a probe with one near answer in. Its first form only added spaces,
+because the draw ran before the script kept ``&`` literal, and was waived as equivalent. The row
+now holds the fault that its operator names and runs against ``migration_delayed_probe_small``,
+where an assertion of the adapter stops the run.
 
 The edge node's second local port rewrote the statement of row 23 for two ejection buffers
 (``eject_pop[vc]`` became ``eject_pop[port][vc]``), so the row names the rewritten statement with
