@@ -494,6 +494,20 @@ Migration
        held by two slots cancels both.
      - pipeline model runs ``locator`` and ``start_victim``, top-level test
        ``migration_victim_race``
+   * - MG8
+     - A cancelled slot sends its Unlock, which ends the migrating state of its line, and the
+       lookup takes a new start of the same line and way before the bank answers. The new slot's
+       Lock is answered to the engine, so it can be cancelled and send its own Unlock before the
+       first OP_CMD_DONE arrives. Both slots then wait on one bank, set and way and both claim
+       that answer.
+     - major
+     - The act stage refuses a migration start whose bank, set and way a slot, cancelled or not,
+       still waits on for the answer to an Install, Release or Unlock (``decide_held_o`` of
+       ``cm_locator_migration``, model rule ``FIX_START_ANSWER``). Assertion
+       ``migration_wait_unique`` checks that no two slots wait on one bank, set and way, and
+       cover ``lookup_start_refused_held`` marks the refusal.
+     - pipeline model runs ``locator`` and ``start_answer``, migration proof in
+       ``make formal-long`` (fails ``done_claimed`` at step 17 without the refusal)
 
 Fill storage is stressed when many Allocates target one bank, which the fill-buffer credits now
 bound. This suspect remains open.

@@ -46,11 +46,11 @@ Features not complete
        advances it.
    * - Migration proof
      - Bounded, at depth 15 in ``make formal`` and at depth 18 in ``make formal-long`` (outside CI
-       for its run time), with one set of two banks, three lines and two of the four slots. Its
-       lookup model refuses starts that the locator takes (see Weaknesses). The bound on each
-       request (48 cycles under the harness fairness) lies beyond the depth and is checked in
-       simulation only. The lookup, the table, the banks and the engine are models in the
-       harness.
+       for its run time), with one set of two banks, three lines and two of the four slots. The
+       bound on each request (48 cycles under the harness fairness) lies beyond the depth and is
+       checked in simulation only. The lookup, the table, the banks and the engine are models in
+       the harness. The refusal of a start on a way that a slot still waits on fails the proof
+       only from step 17 on, so only the depth-18 run checks it.
    * - ``make synth``
      - Thirteen of the thirteen units are measured (Implementation chapter), and one of them misses
        333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other
@@ -312,20 +312,6 @@ Failing tests
 Weaknesses
 ----------
 
-- Two migration slots can wait for an OP_CMD_DONE from the same bank, set and way, and the
-  locator then gives the first one to both. A cancelled slot's Unlock ends the migrating state of
-  its line, so the lookup can take a new start of that line in the same way before the bank
-  answers the Unlock. If that slot reaches its own Install, Release or Unlock before the first
-  answer arrives, for example because the answer to the locator is held in the mesh while the
-  lock data reach the engine, both slots match the first OP_CMD_DONE and the second one is left
-  unclaimed. The migration harness without its refusal rule fails ``done_claimed`` at step 17:
-  slot 0 starts line 0 from bank 0 way 0, is cancelled and sends its Unlocks, slot 1 takes the
-  same line and way, is cancelled and sends its Unlock, and the one OP_CMD_DONE for slot 0 also
-  ends the wait of slot 1. The expected outcome is that the first answer ends slot 0 alone. The
-  unit's own assertion ``migration_one_done_match`` fails in this case too. The harness now
-  refuses such starts, so the proof does not cover them, and no top-level test is known to reach
-  the case. A fix would hold the start of a line while a slot waits on its way, which changes when
-  a start is refused and must first go through the models.
 - Design review row P11 (held parity reports whose wait has ended, with every hold taken) has the
   cover point ``parity_taken_from_full_holds`` in the locator but no directed test, and no run was
   checked for it.

@@ -343,13 +343,16 @@ miss ahead, nor the line in the table, nor a victim eviction of the line.
 
 One migration start enters the lookup like a request. A LockVictim report names a resident line
 that is not migrating, and that line, like the line of a taken start, stays migrating until a
-migration end, which is an input. A request for a migrating line waits in the conflict queue. The
+migration end, which is an input. At a migration end every bank whose line was migrating waits
+for the answer to its Install, Release or Unlock, whether the migration committed or was
+cancelled, and that answer is a further input. A request for a migrating line waits in the conflict queue. The
 compare stage refuses the start when the line is not in the table, is transient or migrating, is
 named by a victim report of this cycle, or is the line of a miss or a taken start one stage ahead.
-The act stage refuses it when requests for the line are queued or when a victim report of this
-cycle, of a fill or of a LockVictim, names the line. A taken start is checked against the
+The act stage refuses it when requests for the line are queued, when a victim report of this
+cycle, of a fill or of a LockVictim, names the line, or when the line's bank still waits for such
+an answer. A taken start is checked against the
 architectural state after this cycle: the line must be resident, without an MSHR, not a victim,
-not migrating and not named by a report of this cycle.
+not migrating, not named by a report of this cycle and not in a bank that waits for an answer.
 
 .. list-table:: Pipeline model runs
    :header-rows: 1
@@ -594,6 +597,11 @@ replaced rule in the configuration named and fails unless the checker reports th
      - start_victim
      - the act stage takes the start of a line that a LockVictim report of the same cycle names
        (assertion)
+   * - a migration start is taken on a way that still waits for the answer of an ending
+       migration (FIX_START_ANSWER)
+     - start_answer
+     - a LockVictim report marks a line migrating, the migration ends, and the act stage takes a
+       start of that line before its bank has answered (assertion)
    * - a parity report for a way that the locator holds empty is dropped (FIX_PARITY_REPAIR)
      - parity_repair
      - the way stays in error, and a fill of its set waits for a victim way forever (deadlock)

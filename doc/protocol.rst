@@ -724,8 +724,10 @@ start, commit and cancellation on direct ports.
    dropped), takes the slot and two line buffers, and asks the locator to start.
 #. The locator looks A up in order with other requests. It refuses the start when A is not
    resident in the named bank and way, is transient or migrating, is named by a victim report in
-   the cycle of the lookup, or has queued requests, when MIGRATION.ENABLE is 0 and while a full
-   flush is in progress, and the engine then frees the slot.
+   the cycle of the lookup, or has queued requests, when a migration slot, cancelled or not, still
+   waits for the answer to an Install, Release or Unlock sent to that bank, set and way, when
+   MIGRATION.ENABLE is 0 and while a full flush is in progress, and the engine then frees the
+   slot.
    Otherwise it marks A migrating and sends OP_LOCK (A, way) to X and OP_LOCK_VICTIM to Z. A
    LockVictim is a victim choice in Z's set.
 #. X waits until A has no open transaction. If the named way holds A valid and unlocked, X locks
@@ -805,6 +807,14 @@ bank sends the answers for one set to the locator in the order of its decisions,
 OP_CMD_DONE from that bank, set and way after the command belongs to the slot. The locator
 therefore offers every OP_CMD_DONE to the migration slots before the maintenance and parity
 eviction slots.
+
+This rule holds only while one slot at a time waits on a way. A LockVictim cannot choose the way
+before the bank has decided the Install, Release or Unlock that frees it, so its OP_VICTIM follows
+that OP_CMD_DONE, and a new slot learns of its destination way only after the old answer. The
+answer to a Lock goes to the engine instead, outside that order. A slot that took A from a way
+right after an Unlock to it could therefore be cancelled and send its own Unlock before the first
+OP_CMD_DONE arrives, and both slots would claim that answer. The start refusal for a way that a
+slot still waits on (section Migration, step 2) prevents this.
 
 .. list-table::
    :header-rows: 1

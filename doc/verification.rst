@@ -1396,8 +1396,9 @@ The harness of ``cm_locator_migration`` plays the engine, the lookup pipeline, t
 banks of one bankset, the yard bank 0 and the hub bank. It models one set with two ways in each
 bank and three lines, so one way starts empty and both moves and swaps occur. The engine starts
 any of the three lines from either bank and way on either of two slots, so stale candidates are
-offered too. The lookup takes a start when the table names the line in that bank and way and the
-line is neither migrating nor named by a victim report in the same cycle. The banks act on each
+offered too. The lookup takes a start when the table names the line in that bank and way, the
+line is neither migrating nor named by a victim report in the same cycle, and the unit does not
+hold the way (``decide_held_o``), as the locator's lookup does. The banks act on each
 command when they take it, as the Protocol chapter describes. A Lock can be answered with OP_NACK
 at any time (a tag parity fault), a LockVictim takes either free way or answers OP_NACK, and the
 answers to the locator leave in order per bank after any delay. A demand request can cancel any
@@ -1405,9 +1406,10 @@ migrating slot in any cycle, and the table is rewritten from the commit port. A 
 one copy in an unlocked valid way, and in its slot's line buffer from its lock data until its
 Install or Unlock is taken. A locked way holds no copy.
 
-The lookup of the harness also refuses a start on a bank and way that another slot holds until
-its done. The locator does not refuse such a start, and without this rule the proof fails at step
-17 on ``done_claimed`` (see the Known Issues chapter, section Weaknesses).
+Without the held-way refusal the proof fails ``done_claimed`` at step 17, which only the depth-18
+run reaches. Slot 0 starts a line, is cancelled and sends its Unlock, slot 1 takes the same line
+and way, is cancelled and sends its Unlock, and the one OP_CMD_DONE for slot 0 also ends the wait
+of slot 1. The random runs of ``formal_locator_migration`` (seeds 1 to 4) did not reach that case.
 
 Once in every FAIR cycles (4) every neighbour serves: the command port is ready, every credit is
 available, the table is free, one bank sends its oldest answer, the engine takes the lock answers

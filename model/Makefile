@@ -99,7 +99,8 @@ drop_behind_SET := UNIT_BANK=true FIX_DROP_BEHIND=false
 mshr_ahead_SET := UNIT_BANK=false FIX_MSHR_AHEAD=false
 victim_event_SET := UNIT_BANK=false FIX_VICTIM_EVENT=false
 start_victim_SET := UNIT_BANK=false FIX_START_VICTIM=false
-PIPELINE_COUNTEREXAMPLES := dir_bypass drop_behind mshr_ahead victim_event start_victim
+start_answer_SET := UNIT_BANK=false FIX_START_ANSWER=false
+PIPELINE_COUNTEREXAMPLES := dir_bypass drop_behind mshr_ahead victim_event start_victim start_answer
 
 set_constants = $(foreach p,$(1),-e 's/^  $(word 1,$(subst =, ,$(p))) : [^;]*;/  $(word 1,$(subst =, ,$(p))) : $(word 2,$(subst =, ,$(p)));/')
 drop_covers = $(foreach t,$(1),-e '/cover "$(t): /d')

@@ -16,6 +16,7 @@ const
   FIX_MSHR_AHEAD : true;
   FIX_VICTIM_EVENT : true;
   FIX_START_VICTIM : true;
+  FIX_START_ANSWER : true;
 
 type
   Line : 0..LINES-1;
@@ -126,6 +127,7 @@ var
   golden_mshr : array [LocLine] of boolean;
   mshr_count : array [LocLine] of 0..MSHRS;
   migrating : array [LocLine] of boolean;
+  answering : array [BankId] of boolean;
   start_budget : 0..STARTS;
 
 -- bank tag path
@@ -276,6 +278,9 @@ begin
     migrating[l] := false;
   end;
   start_budget := STARTS;
+  for b : BankId do
+    answering[b] := false;
+  end;
   for e : EntryId do
     undefine txn[e];
     txn[e].valid := false;
@@ -452,8 +457,9 @@ ruleset arrive : 0..2; arrive_line : Line; arrive_open : boolean; close : 0..ENT
 end;
 
 -- one clock of the locator lookup; arrivals, migration starts, victim reports of fills and of
--- LockVictims, VictimDone, MSHR releases, migration ends and a held command port are inputs
-ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..5; which : MshrId; stall : boolean do
+-- LockVictims, VictimDone, MSHR releases, migration ends, the bank's answers to them and a held
+-- command port are inputs
+ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..6; which : MshrId; stall : boolean do
   rule "locator clock"
     !UNIT_BANK &
     (arrive = LOC_LINES | (replay_line() = LOC_LINES & lookups() < LOOKUPS)) &
@@ -465,6 +471,7 @@ ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..5; which : MshrId; st
     (event != 4 | (entry[which].valid & !migrating[entry[which].line] &
                    !victim_file(entry[which].line))) &
     (event != 5 | exists l : LocLine do migrating[l] end) &
+    (event != 6 | answering[which]) &
     (!stall | (stage_act.valid & stage_act.decision = DECIDE_FORWARD))
   ==>
   var written : TableWrite; after : Table; compare : Lookup; advance : boolean;
@@ -500,16 +507,20 @@ ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..5; which : MshrId; st
 
     act_done := !stall;
 
-    -- act stage of a migration start: queued requests and a victim report of this cycle refuse it
+    -- act stage of a migration start: queued requests, a victim report of this cycle and a way
+    -- still waiting for the answer of an ending slot refuse it
     start_taken := false;
     if stage_act.valid & stage_act.decision = DECIDE_START then
       start_line := stage_act.line;
       start_taken := waiting[start_line] = 0 &
                      !(FIX_START_VICTIM & victim_now & victim_line = start_line) &
-                     !(FIX_START_VICTIM & lock_now & lock_line = start_line);
+                     !(FIX_START_VICTIM & lock_now & lock_line = start_line) &
+                     !(FIX_START_ANSWER & answering[stage_act.bank]);
       if start_taken then
         assert !migrating[start_line] & !(lock_now & lock_line = start_line)
                "migration start taken for a migrating line";
+        assert !answering[stage_act.bank]
+               "migration start taken on a way that waits for an answer";
         assert !mshr_file(start_line) & !victim_file(start_line) &
                !(victim_now & victim_line = start_line)
                "migration start taken for a transient line";
@@ -519,6 +530,7 @@ ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..5; which : MshrId; st
       cover "locator: a migration start is taken" start_taken;
       cover "locator: a start meets a LockVictim report in the act stage" lock_now & lock_line = start_line;
       cover "locator: a start meets a fill victim report in the act stage" victim_now & victim_line = start_line;
+      cover "locator: a start meets a way that waits for an answer" answering[stage_act.bank];
     end;
 
     -- compare stage: table data read last cycle and this cycle's write, MSHRs, requests ahead
@@ -649,7 +661,16 @@ ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..5; which : MshrId; st
     elsif event = 4 then
       migrating[lock_line] := true;
     elsif event = 5 then
+      -- every way of an ending migration waits for its Install, Release or Unlock answer,
+      -- whether the migration committed or was cancelled
+      for k : BankId do
+        if entry[k].valid then
+          if migrating[entry[k].line] then answering[k] := true; end;
+        end;
+      end;
       for k : LocLine do migrating[k] := false; end;
+    elsif event = 6 then
+      answering[which] := false;
     end;
     if start_taken then
       migrating[start_line] := true;

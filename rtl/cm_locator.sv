@@ -204,6 +204,7 @@ module cm_locator
   cm_laddr_t decide_line;
   cm_bank_t decide_bank;
   cm_way_t decide_way;
+  logic decide_held;
   logic access_cancel;
   cm_mig_slot_t access_cancel_slot;
   logic parity_busy;
@@ -444,6 +445,7 @@ module cm_locator
       .migrate_op_i              (migrate_op),
       .migrate_take_o            (migrate_take),
       .migrate_refuse_i          (maint_walk_active || !migration_enable_i),
+      .migrate_held_i            (decide_held),
       .migrate_busy_o            (migrate_busy),
       .request_valid_i           (request_valid),
       .request_op_i              (request_op),
@@ -715,6 +717,7 @@ module cm_locator
       .decide_line_i        (decide_line),
       .decide_bank_i        (decide_bank),
       .decide_way_i         (decide_way),
+      .decide_held_o        (decide_held),
       .migrating_o          (mig_migrating),
       .moving_active_o      (mig_moving_active),
       .moving_line_o        (mig_moving_line),

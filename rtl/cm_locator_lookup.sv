@@ -32,6 +32,7 @@ module cm_locator_lookup
     input  cm_loc_op_t    migrate_op_i,
     output logic          migrate_take_o,
     input  logic          migrate_refuse_i,
+    input  logic          migrate_held_i,
     output logic          migrate_busy_o,
     input  logic          request_valid_i,
     input  cm_loc_op_t    request_op_i,
@@ -597,7 +598,7 @@ module cm_locator_lookup
 
   // A start is refused when requests for its line are queued, so that none is overtaken.
   assign s2_migrate_taken = s2_valid_q && s2_result_q == RESULT_MIGRATE && !conflict_has_line_i &&
-      !s2_victim_named;
+      !s2_victim_named && !migrate_held_i;
   assign decide_valid_o = s2_valid_q && s2_op_q.kind == LOC_OP_MIGRATE;
   assign decide_slot_o = cm_mig_slot_t'(s2_op_q.txn);
   assign decide_taken_o = s2_migrate_taken;
@@ -794,6 +795,9 @@ module cm_locator_lookup
             s1_advance && s1_op_q.kind == LOC_OP_MIGRATE && s1_victim_named)
   `CM_COVER(lookup_start_refused_act,
             s2_valid_q && s2_result_q == RESULT_MIGRATE && s2_victim_named)
+  `CM_COVER(
+      lookup_start_refused_held,
+      s2_valid_q && s2_result_q == RESULT_MIGRATE && !conflict_has_line_i && !s2_victim_named && migrate_held_i)
   `CM_COVER(lookup_maint_queued, conflict_enqueue_o && s2_maint)
   `CM_COVER(
       lookup_maint_behind_migration,

@@ -47,6 +47,7 @@ module cm_locator_migration
     input  cm_laddr_t    decide_line_i,
     input  cm_bank_t     decide_bank_i,
     input  cm_way_t      decide_way_i,
+    output logic         decide_held_o,
 
     // migrating lines seen by the lookup, and cancellation by an access
     output cm_mig_mask_t migrating_o,
@@ -283,6 +284,22 @@ module cm_locator_migration
   end
 
   assign cmd_done_own_o = |{done_source_match, done_destination_match};
+
+  // A start on a way that still waits for the answer of an ending slot is refused. Its Lock is
+  // answered to the engine, outside the locator's answer order, so the new slot could send its own
+  // Unlock before that answer arrives, and both slots would then claim it.
+  always_comb begin
+    decide_held_o = 1'b0;
+    for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
+      if (line_set(moving_q[index]) == line_set(decide_line_i) &&
+          ((source_wait_q[index] && source_q[index] == decide_bank_i &&
+            source_way_q[index] == decide_way_i) ||
+           (destination_wait_q[index] && destination_q[index] == decide_bank_i &&
+            destination_way_q[index] == decide_way_i))) begin
+        decide_held_o = 1'b1;
+      end
+    end
+  end
 
   // one victim choice per bank and set, for misses and locks alike
   function automatic logic choice_pending(input cm_bank_t bank, input cm_laddr_t line,
@@ -739,6 +756,7 @@ module cm_locator_migration
   `CM_ASSERT_ONEHOT0(migration_one_victim_match, victim_match)
   `CM_ASSERT_ONEHOT0(migration_one_done_match, done_source_match | done_destination_match)
   `CM_ASSERT_ONEHOT0(migration_one_done_event, done_event)
+  `CM_ASSERT(migration_decide_not_held, (decide_valid_i && decide_taken_i) |-> !decide_held_o)
   `CM_ASSERT(migration_source_differs,
              (decide_valid_i && decide_taken_i) |-> (decide_bank_i != destination_q[decide_slot_i]))
   `CM_ASSERT_NEVER(
@@ -757,6 +775,7 @@ module cm_locator_migration
   `CM_COVER(migration_quiet_end, quiet_end != '0)
   `CM_COVER(migration_done_waits, done_ready != done_event)
   `CM_COVER(migration_cancel_meets_commit, commit_o && cancelled_d[pick_slot])
+  `CM_COVER(migration_decide_held, decide_valid_i && decide_held_o)
 
   for (genvar index = 0; index < MIGRATION_SLOTS; index++) begin : g_slot_checks
     `CM_ASSERT(
@@ -766,6 +785,23 @@ module cm_locator_migration
       `CM_ASSERT_NEVER(
           migration_line_unique,
           moving_active_q[index] && moving_active_q[other] && moving_q[index] == moving_q[other])
+    end
+    // no two slots wait for an answer from one bank, set and way
+    for (genvar other = index + 1; other < MIGRATION_SLOTS; other++) begin : g_wait_pair
+      `CM_ASSERT_NEVER(migration_wait_unique,
+                       line_set(moving_q[index]) == line_set(moving_q[other]) &&
+                       ((source_wait_q[index] && source_wait_q[other] &&
+                         source_q[index] == source_q[other] &&
+                         source_way_q[index] == source_way_q[other]) ||
+                        (source_wait_q[index] && destination_wait_q[other] &&
+                         source_q[index] == destination_q[other] &&
+                         source_way_q[index] == destination_way_q[other]) ||
+                        (destination_wait_q[index] && source_wait_q[other] &&
+                         destination_q[index] == source_q[other] &&
+                         destination_way_q[index] == source_way_q[other]) ||
+                        (destination_wait_q[index] && destination_wait_q[other] &&
+                         destination_q[index] == destination_q[other] &&
+                         destination_way_q[index] == destination_way_q[other])))
     end
     // a line live in two slots cancels both before either can commit
     for (genvar other = 0; other < MIGRATION_SLOTS; other++) begin : g_victim_pair

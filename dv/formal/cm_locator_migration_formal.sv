@@ -141,6 +141,7 @@ module cm_locator_migration_formal
   cm_laddr_t decide_line;
   cm_bank_t decide_bank;
   cm_way_t decide_way;
+  logic decide_held;
   cm_mig_mask_t migrating;
   cm_mig_mask_t moving_active;
   cm_laddr_t moving_line[MIGRATION_SLOTS];
@@ -228,6 +229,7 @@ module cm_locator_migration_formal
       .decide_line_i        (decide_line),
       .decide_bank_i        (decide_bank),
       .decide_way_i         (decide_way),
+      .decide_held_o        (decide_held),
       .migrating_o          (migrating),
       .moving_active_o      (moving_active),
       .moving_line_o        (moving_line),
@@ -311,10 +313,7 @@ module cm_locator_migration_formal
   logic destination_data_q[SLOTS];
   logic installed_q[SLOTS];
   logic cancel_asked_q[SLOTS];
-  logic source_bank_q[SLOTS];
-  logic source_way_q[SLOTS];
   logic victim_held_q[SLOTS];
-  logic victim_way_q[SLOTS];
 
   // engine start register and the one lookup in flight
   logic start_q;
@@ -344,10 +343,9 @@ module cm_locator_migration_formal
 
   assign op_take = op_valid && !lookup_q && (stimulus.take || fair);
 
-  // the lookup takes a start only for a resident line that is not migrating
+  // the lookup takes a start only for a resident line that is not migrating or held
   logic lookup_migrating;
   logic lookup_resident;
-  logic lookup_way_held;
   cm_laddr_t lookup_addr;
 
   assign lookup_addr = line_addr(lookup_line_q);
@@ -362,24 +360,11 @@ module cm_locator_migration_formal
     end
     lookup_resident = entry_valid_q[lookup_bank_q][lookup_way_q] &&
         entry_line_q[lookup_bank_q][lookup_way_q] == lookup_line_q;
-
-    // Refuse a start on a way that another slot holds until its done, although the locator
-    // takes it. Two slots that wait for an answer from the same bank and way would both claim
-    // the first OP_CMD_DONE.
-    lookup_way_held = 1'b0;
-    for (int unsigned index = 0; index < SLOTS; index++) begin
-      if (1'(index) != lookup_slot_q && slot_taken_q[index] &&
-          ((source_bank_q[index] == lookup_bank_q && source_way_q[index] == lookup_way_q) ||
-           (victim_held_q[index] && !source_bank_q[index] == lookup_bank_q &&
-            victim_way_q[index] == lookup_way_q))) begin
-        lookup_way_held = 1'b1;
-      end
-    end
   end
 
   assign decide_valid = lookup_q && (stimulus.decide || fair);
   assign decide_slot = cm_mig_slot_t'(lookup_slot_q);
-  assign decide_taken = lookup_resident && !lookup_migrating && !lookup_way_held;
+  assign decide_taken = lookup_resident && !lookup_migrating && !decide_held;
   assign decide_line = lookup_addr;
   assign decide_bank = bank_number(lookup_bank_q);
   assign decide_way = cm_way_t'(lookup_way_q);
@@ -567,10 +552,7 @@ module cm_locator_migration_formal
         destination_data_q[index] <= 1'b0;
         installed_q[index] <= 1'b0;
         cancel_asked_q[index] <= 1'b0;
-        source_bank_q[index] <= 1'b0;
-        source_way_q[index] <= 1'b0;
         victim_held_q[index] <= 1'b0;
-        victim_way_q[index] <= 1'b0;
       end
       start_q <= 1'b0;
       start_slot_q <= 1'b0;
@@ -607,8 +589,6 @@ module cm_locator_migration_formal
         victim_copy_q[stimulus.start_slot] <= 1'b0;
         installed_q[stimulus.start_slot] <= 1'b0;
         cancel_asked_q[stimulus.start_slot] <= 1'b0;
-        source_bank_q[stimulus.start_slot] <= stimulus.start_bank;
-        source_way_q[stimulus.start_slot] <= stimulus.start_way;
         victim_held_q[stimulus.start_slot] <= 1'b0;
       end
 
@@ -675,7 +655,6 @@ module cm_locator_migration_formal
             destination_data_q[cmd_slot] <= victim_found;
             if (victim_found) begin
               victim_held_q[cmd_slot] <= 1'b1;
-              victim_way_q[cmd_slot] <= victim_pick;
               way_locked_q[cmd_bank][victim_pick] <= 1'b1;
               way_owner_q[cmd_bank][victim_pick] <= cmd_slot;
               victim_copy_q[cmd_slot] <= way_valid_q[cmd_bank][victim_pick];
