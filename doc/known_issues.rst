@@ -318,6 +318,9 @@ Weaknesses
 - The locator's unit testbench sends a tag parity report on every retry of a corrupt way, which a
   bank does not since it keeps one report outstanding. ``parity_report_dropped`` is now an
   assertion, so seeds of that testbench other than the two that CI runs could stop on it.
+- Seeds 3 and 4 of the locator's unit test (``scripts/sim.sh run locator 3``) stop at cycle 0
+  with "port active in reset" from the testbench's own check, before any stimulus, with and
+  without the held-way refusal of migration starts. CI runs seeds 1 and 2, which pass.
 - The rule that limits the CPU time and memory of a model run in ``model/Makefile`` is rejected by
   the shell that make uses, so a model run is limited by its wall-clock time-out alone.
 - The long random runs of the default, three-bankset and four-bankset builds were made before the

@@ -372,12 +372,13 @@ not migrating, not named by a report of this cycle and not in a bank that waits 
        queued
      - decision and start safe against the reference, at most one MSHR per line, every lookup
        completes
-     - 432,181
-     - 240 s
+     - 1,411,435
+     - 687 s
 
 Both rows come from ``make -C model model`` under the same load as the message model runs, with
 every cover of the unit hit. The locator row was measured again through its own Makefile target
-after migration starts were added, at a load average of about 16.
+after the wait for a bank's answer at a migration end was added, at a load average of about 10
+(711 s of wall time for that run and the start_answer counterexample together).
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -614,7 +615,7 @@ write" after 8 steps), maint_wait (assertion "maintenance completes without reac
 after 8 steps), and the pipeline runs drop_behind (4 steps), victim_event (6 steps), dir_bypass
 (3 steps) and mshr_ahead (3 steps). After migration starts were added to the pipeline model, the
 runs start_victim (7 steps), victim_event (6 steps) and mshr_ahead (3 steps) were made again and
-failed as listed. With the parity repair, parity_repair (deadlock after 15 steps) and parity_wait
+failed as listed. The run start_answer failed as listed after 9 steps. With the parity repair, parity_repair (deadlock after 15 steps) and parity_wait
 (assertion "parity error on a way the locator holds empty" after 11 steps) were made through the
 Makefile and failed as listed. The ten other older message model counterexamples, sharer_unique
 and the unchecked run were not run again with the present rules.

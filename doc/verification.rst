@@ -1316,7 +1316,7 @@ proof below).
      - The same properties.
      - abc bmc3
      - pass, depth 18
-     - 310
+     - 383
 
 The seconds are the wall time of one ``make -j6 formal`` on a shared machine under load. The
 five proofs took 112 s of CPU time together in that run and 142 s in a run of ``make -j2 formal``
@@ -1423,9 +1423,10 @@ The shortest migration that commits and ends takes 14 cycles after reset (``comm
 found by a SymbiYosys cover run of the same harness to depth 24, which has no make target). Depth
 15 therefore holds one migration from reset to its done, and two migrations that overlap in part. The proof took 128 s of wall time and 37 s of CPU
 time in a run of ``make -j2 formal`` under load, in which the six proofs took 266 s of wall time
-and 130 s of CPU time together. Alone (``make formal.cm_locator_migration``) it took 28 s of wall
-time and 28 s of CPU time. The same harness runs to depth 18 in ``make formal-long``, outside CI,
-because that took 310 s of wall time and 305 s of CPU time. ``formal_locator_migration`` runs in
+and 130 s of CPU time together, before the held-way refusal was added. With the refusal, alone
+(``make formal.cm_locator_migration``), it took 25 s of wall time and 25 s of CPU time. The same
+harness runs to depth 18 in ``make formal-long``, outside CI, because that took 383 s of wall
+time and 317 s of CPU time (``make formal.cm_locator_migration_deep`` with the refusal). ``formal_locator_migration`` runs in
 ``make test``.
 
 The lookup pipeline, the table RAM, the conflict queue, the miss registers and parity reports of
