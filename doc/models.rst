@@ -346,13 +346,16 @@ miss ahead, nor the line in the table, nor a victim eviction of the line.
 
 One migration start enters the lookup like a request. A LockVictim report names a resident line
 that is not migrating, and that line, like the line of a taken start, stays migrating until a
-migration end, which is an input. A request for a migrating line waits in the conflict queue. The
+migration end, which is an input. At a migration end every bank whose line was migrating waits
+for the answer to its Install, Release or Unlock, whether the migration committed or was
+cancelled, and that answer is a further input. A request for a migrating line waits in the conflict queue. The
 compare stage refuses the start when the line is not in the table, is transient or migrating, is
 named by a victim report of this cycle, or is the line of a miss or a taken start one stage ahead.
-The act stage refuses it when requests for the line are queued or when a victim report of this
-cycle, of a fill or of a LockVictim, names the line. A taken start is checked against the
+The act stage refuses it when requests for the line are queued, when a victim report of this
+cycle, of a fill or of a LockVictim, names the line, or when the line's bank still waits for such
+an answer. A taken start is checked against the
 architectural state after this cycle: the line must be resident, without an MSHR, not a victim,
-not migrating and not named by a report of this cycle.
+not migrating, not named by a report of this cycle and not in a bank that waits for an answer.
 
 .. list-table:: Pipeline model runs
    :header-rows: 1
@@ -372,12 +375,13 @@ not migrating and not named by a report of this cycle.
        queued
      - decision and start safe against the reference, at most one MSHR per line, every lookup
        completes
-     - 432,181
-     - 240 s
+     - 1,411,435
+     - 687 s
 
 Both rows come from ``make -C model model`` under the same load as the message model runs, with
 every cover of the unit hit. The locator row was measured again through its own Makefile target
-after migration starts were added, at a load average of about 16.
+after the wait for a bank's answer at a migration end was added, at a load average of about 10
+(711 s of wall time for that run and the start_answer counterexample together).
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -597,6 +601,11 @@ replaced rule in the configuration named and fails unless the checker reports th
      - start_victim
      - the act stage takes the start of a line that a LockVictim report of the same cycle names
        (assertion)
+   * - a migration start is taken on a way that still waits for the answer of an ending
+       migration (FIX_START_ANSWER)
+     - start_answer
+     - a LockVictim report marks a line migrating, the migration ends, and the act stage takes a
+       start of that line before its bank has answered (assertion)
    * - a parity report for a way that the locator holds empty is dropped (FIX_PARITY_REPAIR)
      - parity_repair
      - the way stays in error, and a fill of its set waits for a victim way forever (deadlock)
@@ -612,7 +621,8 @@ two verifiers compile at once. It passed in 58 minutes of wall time (2,252 s of 
 a load average of 20 to 30 on 8 processors. Every replaced rule failed its run as listed, with the
 steps below, and the unchecked run passed with 492,183 states in 50 s. The inv_ordered run stopped
 on the invariant that every cached copy has its sharer bit set, not on the assertion named in the
-table, and its trace was not read.
+table, and its trace was not read. The run start_answer, added to the pipeline model after that run,
+failed as listed after 9 steps when made alone.
 
 .. list-table:: Counterexample lengths
    :header-rows: 1

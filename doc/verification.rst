@@ -1498,7 +1498,7 @@ proof below).
      - The same properties.
      - abc bmc3
      - pass, depth 18
-     - 310
+     - 383
 
 The seconds are the wall time of one ``make -j2 formal`` on a shared machine at a load average of
 20 to 30 on 8 processors. The seven proofs took 133 s of processor time together and 438 s of
@@ -1638,8 +1638,9 @@ The harness of ``cm_locator_migration`` plays the engine, the lookup pipeline, t
 banks of one bankset, the yard bank 0 and the hub bank. It models one set with two ways in each
 bank and three lines, so one way starts empty and both moves and swaps occur. The engine starts
 any of the three lines from either bank and way on either of two slots, so stale candidates are
-offered too. The lookup takes a start when the table names the line in that bank and way and the
-line is neither migrating nor named by a victim report in the same cycle. The banks act on each
+offered too. The lookup takes a start when the table names the line in that bank and way, the
+line is neither migrating nor named by a victim report in the same cycle, and the unit does not
+hold the way (``decide_held_o``), as the locator's lookup does. The banks act on each
 command when they take it, as the Protocol chapter describes. A Lock can be answered with OP_NACK
 at any time (a tag parity fault), a LockVictim takes either free way or answers OP_NACK, and the
 answers to the locator leave in order per bank after any delay. A demand request can cancel any
@@ -1647,9 +1648,10 @@ migrating slot in any cycle, and the table is rewritten from the commit port. A 
 one copy in an unlocked valid way, and in its slot's line buffer from its lock data until its
 Install or Unlock is taken. A locked way holds no copy.
 
-The lookup of the harness also refuses a start on a bank and way that another slot holds until
-its done. The locator does not refuse such a start, and without this rule the proof fails at step
-17 on ``done_claimed`` (see the Known Issues chapter, section Weaknesses).
+Without the held-way refusal the proof fails ``done_claimed`` at step 17, which only the depth-18
+run reaches. Slot 0 starts a line, is cancelled and sends its Unlock, slot 1 takes the same line
+and way, is cancelled and sends its Unlock, and the one OP_CMD_DONE for slot 0 also ends the wait
+of slot 1. The random runs of ``formal_locator_migration`` (seeds 1 to 4) did not reach that case.
 
 Once in every FAIR cycles (4) every neighbour serves: the command port is ready, every credit is
 available, the table is free, one bank sends its oldest answer, the engine takes the lock answers
@@ -1663,9 +1665,10 @@ The shortest migration that commits and ends takes 14 cycles after reset (``comm
 found by a SymbiYosys cover run of the same harness to depth 24, which has no make target). Depth
 15 therefore holds one migration from reset to its done, and two migrations that overlap in part. The proof took 128 s of wall time and 37 s of CPU
 time in a run of ``make -j2 formal`` under load, in which the six proofs took 266 s of wall time
-and 130 s of CPU time together. Alone (``make formal.cm_locator_migration``) it took 28 s of wall
-time and 28 s of CPU time. The same harness runs to depth 18 in ``make formal-long``, outside CI,
-because that took 310 s of wall time and 305 s of CPU time. ``formal_locator_migration`` runs in
+and 130 s of CPU time together, before the held-way refusal was added. With the refusal, alone
+(``make formal.cm_locator_migration``), it took 25 s of wall time and 25 s of CPU time. The same
+harness runs to depth 18 in ``make formal-long``, outside CI, because that took 383 s of wall
+time and 317 s of CPU time (``make formal.cm_locator_migration_deep`` with the refusal). ``formal_locator_migration`` runs in
 ``make test``.
 
 The lookup pipeline, the table RAM, the conflict queue, the miss registers and parity reports of
