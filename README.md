@@ -146,7 +146,7 @@ Results are listed with the target that measured them.
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
 | the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
 | the same netlist in Icarus Verilog, every register unknown at the start, control outputs during and after reset | every control output known | every control output known | `make gates-reset` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds and syntheses used the other six cores of the machine and its memory | 82.2 minutes, 149 runs passed, 2 failed (both known issues), 43 mutants (41 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds, runs, proofs and layouts used the other six cores (load average 9 to 36) | 60.8 minutes (107 minutes of user and 11 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed, 44 mutants (42 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
 | `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 18.7 minutes (128 minutes of user and 16 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed | under 30 on 8 cores | `.ci/run` |
 | RTL lines and branches hit by the small-build runs of `dv/coverage.list` | 99.3% and 98.9% | at least 90% | `make coverage` |
 | cover points hit by those runs | 56 of 56 | every point | `make coverage` |
@@ -186,10 +186,9 @@ The flush figures were taken after the change that makes DONE wait for the write
 the write-backs an operation caused. The flush with 2,048 resident lines (`make flush-time`) was
 not run again after that change.
 
-The 2-core run was made on the present form of `.ci/run`, with lint and elaboration in a make of
-their own, pinned to two cores by `taskset -c 0,1` while other builds, test runs and syntheses
-kept the other six cores busy (load average 12 to 25) and at times used all but 3 GB of the
-memory. It kept the two front-end slots of its own build folder.
+The 2-core run was made on the previous release, pinned to two cores by `taskset -c 0,1` while
+other builds, test runs, proofs and layouts kept the other six cores busy and at times used all
+but 1 GB of the memory. It kept the two front-end slots of its own build folder.
 
 The 8-core run was made on the released RTL and testbench with the proofs in the second make, on
 a machine with no other build running. Its mutant phase found rows 17 and 19 stale, because the
