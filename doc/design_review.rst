@@ -270,6 +270,23 @@ Unit protocol
        report evicted. No top-level test holds a parity report (see the Known Issues chapter).
        ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case on the RTL
        before the second local port of the edge nodes and holds no report on the present RTL
+   * - P12
+     - A bank detects a tag parity error at the decision stage, two stages before the locator
+       messages of earlier actions enter its queue, and its response arbiter is round robin. A near
+       probe that finds a way just emptied by its parity eviction with a flipped tag (INJECT.KIND
+       3) can therefore send OP_PARITY_ERR ahead of that eviction's OP_CMD_DONE. A report that
+       the locator looks up before the OP_CMD_DONE is dropped, and the bank keeps it outstanding
+       for good, so it reports no later way and requests to those ways are retried until the
+       request bound. The message model keeps a bank's OP_PARITY_ERR behind its earlier locator
+       messages, so only the RTL broke the order.
+     - critical
+     - A report waits until the locator messages of every earlier action have been sent. The bank
+       counts those in its queue and in the two stages before it at the detection, and counts them
+       down as they leave. Assertion ``tx_parity_overtakes_locator`` checks the order against
+       sequence numbers of the locator queue.
+     - top-level test ``parity_overtake_small``, which stops on the assertion without the fix
+       (a report one or two cycles ahead of the OP_CMD_DONE). The locator took those reports after
+       the OP_CMD_DONE, so the dropped report and the retries were reached by no test.
 
 Protocol models
 ---------------

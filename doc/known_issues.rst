@@ -309,9 +309,8 @@ Weaknesses
   hold a parity report. A bank sends the victim report of a fill, and its OP_VICTIM_DONE for a
   valid victim, before it installs the line, and the memory interface sends FillSent before the
   fill data leaves for the bank, so the fill's miss register is normally freed before a near
-  probe can find a flipped tag in the new line. A held report needs a report that overtakes its
-  bank's own OP_VICTIM_DONE or OP_CMD_DONE (see below), or a maintenance operation or migration of
-  a line whose tag already fails parity.
+  probe can find a flipped tag in the new line. A held report needs a maintenance operation or
+  migration of a line whose tag already fails parity.
   With ``+trace_locator``, ``parity_fill_small``, ``model_parity_wait``, ``model_parity_fence``,
   ``parity_flood_small``, ``parity_empty_inflight`` and ``migration_steps`` in the small build
   (seed 1) and ``regress_migration_small`` seed 21 held no report, nor did six runs of the small
@@ -368,23 +367,17 @@ Weaknesses
   point ``snoop_meets_answer`` read locator and adapter signals by hierarchical reference,
   because the block reports neither migration events, near-probe answers nor that cycle on a
   port or register.
-- A bank's tag parity report is arbitrated round robin against its earlier locator messages, so
-  under long response-class backpressure it could overtake an OP_VICTIM or OP_CMD_DONE that
-  changes the way it names. The Protocol chapter sets no order between OP_PARITY_ERR and a bank's
-  other locator messages. Overtaking the OP_CMD_DONE of a parity eviction (a way emptied with a
-  tag flip of INJECT.KIND 3 and found at once) drops the report, and because the bank keeps a
-  report outstanding until the eviction or repair of its way, that bank then sends no further
-  report, and requests to its later ways in error are retried until the request bound.
-  Overtaking the OP_VICTIM of a fill into the way would evict or repair the way against a stale
-  table entry. A repair then empties the way that the table names for the new line. Only the
-  memory latency between a victim report and the install that could take a fault keeps the
-  second case apart. Found by reading the RTL, and no test reaches either case.
+- Design review row P12 (a parity report ahead of its way's OP_CMD_DONE) is reproduced at the
+  top level only as far as the order. Without the fix ``parity_overtake_small`` sends reports one
+  or two cycles ahead of the OP_CMD_DONE and stops on the assertion, but the locator took each of
+  them after the OP_CMD_DONE. The dropped report and the retries that follow it were reached by no
+  test, because that needs longer backpressure on the bank's response port than any test applies.
 - A parity report that waits in the locator's report queue or hold behind the parity eviction of
   its own way is looked up after the eviction has emptied the way, and starts a repair. The bank
   leaves a sound way alone, but if the way was filled again in the meantime and that line took a
   new tag fault, the repair removes the line while the locator table names it. A bank reports a
-  way again only after the eviction or repair of its earlier report has ended, so the second
-  report can reach the locator ahead of that OP_CMD_DONE only by the overtaking described above.
+  way again only after the eviction or repair of its earlier report has ended, and the second
+  report follows that OP_CMD_DONE to the locator.
   The locator testbench reached the stale repair of a sound way while its bank model reported
   every Retry, and reaches none in seeds 1 to 24 since the model follows the bank's rule. No test
   reaches the second fault.

@@ -1037,7 +1037,9 @@ set sees the repair half done.
 
 A bank logs a tag parity error when it sends OP_PARITY_ERR, and the eviction or repair logs
 nothing. The bank holds one report at a time, from the detection of its way until that way's
-parity eviction or repair has ended, and detects no other way in error meanwhile. A victim choice
+parity eviction or repair has ended, and detects no other way in error meanwhile. A report is sent
+after every locator message of the bank's earlier actions, so it never passes the OP_CMD_DONE of
+an eviction or repair that emptied its way, nor the OP_VICTIM of a fill into it. A victim choice
 or near probe that finds several ways of a set in error reports the lowest of them. Each way in
 error is therefore reported and logged once. The locator holds one report of every bank and hub
 sub-bank, so no report is ever lost, and a request that meets another way in error is answered

@@ -378,6 +378,12 @@ Directed tests
        second report may be sent before the eviction ends, and after it the tag parity record
        must count exactly two errors.
      - R8, P10, ``parity_one_report_small``
+   * - parity report after its way's eviction
+     - A yard way is evicted for a flipped tag with INJECT.KIND 3 armed, so it is left empty with a
+       flipped tag. A burst of near probes from the bank's own core, half hits and half misses,
+       starts at a later point of the eviction in each of 24 rounds. The empty way must be
+       reported and repaired in every round, and the record must count two errors a round.
+     - R8, P12, ``parity_overtake_small``
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.

@@ -625,6 +625,7 @@ module cm_bank_subbank
       .core_push_i        (send_s4_q.valid && send_s4_q.core_push),
       .core_msg_i         (core_msg),
       .loc_push_i         (send_s4_q.valid && send_s4_q.loc_push),
+      .loc_push_next_i    (action_s3_q.valid && action_s3_q.loc_push),
       .loc_msg_i          (send_s4_q.loc_msg),
       .mem_push_i         (send_s4_q.valid && send_s4_q.mem_push),
       .mem_msg_i          (mem_msg),

@@ -15,6 +15,7 @@ module cm_bank_tx
     input  logic                                          core_push_i,
     input  cm_core_msg_t                                  core_msg_i,
     input  logic                                          loc_push_i,
+    input  logic                                          loc_push_next_i,
     input  cm_loc_msg_t                                   loc_msg_i,
     input  logic                                          mem_push_i,
     input  cm_mem_msg_t                                   mem_msg_i,
@@ -51,6 +52,8 @@ module cm_bank_tx
 );
 
   localparam int unsigned CREDIT_COUNT_W = $clog2(BANK_CMD_CREDITS + 1);
+  localparam int unsigned AHEAD_W = $clog2(LOC_QUEUE_DEPTH + 3);
+  localparam int unsigned LOC_ORDER_W = 8;
 
   typedef enum logic [2:0] {
     RSP_CORE = 3'd0,
@@ -165,6 +168,7 @@ module cm_bank_tx
   logic      parity_pop;
   logic      parity_capture;
   logic      parity_release;
+  logic      parity_ready;
 
   assign parity_capture = parity_detect_i && !pending_q && !reported_q;
   assign parity_release = parity_clear_i && reported_q && parity_clear_set_i == reported_set_q &&
@@ -201,6 +205,25 @@ module cm_bank_tx
     end
   end
 
+  // A report waits for the locator messages of earlier actions, which are still two stages
+  // behind the detection (loc_push_next_i and loc_push_i) or in the queue. Sent ahead of the
+  // OP_CMD_DONE of its own way's eviction, the report would be dropped and the way would stay
+  // reported at the bank for good.
+  logic [AHEAD_W-1:0] ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else if (parity_capture) begin
+      ahead_q <= AHEAD_W'(loc_count_o) + AHEAD_W'(loc_push_i) + AHEAD_W'(loc_push_next_i) -
+          AHEAD_W'(loc_pop);
+    end else if (loc_pop && ahead_q != '0) begin
+      ahead_q <= ahead_q - AHEAD_W'(1);
+    end
+  end
+
+  assign parity_ready = pending_q && ahead_q == '0;
+
   assign parity_event_o = parity_pop;
   assign parity_event_addr_o = pending_addr_q;
 
@@ -222,7 +245,7 @@ module cm_bank_tx
   cm_flit_t                      credit_flit;
   cm_flit_t                      parity_flit;
 
-  assign rsp_request = {mig_valid_i, pending_q, credit_q != '0, loc_valid, core_valid};
+  assign rsp_request = {mig_valid_i, parity_ready, credit_q != '0, loc_valid, core_valid};
 
   cm_rr_arbiter #(
       .N(RSP_SOURCES)
@@ -337,7 +360,7 @@ module cm_bank_tx
         rsp_last    = 1'b1;
       end
       RSP_PARITY: begin
-        rsp_valid_o = pending_q;
+        rsp_valid_o = parity_ready;
         rsp_flit_o  = parity_flit;
         rsp_last    = 1'b1;
       end
@@ -415,12 +438,41 @@ module cm_bank_tx
 
   `CM_ASSERT_NEVER(tx_core_overflow, core_push_i && !core_space)
   `CM_ASSERT_NEVER(tx_loc_overflow, loc_push_i && !loc_space)
+`ifdef CM_ASSERTIONS_ON
+  // locator messages numbered in push and pop order for the report order check
+  logic [LOC_ORDER_W-1:0] loc_pushed_q;
+  logic [LOC_ORDER_W-1:0] loc_popped_q;
+  logic [LOC_ORDER_W-1:0] report_after_q;
+  logic [LOC_ORDER_W-1:0] earlier_count;
+  logic                   earlier_waiting;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loc_pushed_q   <= '0;
+      loc_popped_q   <= '0;
+      report_after_q <= '0;
+    end else begin
+      loc_pushed_q <= loc_pushed_q + LOC_ORDER_W'(loc_push_i);
+      loc_popped_q <= loc_popped_q + LOC_ORDER_W'(loc_pop);
+      if (parity_capture) begin
+        report_after_q <= loc_pushed_q + LOC_ORDER_W'(loc_push_i) + LOC_ORDER_W'(loc_push_next_i);
+      end
+    end
+  end
+
+  assign earlier_count = report_after_q - loc_popped_q;
+  assign earlier_waiting = earlier_count != '0 && earlier_count <= LOC_ORDER_W'(LOC_QUEUE_DEPTH + 2);
+
+  `CM_ASSERT_NEVER(tx_parity_overtakes_locator, parity_pop && earlier_waiting)
+`endif
+
   `CM_ASSERT_NEVER(tx_mem_overflow, mem_push_i && !mem_space)
   `CM_ASSERT_NEVER(tx_credit_overflow,
                    credit_i && !credit_pop && credit_q == CREDIT_COUNT_W'(BANK_CMD_CREDITS))
   `CM_ASSERT_NEVER(tx_ordered_without_targets,
                    core_valid && core_head.hdr.op == OP_INV_ORDERED && core_head.hdr.targets == '0)
   `CM_ASSERT_NEVER(tx_second_parity_report, pending_q && reported_q)
+  `CM_COVER(tx_parity_waits_for_locator, pending_q && !parity_ready && rsp_ready_i)
   `CM_COVER(tx_parity_detect_behind_report, parity_detect_i && reported_q && !parity_release)
   `CM_ASSERT_HANDSHAKE(tx_rsp, rsp_valid_o, rsp_ready_i, rsp_flit_o)
   `CM_ASSERT_HANDSHAKE(tx_req, req_valid_o, req_ready_i, req_flit_o)

@@ -26,6 +26,7 @@ package tb_tests_pkg;
   `include "tb_test_parity_empty.svh"
   `include "tb_test_parity_flood.svh"
   `include "tb_test_parity_report.svh"
+  `include "tb_test_parity_overtake.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -112,6 +113,10 @@ package tb_tests_pkg;
       end
       "parity_one_report": begin
         tb_test_parity_one_report selected = new(env);
+        test = selected;
+      end
+      "parity_overtake": begin
+        tb_test_parity_overtake selected = new(env);
         test = selected;
       end
       "migration_locked_victim": begin
