@@ -65,7 +65,7 @@ Features not complete
        builds was made, and of the small build the two conflict runs, ``regress_random_small``
        seeds 11 to 14 and ``regress_migration_small`` seeds 21 and 22. Runs made and their
        results are in the Verification chapter (section Long random runs) and under Failing tests
-       below. ``regress_random_small`` (seeds 11 to 14) is the only long random test that passes
+       below. ``regress_random_small`` (seeds 12 to 14) is the only long random test that passed
        with every required cover point. The runs of the other builds were made before the option
        ``+stall_parity``, which reaches ``full.axi_writes``, was added to them, and they miss that
        point. ``full.miss_registers`` is missed in every build with 16 miss registers. Every data
@@ -276,6 +276,11 @@ Failing tests
        the migration engine, it found design review rows P10 and P11 with the option and, without
        it, a copy check that did not allow a fill's locked victim way beside a migrating line.
        The timing of those later changes hides both sequences in that seed.
+   * - ``regress_random_small``
+     - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
+       for B) since the parity report waits for its bank's earlier locator messages (design review
+       row P12). It reaches the point twice on the RTL before that change, and seed 12 reaches it
+       three times with it. Seeds 13 and 14 were not run after the change.
    * - ``snoop_answer_small``
      - No round reaches the cycle in which the first answer to a request meets a snoop to its
        line (cover point ``snoop_meets_answer``, design review row P8). Sweeps of 480 rounds over
@@ -332,7 +337,7 @@ Weaknesses
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The 16th write needs a tag parity eviction while B is held, which ``+stall_parity``
-  arranges. ``regress_random_small`` seeds 11 to 14 reach the point with it, and
+  arranges. ``regress_random_small`` seeds 11 to 14 reached the point with it before design review row P12, and seed 11 misses it since, and
   ``regress_migration_small`` seed 22 does not. No other build has been run with it.
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
   No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
