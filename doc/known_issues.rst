@@ -337,8 +337,9 @@ Weaknesses
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The 16th write needs a tag parity eviction while B is held, which ``+stall_parity``
-  arranges. ``regress_random_small`` seeds 11 to 14 reached the point with it before design review row P12, and seed 11 misses it since, and
-  ``regress_migration_small`` seed 22 does not. No other build has been run with it.
+  arranges. ``regress_random_small`` seeds 11 to 14 reached the point with it before design
+  review row P12, and seed 11 misses it since. ``regress_migration_small`` seed 22 does not reach
+  it. No other build has been run with it.
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
   No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
   delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did, and the
