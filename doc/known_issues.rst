@@ -65,7 +65,7 @@ Features not complete
        builds was made, and of the small build the two conflict runs, ``regress_random_small``
        seeds 11 to 14 and ``regress_migration_small`` seeds 21 and 22. Runs made and their
        results are in the Verification chapter (section Long random runs) and under Failing tests
-       below. ``regress_random_small`` (seeds 12 to 14) is the only long random test that passed
+       below. ``regress_random_small`` (seeds 12 to 14) is the only long random test that passes
        with every required cover point. The runs of the other builds were made before the option
        ``+stall_parity``, which reaches ``full.axi_writes``, was added to them, and they miss that
        point. ``full.miss_registers`` is missed in every build with 16 miss registers. Every data
@@ -279,8 +279,8 @@ Failing tests
    * - ``regress_random_small``
      - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
        for B) since the parity report waits for its bank's earlier locator messages (design review
-       row P12). It reaches the point twice on the RTL before that change, and seed 12 reaches it
-       three times with it. Seeds 13 and 14 were not run after the change.
+       row P12). It reaches the point twice on the RTL before that change. Seeds 12 to 14 reach it
+       two or three times with the change.
    * - ``snoop_answer_small``
      - No round reaches the cycle in which the first answer to a request meets a snoop to its
        line (cover point ``snoop_meets_answer``, design review row P8). Sweeps of 480 rounds over
