@@ -399,6 +399,12 @@ Directed tests
        second report may be sent before the eviction ends, and after it the tag parity record
        must count exactly two errors.
      - R8, P10, ``parity_one_report_small``
+   * - parity report after its way's eviction
+     - A yard way is evicted for a flipped tag with INJECT.KIND 3 armed, so it is left empty with a
+       flipped tag. A burst of near probes from the bank's own core, half hits and half misses,
+       starts at a later point of the eviction in each of 24 rounds. The empty way must be
+       reported and repaired in every round, and the record must count two errors a round.
+     - R8, P12, ``parity_overtake_small``
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.
@@ -1769,7 +1775,8 @@ Every other file of ``rtl/`` with a point is at 100% of its lines and branches (
 misses include the locator's parity hold waits for a victim of a miss register and for a
 migration slot, the maintenance unit's reads of the error records and the clear of the event
 counters. All 56 cover points were hit. ``full.axi_writes`` is reached only by
-``random_small_stall_parity``, which runs ``regress_random_small`` on seed 11 alone and itself
+``random_small_stall_parity``, which runs ``regress_random_small`` with the options it had before
+``+read_stalls`` on seed 12 alone (seed 11 misses the point since design review row P14) and itself
 requires every point of the groups ``state``, ``transient``, ``full`` and ``reset``.
 
 Lines left out of the count are listed in ``dv/coverage_exclusions.txt``, each with its reason.
