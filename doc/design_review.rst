@@ -265,6 +265,24 @@ Unit protocol
      - no test. ``regress_migration_small`` seed 21 with ``+stall_parity=200`` reached the case
        on the RTL before the second local port of the edge nodes, and no directed test reaches
        two held reports
+   * - P12
+     - An L1 answers a snoop from the data of a WriteBack that its adapter has not matched to an
+       unheld reorder-buffer slot at the snoop's delivery, so the adapter does not record that the
+       data has left. The line is then filled for another core, which stores to it, and a tag
+       parity fault evicts it. The eviction's OP_INV_ORDERED reaches the first core, whose
+       WriteBack is still in flight, and its second answer carries the stale data again. The bank
+       writes the dirty answer that arrives last, and memory loses the store
+       (``regress_migration_quad`` seeds 21 and 22, ``regress_parity_data_quad`` seed 13,
+       ``regress_random_default`` seed 13).
+     - critical
+     - Open, and the RTL is unchanged. Proposed: an L1 returns the data of a WriteBack in one
+       snoop answer at most, as the message model already assumes, and the coherence engine
+       asserts that a job takes at most one dirty answer. The request channel wait and the snoop
+       wait at the core are first added to the message model.
+     - no passing test, the four runs fail (Known Issues chapter, section Stale WriteBack data
+       in a parity eviction)
+
+Row P12 is open. Its fix is not yet part of the specification.
 
 Protocol models
 ---------------

@@ -272,39 +272,83 @@ Failing tests
        migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
        of 320 rounds with a burst of 16 over 40 delays, did not reach it either.
    * - ``regress_parity_data_quad``
-     - Seed 13 stops at cycle 70,079 on the memory check. Line 000005e91 is held in E by core 0,
-       which stores to word 3 and then issues a WriteBack. Core 2's ReadUnique fills the line into
-       bankset 1, bank 4, set 36 at cycle 65,275, where an armed tag parity flip is taken, and the
-       bank reports a parity error in that set at 65,284. Core 2 gets M and stores to word 7 at
-       65,292. The Invalidate of the parity eviction finds core 2 in M with dirty data at 65,315,
-       and core 0, whose WriteBack is still in flight, answers it at 65,324. Port 1 writes the
-       line without poison at 68,193. The read of the line at 70,079 must return the current
-       value (both stores) or poisoned data, and returns unpoisoned data that differs from it.
+     - Seed 13 stops at cycle 70,079 on the memory check for line 000005e91, because a parity
+       eviction writes stale WriteBack data (see Stale WriteBack data in a parity eviction).
    * - ``regress_migration_quad``
-     - Seed 21 stops at cycle 8,028 on the memory check for line 00002c399, and seed 22 at cycle
-       104,387 for line 0000297da after the same kind of parity fault. In seed 21, core 2 issues
-       a WriteBack of the line at cycle 882, which is not answered until 3,023. Meanwhile the line
-       is filled again for core 1 at 2,929 in bankset 1, bank 1, set 38, where an armed tag parity
-       flip is taken, and the set is reported at 2,935. Core 1 gets E and stores to word 5 at
-       2,938. The Invalidates of the parity eviction find core 1 in M with dirty data (2,955) and
-       core 2 in I with its WriteBack data still held, which it returns as dirty (2,964). Port 1
-       writes the line without poison at 3,002, and the read at 8,028 returns data that is not
-       the current value (core 1's store). The eviction appears to have written core 2's older
-       data, which the Protocol chapter does not cover, since it names only the dirty data that
-       an L1 returns. Neither seed reaches ``full.axi_writes``.
+     - Seeds 21 and 22 stop on the memory check, at cycle 8,028 for line 00002c399 and at 104,387
+       for line 0000297da, because a parity eviction writes stale WriteBack data (see Stale
+       WriteBack data in a parity eviction). Neither seed reaches ``full.axi_writes``.
    * - ``regress_random_quad``
      - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
        waiting for B at most). Seed 13 passes with every cover point.
    * - ``regress_random_default``, ``regress_migration_default``
-     - Seed 13 stops at cycle 108,140 on the memory check for line 0001c82a3 in the same
-       sequence as ``regress_migration_quad`` seed 21. The parity eviction after the fault at
-       100,381 in bankset 3, bank 2, set 168 finds core 3 in M (store at 100,393) and core 6 in I
-       with the data of its WriteBack of 99,524, which is answered only at 100,511. Seeds 11, 12 and 21 pass
-       every check but miss ``full.miss_registers`` (12 or 13 reads of one bankset at most), and
-       seeds 11 and 21 also ``full.axi_writes``.
+     - Seed 13 stops at cycle 108,140 on the memory check for line 0001c82a3, because a parity
+       eviction writes stale WriteBack data (see Stale WriteBack data in a parity eviction).
+       Seeds 11, 12 and 21 pass every check but miss ``full.miss_registers`` (12 or 13 reads of
+       one bankset at most), and seeds 11 and 21 also ``full.axi_writes``.
    * - ``regress_random_three``, ``regress_migration_three``
      - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (10 to 13 reads of
        one bankset at most), and seeds 12 and 13 also ``full.axi_writes``.
+
+Stale WriteBack data in a parity eviction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This design fault is not fixed (design review row P12). The four runs above that stop on the
+memory check show it, and they were traced with ``+trace``. In ``regress_migration_quad`` seed 21
+the sequence for line 00002c399 is as follows.
+
+1. Core 2 gets the line in M at cycle 864, stores to words 0 and 5 and sends a WriteBack, which its
+   adapter accepts at 882.
+2. The Invalidate of a parity eviction of the line reaches core 2, which answers it at 884 from the
+   WriteBack data with ``dirty`` = 1. That eviction writes the data to memory at 926, so the
+   WriteBack is now stale. It waits at the locator behind the line's later fill and eviction and is
+   answered at 3,023.
+3. The line is filled for core 1 at 2,929, where an armed tag parity flip is taken, and the set is
+   reported at 2,935. Core 1 gets E and stores to word 5 at 2,938.
+4. The second parity eviction sends OP_INV_ORDERED to every core. Core 1 answers from M at 2,955.
+   Core 2 still holds its WriteBack data and answers with it again at 2,964, also with ``dirty`` =
+   1, and its answer is not stripped.
+5. Port 1 writes the line without poison at 3,002.
+
+Memory must hold core 1's store to word 5 or a poisoned line. The read at 8,028 finds unpoisoned
+data. The check prints only words 0 and 4, which agree, so the word that differs was not printed.
+From the stores in the trace it is word 5, written by core 2 at 871. The other runs have the same
+sequence: in ``regress_parity_data_quad`` seed 13 core 0 answers at 65,027 and again at 65,324
+after core 2's answer from M, and in ``regress_random_default`` seed 13 core 6 answers at 99,505
+and again at 100,420 after core 3's.
+
+The bank keeps one line buffer entry per coherence job, and every snoop answer with ``dirty`` = 1
+writes it (``line_write`` in ``cm_bank_subbank``), while ``cm_coherence_engine`` only ORs the
+dirty flags. The last dirty answer to arrive is therefore written. This is safe only while at most
+one answer of a job carries data, which the adapter ensures by giving WriteBack data out once
+(Models chapter, section Findings): ``cm_core_port_snoop`` sets ``given`` for the reorder-buffer
+slot of the WriteBack when it delivers a snoop of the line (``give_valid_o``) and strips the data
+of a later answer (``context_in.strip``). The match is made at the delivery, from slots that are
+neither held nor delivered (``snoop_hits`` in ``cm_core_port_rob``). The give is lost when the L1
+answers from a WriteBack that has no such slot at that cycle: one that the L1 has not yet
+presented or that waits on the request channel (core 0 answers at 65,027 and its WriteBack is
+accepted at 65,229, core 6 at 99,505 and 99,524), one accepted while the delivered snoop waits for
+the core's snoop ready, or one whose slot is held behind an earlier request of the line. The
+second answer of seed 21 came two cycles after the acceptance, and which of the last two cases
+applied was not traced.
+
+The testbench follows the specification here. The Interface chapter (section Obligations of the
+L1) requires an L1 to answer ``dirty`` = 1 while its WriteBack is in flight and to answer snoops
+from the WriteBack data until the WriteBack's response. The message model gives the data out once
+in the L1 itself and takes a WriteBack into the adapter in the step that the L1 sends it, so it
+has neither the wait on the request channel nor the snoop waiting at the core, and it cannot show
+this gap. The Protocol chapter states neither the rule nor which data a parity eviction writes
+when two answers are dirty.
+
+The adapter cannot find a WriteBack that the L1 has not presented, and cannot tell an answer from
+M from one from a WriteBack, so the fix cannot be made in the adapter alone. The proposed fix
+adds the model's rule to the obligations of the L1: an L1 returns the data of a WriteBack in one
+snoop answer at most and answers later snoops of the line with ``dirty`` = 0 until the WriteBack's
+response. The L1 agent would follow it, the adapter's strip stays as a guard, and the coherence
+engine would assert that a job takes at most one dirty answer. This changes the interface
+contract but no message, credit or order of the fabric, and the message model already assumes
+it. Its wait on the request channel and at the snoop channel must still be added to the model and
+run before the change is made.
 
 Weaknesses
 ----------
