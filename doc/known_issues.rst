@@ -332,6 +332,12 @@ the core's snoop ready, or one whose slot is held behind an earlier request of t
 second answer of seed 21 came two cycles after the acceptance, and which of the last two cases
 applied was not traced.
 
+The cause was checked by running the quad build with an L1 agent that answers from WriteBack data
+once and with ``dirty`` = 0 afterwards. ``regress_migration_quad`` seed 22 and
+``regress_parity_data_quad`` seed 13 then passed, and ``regress_migration_quad`` seed 21 passed
+every check but missed ``full.axi_writes``. That agent departs from the Interface chapter and was
+not kept. ``regress_random_default`` seed 13 was not run with it.
+
 The testbench follows the specification here. The Interface chapter (section Obligations of the
 L1) requires an L1 to answer ``dirty`` = 1 while its WriteBack is in flight and to answer snoops
 from the WriteBack data until the WriteBack's response. The message model gives the data out once
