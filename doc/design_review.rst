@@ -279,8 +279,8 @@ Unit protocol
        snoop answer at most, as the message model already assumes, and the coherence engine
        asserts that a job takes at most one dirty answer. The request channel wait and the snoop
        wait at the core are first added to the message model.
-     - no passing test, the four runs fail (Known Issues chapter, section Stale WriteBack data
-       in a parity eviction)
+     - no passing test. Top-level test ``stale_writeback_small`` and the four runs fail (Known
+       Issues chapter, section Stale WriteBack data in a parity eviction)
 
 Row P12 is open. Its fix is not yet part of the specification.
 

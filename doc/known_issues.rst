@@ -278,6 +278,9 @@ Failing tests
      - Seeds 21 and 22 stop on the memory check, at cycle 8,028 for line 00002c399 and at 104,387
        for line 0000297da, because a parity eviction writes stale WriteBack data (see Stale
        WriteBack data in a parity eviction). Neither seed reaches ``full.axi_writes``.
+   * - ``stale_writeback_small``
+     - Stops at cycle 1,027 on the memory check for line 000400006, because the parity eviction
+       writes core 0's stale WriteBack data (see Stale WriteBack data in a parity eviction).
    * - ``regress_random_quad``
      - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
        waiting for B at most). Seed 13 passes with every cover point.
@@ -331,6 +334,15 @@ accepted at 65,229, core 6 at 99,505 and 99,524), one accepted while the deliver
 the core's snoop ready, or one whose slot is held behind an earlier request of the line. The
 second answer of seed 21 came two cycles after the acceptance, and which of the last two cases
 applied was not traced.
+
+The directed test ``stale_writeback_small`` reproduces the fault in the small build. Core 0 holds
+a hub line in M, and a clean and invalidate of the line is started while core 0 holds its snoop
+ready low. Core 0 then sends a WriteBack, which is accepted at cycle 333, and holds its responses
+so that the WriteBack stays in flight. It answers the snoop from the WriteBack data at 433. The
+line is filled again for core 1 with a tag parity flip armed (568) and stored to (576), and a
+load of core 2 finds the error (585). Core 1 answers the eviction's Invalidate from M at 603, and
+core 0, whose snoop ready is held low again, answers with its WriteBack data at 978. The line is
+written without poison at 1,006, and core 2's read at 1,027 finds core 0's data.
 
 The cause was checked by running the quad build with an L1 agent that answers from WriteBack data
 once and with ``dirty`` = 0 afterwards. ``regress_migration_quad`` seed 22 and

@@ -361,6 +361,13 @@ Directed tests
        48 fills. The tag parity record must count exactly one error per way in error, at a line
        that a request to that set named.
      - R8, ``parity_empty_one``, ``parity_empty_several``, ``parity_empty_inflight``
+   * - parity eviction meeting a stale WriteBack
+     - A core answers a clean and invalidate of its M line from a WriteBack accepted after the
+       snoop's delivery, and holds its responses so that the WriteBack stays in flight. The line
+       is refilled for another core with a tag parity flip and stored to, and the first core
+       answers the parity eviction's Invalidate last. Memory must hold the store or a poisoned
+       line.
+     - P12, ``stale_writeback_small`` (fails, see the Known Issues chapter)
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.

@@ -25,6 +25,7 @@ package tb_tests_pkg;
   `include "tb_test_parity_repair.svh"
   `include "tb_test_parity_empty.svh"
   `include "tb_test_parity_flood.svh"
+  `include "tb_test_stale_writeback.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -247,6 +248,10 @@ package tb_tests_pkg;
       end
       "parity_fill": begin
         tb_test_parity_fill selected = new(env);
+        test = selected;
+      end
+      "stale_writeback": begin
+        tb_test_stale_writeback selected = new(env);
         test = selected;
       end
       "migration_swap": begin
