@@ -297,8 +297,9 @@ Stale WriteBack data in a parity eviction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This design fault is not fixed (design review row P12). The four runs above that stop on the
-memory check show it, and they were traced with ``+trace``. In ``regress_migration_quad`` seed 21
-the sequence for line 00002c399 is as follows.
+memory check show it. Three of them were traced with ``+trace``, and ``regress_migration_quad``
+seed 22 was not. In ``regress_migration_quad`` seed 21 the sequence for line 00002c399 is as
+follows.
 
 1. Core 2 gets the line in M at cycle 864, stores to words 0 and 5 and sends a WriteBack, which its
    adapter accepts at 882.
@@ -358,8 +359,11 @@ has neither the wait on the request channel nor the snoop waiting at the core, a
 this gap. The Protocol chapter states neither the rule nor which data a parity eviction writes
 when two answers are dirty.
 
-The adapter cannot find a WriteBack that the L1 has not presented, and cannot tell an answer from
-M from one from a WriteBack, so the fix cannot be made in the adapter alone. The proposed fix
+The adapter could close the cases that it sees (a WriteBack on its request channel, a held slot,
+a snoop waiting for the core's ready) by recording the give when a dirty answer is accepted rather
+than at the delivery. It cannot find a WriteBack that the L1 has not yet presented, and cannot
+tell an answer from M from one from a WriteBack, so the fix cannot be made in the adapter alone.
+The proposed fix
 adds the model's rule to the obligations of the L1: an L1 returns the data of a WriteBack in one
 snoop answer at most and answers later snoops of the line with ``dirty`` = 0 until the WriteBack's
 response. The L1 agent would follow it, the adapter's strip stays as a guard, and the coherence
