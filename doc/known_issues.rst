@@ -348,8 +348,9 @@ written without poison at 1,006, and core 2's read at 1,027 finds core 0's data.
 The cause was checked by running the quad build with an L1 agent that answers from WriteBack data
 once and with ``dirty`` = 0 afterwards. ``regress_migration_quad`` seed 22 and
 ``regress_parity_data_quad`` seed 13 then passed, and ``regress_migration_quad`` seed 21 passed
-every check but missed ``full.axi_writes``. That agent departs from the Interface chapter and was
-not kept. ``regress_random_default`` seed 13 was not run with it.
+every check but missed ``full.axi_writes``. In the small build the same agent makes core 0
+answer clean at 978, and ``stale_writeback_small`` passes. That agent departs from the Interface
+chapter and was not kept. ``regress_random_default`` seed 13 was not run with it.
 
 The testbench follows the specification here. The Interface chapter (section Obligations of the
 L1) requires an L1 to answer ``dirty`` = 1 while its WriteBack is in flight and to answer snoops
