@@ -328,6 +328,24 @@ Unit protocol
      - top-level test ``parity_overtake_small``, which stops on the assertion without the fix
        (a report one or two cycles ahead of the OP_CMD_DONE). The locator took those reports after
        the OP_CMD_DONE, so the dropped report and the retries were reached by no test.
+   * - P15
+     - An L1 answers a snoop from the data of a WriteBack that its adapter has not matched to an
+       unheld reorder-buffer slot at the snoop's delivery, so the adapter does not record that the
+       data has left. The line is then filled for another core, which stores to it, and a tag
+       parity fault evicts it. The eviction's OP_INV_ORDERED reaches the first core, whose
+       WriteBack is still in flight, and its second answer carries the stale data again. The bank
+       writes the dirty answer that arrives last, and memory loses the store
+       (``regress_migration_quad`` seeds 21 and 22, ``regress_parity_data_quad`` seed 13,
+       ``regress_random_default`` seed 13).
+     - critical
+     - Open, and the RTL is unchanged. Proposed: an L1 returns the data of a WriteBack in one
+       snoop answer at most, as the message model already assumes, and the coherence engine
+       asserts that a job takes at most one dirty answer. The request channel wait and the snoop
+       wait at the core are first added to the message model.
+     - no passing test. Top-level test ``stale_writeback_small`` and the four runs fail (Known
+       Issues chapter, section Stale WriteBack data in a parity eviction)
+
+Row P15 is open. Its fix is not yet part of the specification.
 
 Protocol models
 ---------------

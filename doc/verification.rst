@@ -404,7 +404,14 @@ Directed tests
        flipped tag. A burst of near probes from the bank's own core, half hits and half misses,
        starts at a later point of the eviction in each of 24 rounds. The empty way must be
        reported and repaired in every round, and the record must count two errors a round.
-     - R8, P12, ``parity_overtake_small``
+     - R8, P14, ``parity_overtake_small``
+   * - parity eviction meeting a stale WriteBack
+     - A core answers a clean and invalidate of its M line from a WriteBack accepted after the
+       snoop's delivery, and holds its responses so that the WriteBack stays in flight. The line
+       is refilled for another core with a tag parity flip and stored to, and the first core
+       answers the parity eviction's Invalidate last. Memory must hold the store or a poisoned
+       line.
+     - P15, ``stale_writeback_small`` (fails, see the Known Issues chapter)
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.
@@ -1135,7 +1142,8 @@ thus held neither the newest data of the line nor a poisoned copy. In the three 
 (``regress_migration_quad`` seed 21, ``regress_random_quad`` seed 13 with the quad A options and
 ``regress_random_default`` seed 13), the Invalidates of the parity eviction found one L1 in M
 with the newest data and another L1 in I whose WriteBack of the line was still in flight, and
-which returned that older data as dirty. The cases are listed in the Known Issues chapter.
+which returned that older data as dirty. The cases and their cause are given in the Known Issues
+chapter (section Stale WriteBack data in a parity eviction).
 
 No run of the builds with 16 miss registers reached ``full.miss_registers``. The most reads of one
 bankset were 10 to 14 with read stalls, against 8 to 12 before them. A run of the three-bankset

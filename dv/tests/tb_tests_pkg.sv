@@ -29,6 +29,7 @@ package tb_tests_pkg;
   `include "tb_test_probe_fence.svh"
   `include "tb_test_axi_writes_full.svh"
   `include "tb_test_parity_overtake.svh"
+  `include "tb_test_stale_writeback.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -263,6 +264,10 @@ package tb_tests_pkg;
       end
       "parity_fill": begin
         tb_test_parity_fill selected = new(env);
+        test = selected;
+      end
+      "stale_writeback": begin
+        tb_test_stale_writeback selected = new(env);
         test = selected;
       end
       "migration_swap": begin
