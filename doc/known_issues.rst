@@ -75,9 +75,13 @@ Features not complete
        lookup as inputs.
    * - ``make regress``
      - Not run as a whole. Every long random run (``regress_random_*``, ``regress_migration_*``
-       and ``regress_parity_data_quad``) was made on the present RTL, and the results are in the
+       and ``regress_parity_data_quad``) was made on the RTL before the parity report order of design
+       review row P14, the held-way refusal of migration starts and the reorder buffer's fetch count,
+       and not repeated after them, and the results are in the
        Verification chapter (section Long run results) and under Failing tests below. The small
-       build passes every run with every required cover point. In the other builds,
+       build passed every run with every required cover point on that RTL. After the change of
+       row P14, ``regress_random_small`` seeds 11 to 14 were run again, and seed 11 misses
+       ``full.axi_writes``. In the other builds,
        ``regress_random_quad`` seed 13 and the conflict runs pass, four runs stop on the memory
        check after a tag parity fault, and the rest pass every check but miss
        ``full.miss_registers`` (builds with 16 miss registers) or ``full.axi_writes``. The

@@ -865,7 +865,10 @@ options of the first quad runs (quad A below) for the seed that stopped on the m
 Long run results
 ~~~~~~~~~~~~~~~~
 
-The table gives every long run made at the present RTL. A run ends with a drain and a read-back
+The table gives every long run made on the RTL before three later changes: the parity report that
+waits for its bank's earlier locator messages (design review row P14), the refusal of a migration
+start on a way that an ending slot waits on, and the reorder buffer's count of requests not yet
+fetched. The runs were not repeated after them. A run ends with a drain and a read-back
 of every line, and counts as passing only with every check and every required cover point. The
 cycles are those the testbench simulated, reset, drain and read-back included, or those up to the
 failing check. The rate is per CPU second of the simulator (section Simulation speed), taken from
