@@ -210,13 +210,18 @@ module cm_bank_tx
   // OP_CMD_DONE of its own way's eviction, the report would be dropped and the way would stay
   // reported at the bank for good.
   logic [AHEAD_W-1:0] ahead_q;
+  logic [AHEAD_W-1:0] queued;
+
+  always_comb begin
+    queued = '0;
+    queued[$bits(loc_count_o)-1:0] = loc_count_o;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ahead_q <= '0;
     end else if (parity_capture) begin
-      ahead_q <= AHEAD_W'(loc_count_o) + AHEAD_W'(loc_push_i) + AHEAD_W'(loc_push_next_i) -
-          AHEAD_W'(loc_pop);
+      ahead_q <= queued + AHEAD_W'(loc_push_i) + AHEAD_W'(loc_push_next_i) - AHEAD_W'(loc_pop);
     end else if (loc_pop && ahead_q != '0) begin
       ahead_q <= ahead_q - AHEAD_W'(1);
     end
