@@ -179,6 +179,12 @@ package cm_pkg;
   } cm_op_e;
 
   // flit header
+  // Header fields beyond the obvious ones:
+  // OP_ALLOCATE carries the requester (core, txn, req) and in state the granted state, E for a
+  // ReadShared and M for a ReadUnique, which the fill bank gives with every forwarded fill beat.
+  // OP_VICTIM carries credit = CREDIT_BANK_CMD when it returns the command credit of its Allocate
+  // or LockVictim. An Allocate that parks returns its credit at once in an OP_CREDIT, and its
+  // later victim report carries any other credit value.
   typedef struct packed {
     cm_class_e cls;
     cm_router_t route;

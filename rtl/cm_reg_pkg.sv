@@ -28,6 +28,7 @@ package cm_reg_pkg;
   // control
   localparam cm_reg_addr_t REG_MIGRATION = 12'h020;
   localparam cm_reg_addr_t REG_RATE = 12'h024;
+  localparam cm_reg_addr_t REG_PLACEMENT = 12'h028;
   localparam cm_reg_addr_t REG_COUNTER_CTRL = 12'h030;
   localparam int unsigned MIGRATION_ENABLE = 0;
   localparam int unsigned MIGRATION_YARD_LSB = 4;
@@ -38,8 +39,10 @@ package cm_reg_pkg;
   localparam int unsigned RATE_PERIOD_LSB = 16;
   localparam int unsigned RATE_PERIOD_W = 16;
   localparam int unsigned COUNTER_CLEAR = 0;
+  localparam int unsigned PLACEMENT_STATIC = 0;
   localparam cm_reg_data_t MIGRATION_RESET = 32'h0000_0221;
   localparam cm_reg_data_t RATE_RESET = 32'h0080_0004;
+  localparam cm_reg_data_t PLACEMENT_RESET = 32'h0000_0000;
 
   // maintenance operations
   localparam cm_reg_addr_t REG_MAINT_ADDR_LO = 12'h040;
