@@ -18,20 +18,22 @@ COMPILE_LOCK = flock $(BUILD_DIR)/.compile.lock
 CHECK_LOCK = flock $(BUILD_DIR)/.check.lock
 
 COVER_TAGS := miss lines departure buffer parity migration nack move victim spill slots maint cancel \
-  unlock busy drain repair
+  unlock busy drain repair forward overlap channel
 
 # message model runs: constant settings and the cover tags that the run must reach
-coherence_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=0
-coherence_COVER := miss
+coherence_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=0 \
+  FILL_ANY_BANK=true CORE_WAITS=true
+coherence_COVER := miss forward channel
 lines_SET := MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=3
 lines_COVER := miss lines
-evictions_SET := LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=3 OPEN_REQUESTS=1
-evictions_COVER := miss departure buffer
+evictions_SET := LINE1_IN_YARD=false MIGRATIONS=0 PARITY_ERRORS=0 REQUESTS=3 OPEN_REQUESTS=1 \
+  FILL_ANY_BANK=true
+evictions_COVER := miss departure buffer forward overlap
 displaced_SET := PRELOAD=true LINE0_START_IN_YARD=true MIGRATIONS=0 PARITY_ERRORS=1 REQUESTS=3 \
   OPEN_REQUESTS=1 LAST_CORE_READS=true
 displaced_COVER := miss departure
-parity_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 REQUESTS=4 LAST_CORE_READS=true
-parity_COVER := miss departure parity
+parity_SET := LINES=1 LINE1_IN_YARD=false MIGRATIONS=0 REQUESTS=4 LAST_CORE_READS=true CORE_WAITS=true
+parity_COVER := miss departure parity channel
 migration_SET := LINES=1 LINE1_IN_YARD=false PARITY_ERRORS=0 REQUESTS=3 LAST_CORE_READS=true
 migration_COVER := miss migration nack move unlock
 swap_SET := PRELOAD=true PARITY_ERRORS=0 REQUESTS=2 LAST_CORE_READS=true
@@ -81,10 +83,11 @@ maint_wait_SET := $(maint_victim_SET) FIX_MAINT_WAIT=false
 maint_drain_SET := $(maint_victim_SET) FIX_MAINT_DRAIN=false
 sharer_unique_SET := $(coherence_SET) FIX_SHARER_UNIQUE=false
 parity_repair_SET := $(repair_SET) FIX_PARITY_REPAIR=false
+give_once_SET := $(parity_SET) FIX_GIVE_ONCE=false
 
 COUNTEREXAMPLES := fill_id victim_fence parity_fence inv_ordered wb_credit migration_fence \
   release park pulled_data parity_wait wb_reserve victim_nack maint_lock maint_fence \
-  maint_owner maint_wait maint_drain sharer_unique parity_repair
+  maint_owner maint_wait maint_drain sharer_unique parity_repair give_once
 
 # pipeline model runs
 PIPELINE_COVER_TAGS := bank locator

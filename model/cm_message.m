@@ -23,6 +23,10 @@ const
   LINE1_IN_YARD : true;
   PRELOAD : false;
   LINE0_START_IN_YARD : false;
+  -- a miss may fill either bank, which covers local and static placement
+  FILL_ANY_BANK : false;
+  -- a WriteBack may wait on the request channel and a snoop at the core
+  CORE_WAITS : false;
 
   -- false selects the rule that the fix replaced
   FIX_KEEP : true;
@@ -46,6 +50,9 @@ const
   FIX_MAINT_WAIT : true;
   FIX_MAINT_DRAIN : true;
   FIX_SHARER_UNIQUE : true;
+  -- without it the L1 answers every snoop from its WriteBack data, and the adapter strips the data
+  -- of an answer when an earlier snoop was delivered while the WriteBack held its slot
+  FIX_GIVE_ONCE : true;
 
 type
   Core : 0..CORES-1;
@@ -87,6 +94,8 @@ type
     data : Value;
     writeback : boolean;
     writeback_data : Value;
+    -- the WriteBack is on the request channel and not yet accepted by the adapter
+    queued : boolean;
   end;
 
   Request : record
@@ -104,6 +113,8 @@ type
     snoop_op : SnpOp;
     snoop_bank : Bank;
     snoop_after : boolean;
+    -- a snoop was delivered while this WriteBack was in the adapter
+    given : boolean;
   end;
 
   Fences : record
@@ -135,6 +146,13 @@ type
     owner : boolean;
   end;
 
+  CoreSnoop : record
+    valid : boolean;
+    op : SnpOp;
+    bank : Bank;
+    strip : boolean;
+  end;
+
   SnoopAnswer : record
     keep : boolean;
     dirty : boolean;
@@ -156,6 +174,7 @@ type
     fill : FillId;
     slot : SlotId;
     maint : Maint;
+    grant : Mesi;
   end;
 
   CommandQueue : record
@@ -183,6 +202,7 @@ type
     line : Line;
     core : Core;
     mshr : Mshr;
+    grant : Mesi;
     chosen : boolean;
     way : Way;
     present : boolean;
@@ -294,6 +314,7 @@ type
 var
   l1 : array [Core] of array [Line] of L1Line;
   adapter : array [Core] of Adapter;
+  core_snoop : array [Core] of array [Line] of CoreSnoop;
 
   response : array [Bank] of array [Core] of array [Line] of ResponseQueue;
   snoop : array [Bank] of array [Core] of array [Line] of Snoop;
@@ -630,10 +651,13 @@ begin
   if l1[c][l].state = MESI_I then
     if l1[c][l].writeback then
       if !isundefined(l1[c][l].writeback_data) then
+        cover "channel: snoop takes data of a WriteBack not accepted" l1[c][l].queued;
         -- the held WriteBack data is given out once, so that no later snoop returns it stale
         answer.dirty := true;
         answer.data := l1[c][l].writeback_data;
-        undefine l1[c][l].writeback_data;
+        if FIX_GIVE_ONCE then
+          undefine l1[c][l].writeback_data;
+        end;
       end;
     end;
   else
@@ -651,11 +675,37 @@ begin
   end;
 end;
 
-procedure deliver_snoop(c : Core; l : Line; b : Bank; op : SnpOp);
-var answer : SnoopAnswer;
+procedure strip_answer(strip : boolean; var answer : SnoopAnswer);
 begin
-  l1_snoop(c, l, op, answer);
-  bank_answer(c, b, l, answer);
+  if strip then
+    answer.dirty := false;
+    undefine answer.data;
+  end;
+end;
+
+procedure deliver_snoop(c : Core; l : Line; b : Bank; op : SnpOp);
+var answer : SnoopAnswer; strip : boolean;
+begin
+  strip := false;
+  if !FIX_GIVE_ONCE then
+    alias slot : adapter[c].slot[l] do
+      if slot.active & slot.req = REQ_WRITEBACK then
+        strip := slot.given;
+        slot.given := true;
+      end;
+    end;
+  end;
+  if CORE_WAITS then
+    assert !core_snoop[c][l].valid "second snoop waiting at the core";
+    core_snoop[c][l].valid := true;
+    core_snoop[c][l].op := op;
+    core_snoop[c][l].bank := b;
+    if !FIX_GIVE_ONCE then core_snoop[c][l].strip := strip; end;
+  else
+    l1_snoop(c, l, op, answer);
+    strip_answer(strip, answer);
+    bank_answer(c, b, l, answer);
+  end;
 end;
 
 -- adapter
@@ -933,9 +983,22 @@ begin
   if FIX_WB_RESERVE & PARITY_ERRORS > 0 then return 1; else return 0; end;
 end;
 
-function can_process(c : Core; l : Line) : boolean;
-var sb : Bank;
+function misses(c : Core; l : Line) : boolean;
 begin
+  return !resident(l) & adapter[c].slot[l].req != REQ_WRITEBACK &
+         adapter[c].slot[l].req != REQ_EVICT;
+end;
+
+-- the fill bank of a miss, and HUB alone for every other lookup so that it is taken once
+function fill_bank_ok(c : Core; l : Line; b : Bank) : boolean;
+begin
+  if !misses(c, l) then return b = HUB; end;
+  return FILL_ANY_BANK | b = static_bank(l);
+end;
+
+function can_process(c : Core; l : Line; sb : Bank) : boolean;
+begin
+  if !fill_bank_ok(c, l, sb) then return false; end;
   for b : Bank do
     for w : Way do
       if locator.table[b][w].valid & locator.table[b][w].line = l then
@@ -946,14 +1009,13 @@ begin
   if adapter[c].slot[l].req = REQ_WRITEBACK | adapter[c].slot[l].req = REQ_EVICT then
     return true;
   end;
-  sb := static_bank(l);
   return (exists m : Mshr do !locator.mshr[m].valid end) &
          (exists f : FillId do locator.fill_free[sb][f] end) &
          command_space(sb) & locator.wb_credits > wb_reserve() & !locator.victim_pending[sb];
 end;
 
-procedure process(c : Core; l : Line);
-var m : Command; sb : Bank; id : Mshr; f : FillId; found : boolean;
+procedure process(c : Core; l : Line; sb : Bank);
+var m : Command; id : Mshr; f : FillId; found : boolean;
 begin
   undefine m;
   for b : Bank do
@@ -982,7 +1044,6 @@ begin
   end;
 
   -- miss
-  sb := static_bank(l);
   found := false;
   for i : Mshr do
     if !found & !locator.mshr[i].valid then id := i; found := true; end;
@@ -1010,6 +1071,7 @@ begin
   m.core := c;
   m.mshr := id;
   m.fill := f;
+  if adapter[c].slot[l].req = REQ_READ_SHARED then m.grant := MESI_E; else m.grant := MESI_M; end;
   push_command(sb, m);
   assert !read[id].valid "memory read in flight for a free MSHR";
   read[id].valid := true;
@@ -1172,11 +1234,26 @@ begin
       end;
     elsif way.lock = LOCK_VICTIM & bank[b].fill[way.fill].line = m.line then
       cover "miss: forwarded request waits behind an allocation" true;
+      alias fb : bank[b].fill[way.fill] do
+        cover "forward: next request of the filling core waits" fb.present & fb.core = m.core;
+        cover "forward: request of another core waits" fb.present & fb.core != m.core;
+      end;
       bank[b].waiting[m.core][m.line] := true;
       bank[b].waiting_way[m.core][m.line] := m.way;
     else
       respond(b, m.core, m.line, OP_RSP_RETRY, MESI_I);
     end;
+  end;
+end;
+
+-- the fill goes to the requester once both the Allocate and the data are in, with the grant
+-- decided at allocation, and the line is installed later
+procedure forward_fill(b : Bank; f : FillId);
+begin
+  alias fb : bank[b].fill[f] do
+    assert fb.data_line = fb.line "fill data of another line";
+    cover "overlap: fill sent before its victim left" fb.chosen & bank[b].way[fb.way].valid;
+    respond_data(b, fb.core, fb.line, fb.grant, fb.data);
   end;
 end;
 
@@ -1189,12 +1266,16 @@ begin
     fb.line := m.line;
     fb.core := m.core;
     fb.mshr := m.mshr;
+    fb.grant := m.grant;
     fb.chosen := false;
   end;
   for w : Way do
     if !bank[b].fill[m.fill].chosen & victim_way_ok(b, w) then
       choose_fill_victim(b, m.fill, w);
     end;
+  end;
+  if bank[b].fill[m.fill].present then
+    forward_fill(b, m.fill);
   end;
 end;
 
@@ -1358,6 +1439,26 @@ begin
   end;
 end;
 
+procedure accept(c : Core; l : Line; r : Req);
+begin
+  alias slot : adapter[c].slot[l] do
+    undefine slot;
+    slot.active := true;
+    slot.req := r;
+    slot.stage := STAGE_NEAR;
+    for b : Bank do
+      slot.near[b] := probes(c, b);
+      slot.probe[b] := probes(c, b);
+    end;
+    slot.hit := false;
+    slot.answered := false;
+    slot.snoop := false;
+    if !FIX_GIVE_ONCE & r = REQ_WRITEBACK then slot.given := false; end;
+  end;
+  adapter[c].order[adapter[c].count] := l;
+  adapter[c].count := adapter[c].count + 1;
+end;
+
 startstate "reset"
 var start : Bank;
 begin
@@ -1366,6 +1467,9 @@ begin
       undefine l1[c][l];
       l1[c][l].state := MESI_I;
       l1[c][l].writeback := false;
+      l1[c][l].queued := false;
+      undefine core_snoop[c][l];
+      core_snoop[c][l].valid := false;
       clear_request(c, l);
       adapter[c].fence[l].bank[YARD] := false;
       adapter[c].fence[l].bank[HUB] := false;
@@ -1492,7 +1596,7 @@ ruleset c : Core; l : Line do
 
   ruleset r : Req do
     rule "core sends a request"
-      !adapter[c].slot[l].active & adapter[c].count < open_limit(c) &
+      !adapter[c].slot[l].active & adapter[c].count < open_limit(c) & !l1[c][l].queued &
       (writer(c) | r = REQ_READ_SHARED | r = REQ_EVICT) & (REQUESTS = 0 | request_budget > 0) &
       (c != CORES - 1 | l < LAST_CORE_LINES) &
       ((l1[c][l].state = MESI_I & (r = REQ_READ_SHARED | r = REQ_READ_UNIQUE)) |
@@ -1512,22 +1616,36 @@ ruleset c : Core; l : Line do
         l1[c][l].state := MESI_I;
         undefine l1[c][l].data;
       end;
-      alias slot : adapter[c].slot[l] do
-        undefine slot;
-        slot.active := true;
-        slot.req := r;
-        slot.stage := STAGE_NEAR;
-        for b : Bank do
-          slot.near[b] := probes(c, b);
-          slot.probe[b] := probes(c, b);
-        end;
-        slot.hit := false;
-        slot.answered := false;
-        slot.snoop := false;
+      if r = REQ_WRITEBACK & CORE_WAITS then
+        l1[c][l].queued := true;
+      else
+        accept(c, l, r);
       end;
-      adapter[c].order[adapter[c].count] := l;
-      adapter[c].count := adapter[c].count + 1;
     end;
+  end;
+
+  rule "adapter accepts a WriteBack"
+    l1[c][l].queued & !adapter[c].slot[l].active & adapter[c].count < open_limit(c)
+  ==>
+  begin
+    l1[c][l].queued := false;
+    accept(c, l, REQ_WRITEBACK);
+  end;
+
+  rule "core answers a snoop"
+    core_snoop[c][l].valid
+  ==>
+  var answer : SnoopAnswer; op : SnpOp; b : Bank; strip : boolean;
+  begin
+    op := core_snoop[c][l].op;
+    b := core_snoop[c][l].bank;
+    strip := false;
+    if !FIX_GIVE_ONCE then strip := core_snoop[c][l].strip; end;
+    undefine core_snoop[c][l];
+    core_snoop[c][l].valid := false;
+    l1_snoop(c, l, op, answer);
+    strip_answer(strip, answer);
+    bank_answer(c, b, l, answer);
   end;
 
   ruleset b : Bank do
@@ -1783,6 +1901,7 @@ ruleset b : Bank do
           locator.table[b][w].valid := false;
           way.lock := LOCK_NONE;
         else
+          cover "overlap: victim evicted after the fill was sent" bank[b].fill[way.fill].present;
           assert !victim_done[bank[b].fill[way.fill].mshr].valid "second VictimDone";
           victim_done[bank[b].fill[way.fill].mshr].valid := true;
           victim_done[bank[b].fill[way.fill].mshr].dirty := way.dir.dirty;
@@ -1834,21 +1953,20 @@ ruleset b : Bank do
       bank[b].fill[f].data := fill_data[b][f].data;
       undefine fill_data[b][f];
       fill_data[b][f].valid := false;
+      if bank[b].fill[f].allocated then
+        forward_fill(b, f);
+      end;
     end;
 
     rule "bank installs a fill"
       bank[b].fill[f].allocated & bank[b].fill[f].chosen & bank[b].fill[f].present &
       !bank[b].way[bank[b].fill[f].way].valid & bank[b].way[bank[b].fill[f].way].job = JOB_NONE
     ==>
-    var r : Req;
     begin
       alias fb : bank[b].fill[f] do
       alias way : bank[b].way[fb.way] do
-        assert fb.data_line = fb.line "fill data of another line";
         assert way.lock = LOCK_VICTIM & way.fill = f "install into a way not allocated to the fill";
-        assert adapter[fb.core].slot[fb.line].active "fill for a request that is not open";
-        r := adapter[fb.core].slot[fb.line].req;
-        assert r != REQ_WRITEBACK & r != REQ_EVICT "fill for a WriteBack or Evict";
+        cover "forward: install after the request retired" !adapter[fb.core].slot[fb.line].active;
         way.valid := true;
         way.line := fb.line;
         way.lock := LOCK_NONE;
@@ -1857,12 +1975,7 @@ ruleset b : Bank do
         way.dir.dirty := false;
         way.dir.data := fb.data;
         for o : Core do way.dir.sharers[o] := (o = fb.core); end;
-        if r = REQ_READ_SHARED then
-          way.dir.state := MESI_E;
-        else
-          way.dir.state := MESI_M;
-        end;
-        respond_data(b, fb.core, fb.line, way.dir.state, way.dir.data);
+        way.dir.state := fb.grant;
         undefine fb;
         fb.allocated := false;
         fb.present := false;
@@ -1939,21 +2052,23 @@ ruleset c : Core; l : Line do
     locator.queue[l].count := locator.queue[l].count + 1;
   end;
 
-  rule "locator looks up a request"
-    far[c][l] & !transient(l) & locator.queue[l].count = 0 & can_process(c, l)
-  ==>
-  begin
-    far[c][l] := false;
-    process(c, l);
+  ruleset sb : Bank do
+    rule "locator looks up a request"
+      far[c][l] & !transient(l) & locator.queue[l].count = 0 & can_process(c, l, sb)
+    ==>
+    begin
+      far[c][l] := false;
+      process(c, l, sb);
+    end;
   end;
 
 end;
 
-ruleset l : Line do
+ruleset l : Line; sb : Bank do
   rule "locator replays the conflict queue"
     locator.queue[l].count > 0 & !transient(l) &
-    (locator.queue[l].core[0] = CORES | can_process(locator.queue[l].core[0], l)) &
-    (locator.queue[l].core[0] != CORES | can_maint(l))
+    (locator.queue[l].core[0] = CORES | can_process(locator.queue[l].core[0], l, sb)) &
+    (locator.queue[l].core[0] != CORES | (can_maint(l) & sb = HUB))
   ==>
   var c : Requester;
   begin
@@ -1968,7 +2083,7 @@ ruleset l : Line do
     if c = CORES then
       maint_process(l);
     else
-      process(c, l);
+      process(c, l, sb);
     end;
   end;
 end;
@@ -2000,6 +2115,7 @@ ruleset b : Bank do
         if FIX_VICTIM_CHECK then
           if migrating(r.line) then
             cover "victim: fill victim cancels a migration" true;
+            cover "victim: sent fill's victim cancels a migration" bank[b].fill[e.fill].present;
           end;
           cancel_migrations(r.line);
         end;
@@ -2382,7 +2498,8 @@ end;
 
 function quiet() : boolean;
 begin
-  return (forall c : Core do forall l : Line do !adapter[c].slot[l].active end end) &
+  return (forall c : Core do forall l : Line do
+            !adapter[c].slot[l].active & !l1[c][l].queued & !core_snoop[c][l].valid end end) &
          (forall m : Mshr do !locator.mshr[m].valid end) &
          (forall s : SlotId do migration[s].phase = MIG_IDLE end) & maint.phase = MAINT_IDLE &
          (forall b : Bank do forall w : Way do bank[b].way[w].lock = LOCK_NONE end end);
@@ -2429,6 +2546,12 @@ begin
     if migration[s].holds_a & migration[s].line_a = l then return migration[s].dir_a.sharers[c]; end;
     if migration[s].holds_b & migration[s].line_b = l then return migration[s].dir_b.sharers[c]; end;
   end;
+  -- until the install the miss holds the copy for its requester
+  for b : Bank do
+    for f : FillId do
+      if bank[b].fill[f].allocated & bank[b].fill[f].line = l then return bank[b].fill[f].core = c; end;
+    end;
+  end;
   return false;
 end;
 
@@ -2459,7 +2582,7 @@ invariant "every cached copy has its sharer bit set"
   end end;
 
 liveness "every request can complete"
-  forall c : Core do forall l : Line do !adapter[c].slot[l].active end end;
+  forall c : Core do forall l : Line do !adapter[c].slot[l].active & !l1[c][l].queued end end;
 
 liveness "the locator and the engine can go idle"
   quiet();
