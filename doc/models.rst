@@ -16,18 +16,26 @@ check that reaches ``TIME_LIMIT`` (300 s) or ``MEMORY_LIMIT_MB`` (4096 MB of add
 undecided and fails its run, as does a cover that is never hit. Both limits are set with
 ``ulimit`` in the shell of the check. The time limit is a soft limit on processor time, so a check
 that reaches it ends on SIGXCPU (exit status 152), and a wall-clock limit of three times
-``TIME_LIMIT`` stops a check that hangs. Runs are not repeated while their generated source is
-unchanged.
+``TIME_LIMIT`` stops a check that hangs. The coherence run made with ``MEMORY_LIMIT_MB=64`` stops
+with rumur's out of memory message after about 390,000 states and fails. Runs are not repeated
+while their generated source is unchanged.
 
 Message model
 -------------
 
 The message model (``model/cm_message.m``) has three cores and one bankset with two banks, the
 yard bank of core 0 and the hub bank. Cores 1 and 2 have yard banks in the design, but no line of
-the model is ever placed there, because the static banks and every migration destination are the
-yard of core 0 or the hub. Their near probes therefore go to the hub only, and their yard answer
-is taken as a Miss. Lines map to one set, with one way per bank, one MSHR, one fill buffer per
-bank, two command credits per bank and a write-back buffer share of two entries.
+the model is ever placed there. Their near probes therefore go to the hub only, and their yard
+answer is taken as a Miss. Lines map to one set, with one way per bank, one MSHR, one fill buffer
+per bank, two command credits per bank and a write-back buffer share of two entries.
+
+A miss fills the line's bank in the model's static table (the yard of core 0 for line 1 when
+``LINE1_IN_YARD`` is set, the hub otherwise). With ``FILL_ANY_BANK`` the locator may choose either
+bank at each miss, which covers both placement policies. Local placement fills core 0's misses
+into the model's yard. A line that local placement puts into the yard of core 1 is near for core 1
+and far for the other cores. The model gives core 1 each of the two positions in turn: a fill into
+the hub is near for it, and a fill into the yard of core 0 is far. Every migration destination is
+the yard of core 0 or the hub.
 
 .. list-table:: Units in the message model
    :header-rows: 1
@@ -36,9 +44,12 @@ bank, two command credits per bank and a write-back buffer share of two entries.
      - modeled behavior
    * - L1 (per core and line)
      - MESI, loads and stores, ReadShared and ReadUnique from I, Upgrade and Evict from S, Evict
-       from E, silent E to M, WriteBack from M. A snoop is answered at once from the state held.
-       WriteBack data is kept until the WriteBack retires. A ReadUnique or Upgrade that completes
-       below M leaves the store undone, and the core may ask again.
+       from E, silent E to M, WriteBack from M. A snoop is answered from the state held when the
+       L1 takes it. WriteBack data is kept until the WriteBack retires and is given out at most
+       once, to the Pull or to one snoop answer. A ReadUnique or Upgrade that completes below M
+       leaves the store undone, and the core may ask again. With ``CORE_WAITS`` a WriteBack waits
+       on the request channel until the adapter accepts it, and a snoop that the adapter delivers
+       waits at the core until the L1 takes it.
    * - core port adapter
      - near probe to the yard (core 0) and the hub in one step, OP_REQ_FAR after two Miss answers
        and after each Retry, Pull, the reorder buffer in request order, the snoop and response
@@ -46,13 +57,14 @@ bank, two command credits per bank and a write-back buffer share of two entries.
    * - bank
      - tag and directory per way (MESI state, sharer vector, dirty bit), near probes and forwarded
        requests, transaction per line with waiters, coherence engine (Downgrade, Invalidate,
-       answers with keep), Pull and WriteBack data, fill buffers matched by fill id, victim choice
-       and eviction with probe fences, Lock, LockVictim and its Nack, Install, Release, Unlock, tag
+       answers with keep), Pull and WriteBack data, fill buffers matched by fill id, fill data
+       sent to the requester as soon as the Allocate and the data are both in, install once the
+       victim has left, victim choice and eviction with probe fences, Lock, LockVictim and its Nack, Install, Release, Unlock, tag
        parity error and parity eviction, OP_MAINT_WAY (Downgrade of an owner for a clean, lock,
        fence and Invalidate for an invalidation, write-back)
    * - locator
-     - copy of both banks' tags, MSHRs, per-line FIFO conflict queue holding requests and the
-       maintenance operation, transient states (miss, victim eviction, parity eviction,
+     - copy of both banks' tags, MSHRs, the fill bank and the granted state of a miss, per-line
+       FIFO conflict queue holding requests and the maintenance operation, transient states (miss, victim eviction, parity eviction,
        maintenance, migration), one pending victim choice per bank and set, fill, command and
        write-back credits, stale WriteBack and Evict answers, migration start lookup
    * - migration engine
@@ -80,8 +92,8 @@ Messages are delayed arbitrarily and are delivered in any order, except where th
 order for one source, destination and class. The model keeps that order for the command queue
 from the locator to each bank, for the response class from a bank to an adapter for one line (so
 that OP_INV_ORDERED stays behind the bank's earlier answers), and for a bank's OP_VICTIM,
-OP_VICTIM_DONE and OP_PARITY_ERR to the locator. The following are taken in the
-step that sends them, because their delay only postpones the end of a transaction that blocks its
+OP_VICTIM_DONE and OP_PARITY_ERR to the locator. A fill is sent as one response, without its two
+beats. The following are taken in the step that sends them, because their delay only postpones the end of a transaction that blocks its
 line: Miss answers, snoop answers, WriteBack data, probe fences and their answers, the locator's
 stale answers, the answers to Lock and LockVictim, memory writes with their acknowledgment, the
 end of a parity eviction or maintenance operation (OP_CMD_DONE and OP_MAINT_DONE) and credit
@@ -107,7 +119,9 @@ Properties
        line that the locator shows resident, not transient and with no victim choice pending in
        its bank has exactly one. Both hold in the middle of a swap.
    * - inclusion
-     - invariant: every valid L1 copy has its sharer bit set in the one L2 copy
+     - invariant: every valid L1 copy has its sharer bit set in the one L2 copy. From the Allocate
+       until the install the fill buffer entry is that copy, and its requester counts as its only
+       sharer.
    * - maintenance
      - assertion: when a clean or an invalidation ends at the bank, memory or the write-back
        buffer holds the last written value, and an OP_MAINT_WAY that does not find its line
@@ -145,9 +159,9 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - states
      - check time
    * - coherence
-     - one line, static in the hub
-     - no migration, no parity error, unbounded requests
-     - miss
+     - one line, a miss fills either bank
+     - no migration, no parity error, unbounded requests, core waits
+     - miss, forward, channel
      - 603,791
      - 112 s
    * - lines
@@ -157,9 +171,9 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - 559,752
      - 100 s
    * - evictions
-     - two lines, both static in the hub
+     - two lines, a miss fills either bank
      - three requests, cores 1 and 2 with one open request
-     - miss, departure, buffer
+     - miss, departure, buffer, forward, overlap
      - 578,309
      - 171 s
    * - displaced
@@ -169,9 +183,9 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - 1,635,925
      - 721 s
    * - parity
-     - one line
-     - one parity error, four requests, core 2 reads only
-     - miss, departure, parity
+     - one line, static in the hub
+     - one parity error, four requests, core 2 reads only, core waits
+     - miss, departure, parity, channel
      - 578,161
      - 200 s
    * - migration
@@ -501,6 +515,13 @@ What the models leave out
   beyond its no-effect answer, are not modeled. The bank takes an OP_MAINT_WAY at the head of its
   command queue once the way has no open transaction and no allocation for the line, where the RTL
   parks it in the transaction table, so commands behind it wait in the model.
+* The request channel is modeled for WriteBack only, and only in the runs with ``CORE_WAITS``. A
+  waiting WriteBack does not hold back the core's later requests for other lines, so the channel
+  is not first in, first out in the model. Every other request enters the adapter in the step
+  that the L1 sends it.
+* ``FILL_ANY_BANK`` and ``CORE_WAITS`` are set only in the runs listed above. With both, the
+  evictions run took 3,086,445 states and 264 s in a trial run, too near the limit, so it runs
+  without the core waits. The other runs fill the static bank and have no core waits.
 * Correctable errors, reset, the mesh credits of request flows and the AXI write tracking until
   the B response (a write and its B response are one step) are not modeled.
 * The mesh is represented only by the order that it keeps for one source, destination and class.
@@ -614,6 +635,11 @@ replaced rule in the configuration named and fails unless the checker reports th
      - the adapter of a core in S holds the Invalidate of another core's request until its own
        ReadUnique is answered, and the bank serves that ReadUnique only after the Invalidate is
        answered (deadlock)
+   * - the L1 answers every snoop from its WriteBack data, and only the adapter strips a second
+       answer (FIX_GIVE_ONCE)
+     - give_once
+     - a WriteBack still on the request channel gives its data to two snoops, the second time
+       after another core's store, and the parity eviction writes the stale data (assertion)
 
 The counterexamples target was run as a whole with the present rules, after the edge routers
 gained their second local port, by ``make -C model -j2 COMPILE_LOCK= counterexamples``, which lets
@@ -767,6 +793,100 @@ With the locator's checks of a reported victim against the migration slots remov
 still holds (run unchecked of the counterexamples target, 492,183 states), because the
 bank answers Nack to a Lock on a locked or absent line and never chooses a locked way. The checks
 are kept because they end a doomed migration early.
+
+Fill forwarding
+~~~~~~~~~~~~~~~
+
+A bank sends a fill to its requester as soon as the Allocate and the fill data are both in the
+fill buffer, in the step that brings the later of the two, and installs the line only after the
+victim has left. The coherence and evictions runs let a miss fill either bank and reach these
+cases, each by a cover that fails the run if it is never hit:
+
+* the next request of the filling core (an Evict or a WriteBack, for example) is forwarded before
+  the install and waits behind the allocation (``forward: next request of the filling core
+  waits``),
+* a request of another core does the same after the fill was sent (``forward: request of another
+  core waits``),
+* the line is installed after the request that missed has retired (``forward: install after the
+  request retired``),
+* the fill is sent while its victim is still in the way (``overlap: fill sent before its victim
+  left``), and the victim's eviction, with its snoops, ends after that (``overlap: victim evicted
+  after the fill was sent``),
+* a victim report cancels a migration of the victim after the fill was sent (``victim: sent
+  fill's victim cancels a migration``, victim run).
+
+Fill forwarding needed no new rule. A request that the locator forwards before the install
+already waited behind the allocation in the bank. The writer of the model had to decide the
+following points.
+
+* The locator chooses the granted state at allocation and sends it with the Allocate: E for a
+  ReadShared, M for a ReadUnique and for an Upgrade that missed. E is safe because no L1 holds a
+  line that the L2 does not. An Upgrade misses only after a back-invalidation has taken the
+  core's copy, so its M comes with data.
+* The bank installs the line with that state, the requester as its only sharer and the dirty bit
+  clear. A store that the requester makes before the install leaves the fill buffer stale, and
+  the requester's M copy is then the only current one, as after any M grant.
+* From the Allocate until the install the fill buffer entry is the line's one L2 copy, and its
+  requester counts as the only sharer. The forwarded copy is held by the miss.
+* The fill buffer is returned at the install, not when the fill has been sent.
+* The request that missed retires with the fill, so its core may send the next request for the
+  line before the install. Its near probe misses in the fill bank, whose way is still locked as a
+  victim, and the request goes to the locator. It waits there while the MSHR is held and in the
+  bank behind the allocation once the MSHR is freed. A Lock that arrives in that time is answered
+  with Nack and an OP_MAINT_WAY waits behind the allocation, so no snoop, migration or
+  maintenance operation reaches the line before the install.
+
+WriteBack data given once
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the coherence and parity runs (``CORE_WAITS``) a WriteBack waits on the core's request channel
+until the adapter accepts it, and a snoop that the adapter delivers waits at the core until the L1
+takes it. The L1 gives out the data of a WriteBack at most once, to the Pull or to one snoop
+answer, from the step in which it sends the WriteBack. Every later answer for the line carries no
+data until the WriteBack's response. Both runs hold with this rule, and the cover ``channel: snoop
+takes data of a WriteBack not accepted`` shows a snoop answered from a WriteBack that the adapter
+had not yet accepted.
+
+The replaced rule (``FIX_GIVE_ONCE`` = false) is the rule in which the adapter alone keeps the data
+from going out twice. The L1 answers every snoop from its WriteBack data until the response, and
+the adapter strips the data of an answer to a snoop that it delivers after an earlier snoop of the
+line was delivered while the WriteBack held its reorder-buffer slot. Run give_once (the parity run
+with the replaced rule) fails in 34 steps on a stale read. The trace is as follows.
+
+#. Core 0 sends a ReadUnique to the line, which misses. The fill goes to the hub, and the hub sends
+   it to core 0 with M. Core 0 stores.
+#. Core 0 sends a WriteBack, which stays on its request channel.
+#. Core 1's ReadUnique hits in the hub, and the hub sends core 0 an Invalidate as owner. Core 0's
+   adapter has no slot for the line, so it delivers the snoop at once and records nothing. Core 0
+   answers from its WriteBack data with ``dirty`` = 1. Core 1 is granted M and stores.
+#. Core 2's ReadShared finds a tag parity error on the line, and the parity eviction sends
+   OP_INV_ORDERED to every core.
+#. Core 1 answers from M with the new data. Core 0, whose WriteBack is still on the request
+   channel, answers afterwards from its WriteBack data again with ``dirty`` = 1. The bank keeps
+   the last dirty answer and writes the old data to memory.
+#. Core 2's ReadShared misses again, and the fill returns the old data.
+
+The same case with ``CORE_WAITS`` = false, where the adapter takes a WriteBack in the step that the
+L1 sends it, RESULT_NOWAIT
+
+A top-level test replays the trace in the small build with the L1 agent of core 0 following the
+replaced rule, to show the fault, and then with the agent following the rule, where it must pass.
+
+#. Core 0 sends a ReadUnique to a line that is not resident, receives it in M and stores.
+#. Core 0's L1 sends a WriteBack of the line, which the agent keeps off the request channel (or
+   behind a full reorder buffer) until the last step.
+#. Core 1 sends a ReadUnique to the line. Core 0 answers the Invalidate from the WriteBack data.
+   Core 1 receives M and stores.
+#. A tag parity flip is armed on the line's way, and a ReadShared of core 2 finds it.
+#. Core 0 holds its snoop ready low until core 1 has answered the OP_INV_ORDERED, then answers.
+#. Core 2's ReadShared completes after the refill, and the WriteBack of core 0 is let onto the
+   channel and completes as stale.
+
+With the replaced rule core 0's second answer carries ``dirty`` = 1 and the old data, memory
+loses core 1's store, and core 2 reads the old data, which the reference model reports. With the
+rule the second answer carries ``dirty`` = 0, and core 2 reads core 1's store. The top-level test
+``stale_writeback_small`` reaches the same fault with a clean and invalidate in place of core 1's
+ReadUnique (see the Known Issues chapter).
 
 Decisions
 ---------
