@@ -866,8 +866,11 @@ with the replaced rule) fails in 34 steps on a stale read. The trace is as follo
    the last dirty answer and writes the old data to memory.
 #. Core 2's ReadShared misses again, and the fill returns the old data.
 
-The same case with ``CORE_WAITS`` = false, where the adapter takes a WriteBack in the step that the
-L1 sends it, RESULT_NOWAIT
+With ``CORE_WAITS`` = false, where the adapter takes a WriteBack in the step that the L1 sends it
+and the L1 answers a snoop in the step that the adapter delivers it, the replaced rule holds in the
+parity configuration (715,497 states, 2,536,741 rules fired, 95 s, made through its own Makefile
+target with the settings on the command line). The model without the two waits therefore could
+not show the fault.
 
 A top-level test replays the trace in the small build with the L1 agent of core 0 following the
 replaced rule, to show the fault, and then with the agent following the rule, where it must pass.
