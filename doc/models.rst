@@ -15,8 +15,10 @@ compilation and one check run at a time, so one run compiles while the one befor
 check that reaches ``TIME_LIMIT`` (300 s) or ``MEMORY_LIMIT_MB`` (4096 MB of address space) is
 undecided and fails its run, as does a cover that is never hit. Both limits are set with
 ``ulimit`` in the shell of the check. The time limit is a soft limit on processor time, so a check
-that reaches it ends on SIGXCPU (exit status 152), and a wall-clock limit of three times
-``TIME_LIMIT`` stops a check that hangs. The coherence run made with ``MEMORY_LIMIT_MB=64`` stops
+that reaches it ends on SIGXCPU (exit status 152), and a wall-clock limit of ``WALL_FACTOR``
+(3) times ``TIME_LIMIT`` stops a check that hangs. On a machine loaded past three checks per
+processor, ``WALL_FACTOR`` must be raised, or a check that stays within its processor time fails
+on the wall clock. The coherence run made with ``MEMORY_LIMIT_MB=64`` stops
 with rumur's out of memory message after about 390,000 states and fails. Runs are not repeated
 while their generated source is unchanged.
 

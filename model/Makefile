@@ -6,6 +6,8 @@ CC ?= gcc
 CFLAGS ?= -O2 -mcx16
 THREADS ?= 1
 TIME_LIMIT ?= 300
+# raised on a machine loaded past three checks per processor
+WALL_FACTOR ?= 3
 MEMORY_LIMIT_MB ?= 4096
 RUMUR_FLAGS ?= --threads $(THREADS) --deadlock-detection stuck --pack-state off
 
@@ -144,16 +146,17 @@ $(BUILD_DIR)/pipeline_%.m: $(MODEL_DIR)/cm_pipeline.m $(MODEL_DIR)/Makefile | $(
 # A run generates, compiles and checks its verifier in one job, so that with two jobs one run
 # compiles while the other checks. A step is skipped when its output is newer than its input. The
 # time limit is on processor time, so that a loaded machine does not fail a run, and the wall
-# clock limit only stops a hung check. The shell of make is dash, whose ulimit takes one limit per
-# call. Only the soft time limit is set, so a check that reaches it ends on SIGXCPU (status 152),
-# where a hard limit of the same value would kill it with SIGKILL.
+# clock limit (WALL_FACTOR times the time limit) only stops a hung check. The shell of make is
+# dash, whose ulimit takes one limit per call. Only the soft time limit is set, so a check that
+# reaches it ends on SIGXCPU (status 152), where a hard limit of the same value would kill it with
+# SIGKILL.
 verify = \
   { [ $*.c -nt $< ] || { $(COMPILE_LOCK) $(RUMUR) $(RUMUR_FLAGS) --output $*.c.new $< > /dev/null && \
     mv $*.c.new $*.c; }; } && \
   { [ $*.bin -nt $*.c ] || { $(COMPILE_LOCK) $(CC) $(CFLAGS) -o $*.bin.new $*.c -lpthread && \
     mv $*.bin.new $*.bin; }; } && \
   { ulimit -v $$(($(MEMORY_LIMIT_MB) * 1024)) && ulimit -S -t $(TIME_LIMIT) && \
-    $(CHECK_LOCK) timeout $$((3 * $(TIME_LIMIT))) ./$*.bin; }
+    $(CHECK_LOCK) timeout $$(($(WALL_FACTOR) * $(TIME_LIMIT))) ./$*.bin; }
 
 # a passing run explores every state, breaks no property and reaches every cover it keeps
 $(BUILD_DIR)/%.pass: $(BUILD_DIR)/%.m
