@@ -159,114 +159,121 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - limits
      - covers kept
      - states
+     - rules fired
      - check time
    * - coherence
      - one line, a miss fills either bank
      - no migration, no parity error, unbounded requests, core waits
      - miss, forward, channel
-     - 603,791
-     - 112 s
+     - 2,266,125
+     - 7,859,165
+     - 250 s
    * - lines
      - two lines, one static in each bank
      - three requests, cores 0 and 1 with two open requests
      - miss, lines
-     - 559,752
-     - 100 s
+     - 876,561
+     - 3,134,934
+     - 172 s
    * - evictions
      - two lines, a miss fills either bank
      - three requests, cores 1 and 2 with one open request
      - miss, departure, buffer, forward, overlap
-     - 578,309
-     - 171 s
+     - 2,751,313
+     - 9,415,675
+     - 504 s
    * - displaced
      - two lines, line 0 starts in the yard outside its static bank, line 1 absent
      - one parity error, three requests, core 2 reads only
      - miss, departure
-     - 1,635,925
-     - 721 s
+     - 2,300,671
+     - 8,609,557
+     - 279 s
    * - parity
      - one line, static in the hub
      - one parity error, four requests, core 2 reads only, core waits
      - miss, departure, parity, channel
-     - 578,161
-     - 200 s
+     - 1,425,029
+     - 5,735,904
+     - 119 s
    * - migration
      - one line
      - one migration, three requests, core 2 reads only
      - miss, migration, nack, move, unlock
-     - 245,168
-     - 72 s
+     - 337,318
+     - 1,099,778
+     - 311 s
    * - swap
      - two lines resident at start, one in each bank
      - one migration, two requests, core 2 reads only
      - migration, spill, busy
      - 143,596
-     - 35 s
+     - 407,000
+     - 24 s
    * - victim
      - two lines static in the hub, line 0 resident at start
      - one migration, two requests, core 2 reads only
      - miss, victim
-     - 395,540
-     - 108 s
+     - 515,124
+     - 1,752,814
+     - 161 s
    * - slots
      - two lines resident at start, one in each bank
      - two migration slots, two migrations, one request, core 2 reads only
      - migration, slots
      - 138,273
-     - 35 s
+     - 394,387
+     - 30 s
    * - maint
      - one line, starts in the yard outside its static bank
      - one maintenance operation, three requests, no migration
      - maint, departure
-     - 132,657
-     - 37 s
+     - 161,939
+     - 518,317
+     - 29 s
    * - cancel
      - one line
      - one migration, one maintenance operation, two requests, core 2 reads only
      - migration, cancel
-     - 285,222
-     - 44 s
+     - 348,997
+     - 1,216,809
+     - 62 s
    * - maint_victim
      - two lines static in the hub, line 0 resident at start
      - one maintenance operation, two requests, no migration
      - miss, maint, drain
-     - 334,015
-     - 131 s
+     - 444,749
+     - 1,497,711
+     - 227 s
    * - repair
      - one line
      - one tag fault on a valid line or an empty way, three requests, no migration, core 2 reads
        only
      - miss, repair
-     - 151,272
-     - 24 s
+     - 204,769
+     - 686,382
+     - 30 s
    * - repair_move
      - one line
      - one tag fault on an empty way only, one migration, two requests, core 2 reads only
      - migration, repair
-     - 155,819
-     - 46 s
+     - 197,622
+     - 703,818
+     - 18 s
 
-Every row was measured with the present rules by ``make -C model model``, which compiles with
-``-O2 -mcx16``. The machine was shared with other builds at a load average of 15 to
-27 on 8 processors, so the check times in the table are wall-clock times under that load, and each
-check stayed within the limit of 300 s of processor time. A verifier of the message model took 2.5
-to 4.5 minutes of processor time to compile and 4 to 13 minutes of wall time under that load. The
-target was started several times while its Makefile changed, and a run that had passed was not
-repeated, so no single time for the whole target was measured. Together the invocations took
-about 90 minutes. The maint run allows one maintenance operation. The migration run was cut from
-four to three requests, because with four it had not finished its liveness check after 900 s in
-an earlier run compiled with ``-O0``.
+Every row was measured with the present rules, compiled with ``-O2 -mcx16``, on a machine shared
+with other builds at a load average of 25 to 40 on 8 processors. The check times in the table are
+wall-clock times under that load, and each check stayed within the limit of 300 s of processor
+time. The coherence, lines and displaced rows come from one ``make model``, which stopped at the
+evictions run when its check reached the wall-clock limit of 900 s. The other rows, and the
+pipeline model's, come from one ``make -k`` of the remaining runs with ``WALL_FACTOR=8``, which
+reused the compiled evictions verifier. The two invocations took TOTAL_MINUTES minutes together,
+and a verifier took 2 to 7 minutes of wall time to compile, waits for the compile lock included. The maint run allows one maintenance operation. The migration run was cut
+from four to three requests, because with four it had not finished its liveness check after 900 s
+in an earlier run compiled with ``-O0``.
 
-The maint, cancel and maint_victim rows were measured again after the maintenance unit was made to
-wait for the write-back buffer before DONE, each through its own Makefile target at a load average
-of about 24. The other runs allow no maintenance operation, so that rule never fires in them, and
-they were not run again.
-
-The repair and repair_move rows were added with the parity repair, and were measured through their
-own Makefile targets at a load average of about 23, together with the parity and displaced runs
-and the parity_wait and parity_repair counterexamples. The other runs allow no tag fault and were
-not run again. A tag fault on an empty way (``EMPTY_FAULTS``) strikes any empty way that is
-neither locked nor busy, at any step, and the bank then reports it. The repair_move run allows no
+A tag fault on an empty way (``EMPTY_FAULTS``) strikes any empty way that is neither locked nor
+busy, at any step, and the bank then reports it. The repair_move run allows no
 fault on a valid line (``VALID_FAULTS`` = false), because with one the run breaks the invariant
 that every cached copy has its sharer bit set. In that trace the hub's E grant to core 1 is still
 queued when the line moves to the yard and is evicted there for a tag fault, and the
@@ -385,7 +392,7 @@ not migrating, not named by a report of this cycle and not in a bank that waits 
      - two lines in one set, three request ids, two queues of two entries, table of two entries
      - directory read equals the reference, no request lost or duplicated, every request completes
      - 131,697
-     - 77 s
+     - 23 s
    * - locator
      - three lines, two banks, two MSHRs, one migration start, at most three lookups in flight or
        queued
@@ -394,10 +401,14 @@ not migrating, not named by a report of this cycle and not in a bank that waits 
      - 1,411,435
      - 687 s
 
-Both rows come from ``make -C model model`` under the same load as the message model runs, with
-every cover of the unit hit. The locator row was measured again through its own Makefile target
-after the wait for a bank's answer at a migration end was added, at a load average of about 10
-(711 s of wall time for that run and the start_answer counterexample together).
+The bank row comes from the same invocation as the message model runs, with every cover of the
+unit hit (959,202 rules fired). The locator row is from an earlier measurement of the same model
+through its own Makefile target at a load average of about 10 (711 s of wall time for that run and
+the start_answer counterexample together). In the invocation that measured the message model
+runs, at a load average of about 29, the locator run reached the limit of 300 s of processor time
+after about 1,340,000 states and failed. The pipeline model has not changed since the earlier
+measurement. The locator run is not cut down, so it passes only on a machine loaded less than
+that.
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
