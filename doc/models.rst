@@ -267,10 +267,12 @@ wall-clock times under that load, and each check stayed within the limit of 300 
 time. The coherence, lines and displaced rows come from one ``make model``, which stopped at the
 evictions run when its check reached the wall-clock limit of 900 s. The other rows, and the
 pipeline model's, come from one ``make -k`` of the remaining runs with ``WALL_FACTOR=8``, which
-reused the compiled evictions verifier. The two invocations took TOTAL_MINUTES minutes together,
-and a verifier took 2 to 7 minutes of wall time to compile, waits for the compile lock included. The maint run allows one maintenance operation. The migration run was cut
-from four to three requests, because with four it had not finished its liveness check after 900 s
-in an earlier run compiled with ``-O0``.
+reused the compiled evictions verifier. The give_once counterexample and the run described in
+section WriteBack data given once shared the locks of the first invocation. From the start of the
+first invocation to the end of the second took 88 minutes, and a verifier took 2 to 7 minutes of
+wall time to compile, waits for the compile lock included. The maint run allows one maintenance
+operation. The migration run was cut from four to three requests, because with four it had not
+finished its liveness check after 900 s in an earlier run compiled with ``-O0``.
 
 A tag fault on an empty way (``EMPTY_FAULTS``) strikes any empty way that is neither locked nor
 busy, at any step, and the bank then reports it. The repair_move run allows no
@@ -407,8 +409,8 @@ through its own Makefile target at a load average of about 10 (711 s of wall tim
 the start_answer counterexample together). In the invocation that measured the message model
 runs, at a load average of about 29, the locator run reached the limit of 300 s of processor time
 after about 1,340,000 states and failed. The pipeline model has not changed since the earlier
-measurement. The locator run is not cut down, so it passes only on a machine loaded less than
-that.
+measurement. The locator run is not cut down. It passed at the lower load and failed at the
+higher one.
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
