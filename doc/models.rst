@@ -721,6 +721,14 @@ failed as listed after 9 steps when made alone.
      - start_victim
      - 7
 
+That run predates fill forwarding and the core waits. Since then the give_once run was added
+and failed as listed after 34 steps, and the runs whose settings come from a changed run (fill_id
+and wb_credit from evictions, inv_ordered from parity, sharer_unique from coherence) were made
+again through their own Makefile targets with ``WALL_FACTOR=8``. Each failed as listed: fill_id
+after 11 steps, wb_credit after 18, inv_ordered after 23 on the invariant that every cached copy
+has its sharer bit set, and sharer_unique after 21 steps in a deadlock. The other counterexample
+runs were not made again.
+
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
 
