@@ -338,14 +338,15 @@ Unit protocol
        (``regress_migration_quad`` seeds 21 and 22, ``regress_parity_data_quad`` seed 13,
        ``regress_random_default`` seed 13).
      - critical
-     - Open, and the RTL is unchanged. Proposed: an L1 returns the data of a WriteBack in one
-       snoop answer at most, as the message model already assumes, and the coherence engine
-       asserts that a job takes at most one dirty answer. The request channel wait and the snoop
-       wait at the core are first added to the message model.
-     - no passing test. Top-level test ``stale_writeback_small`` and the four runs fail (Known
-       Issues chapter, section Stale WriteBack data in a parity eviction)
-
-Row P15 is open. Its fix is not yet part of the specification.
+     - An L1 returns the data of a WriteBack in one snoop answer at most, and answers later
+       snoops of the line with ``dirty`` = 0 and ``keep`` = 0 until the WriteBack's response
+       (Interface chapter, section Obligations of the L1). The adapter still strips an answer
+       that follows a Pull. WriteBack data thus leaves the core once (Protocol chapter, section
+       WriteBack data), and the coherence engine asserts that a job takes at most one dirty
+       answer (``engine_second_dirty_answer``). The L2's RTL is otherwise unchanged.
+     - top-level test ``stale_writeback_small``, which stops on the assertion when the L1 agent
+       answers from the WriteBack data every time, and the four runs above, which no longer
+       stop on the memory check (Verification chapter, section Long run results)
 
 Protocol models
 ---------------

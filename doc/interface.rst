@@ -334,9 +334,15 @@ The protocol is free of deadlock only if every L1 meets the following rules.
 * After an Invalidate it keeps nothing (``keep`` = 0). After a Downgrade it keeps S if it held the
   line (``keep`` = 1), and answers ``keep`` = 0 otherwise.
 * It answers ``dirty`` = 1, followed by the line, when it held the line in M, in E after writing
-  it, or with a WriteBack in flight. It answers ``dirty`` = 0 otherwise.
-* It keeps the data of a WriteBack until the WriteBack's response arrives, and answers snoops to
-  that line from it.
+  it, or with a WriteBack in flight whose data it has not yet returned in a snoop answer. It
+  answers ``dirty`` = 0 otherwise.
+* A WriteBack is in flight from the cycle in which the L1 gives up the line, whether or not the
+  request has been accepted, until the WriteBack's response arrives. The L1 keeps the WriteBack's
+  data for that time and sends its two beats on the upstream data channel in every case.
+* It returns the data of a WriteBack in one snoop answer at most. The first snoop of the line
+  while the WriteBack is in flight is answered with that data, and every later one with
+  ``dirty`` = 0 and ``keep`` = 0. The bank cannot tell a second copy of the data from a newer line
+  (see the Protocol chapter, section WriteBack data).
 * It sends again a ReadUnique or Upgrade that completes below M.
 * It returns every beat it received poisoned with its poison bit set, in WriteBacks and in snoop
   data.

@@ -301,9 +301,6 @@ Failing tests
      - Seeds 21 and 22 stop on the memory check, at cycle 8,028 for line 00002c399 and at 104,387
        for line 0000297da, because a parity eviction writes stale WriteBack data (see Stale
        WriteBack data in a parity eviction). Neither seed reaches ``full.axi_writes``.
-   * - ``stale_writeback_small``
-     - Stops at cycle 1,027 on the memory check for line 000400006, because the parity eviction
-       writes core 0's stale WriteBack data (see Stale WriteBack data in a parity eviction).
    * - ``regress_random_quad``
      - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
        waiting for B at most). Seed 13 passes with every cover point.
@@ -321,86 +318,6 @@ Failing tests
        victim writes waiting for B stop at 4, and the test stops at cycle 22,566 (seed 1) before
        it looks up the set with the bad tag. The small build has 4 miss registers per locator,
        but the cause was not traced. CI reaches the point with ``random_small_stall_parity``.
-
-Stale WriteBack data in a parity eviction
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-This design fault is not fixed (design review row P15). The four runs above that stop on the
-memory check show it. Three of them were traced with ``+trace``, and ``regress_migration_quad``
-seed 22 was not. In ``regress_migration_quad`` seed 21 the sequence for line 00002c399 is as
-follows.
-
-1. Core 2 gets the line in M at cycle 864, stores to words 0 and 5 and sends a WriteBack, which its
-   adapter accepts at 882.
-2. The Invalidate of a parity eviction of the line reaches core 2, which answers it at 884 from the
-   WriteBack data with ``dirty`` = 1. That eviction writes the data to memory at 926, so the
-   WriteBack is now stale. It waits at the locator behind the line's later fill and eviction and is
-   answered at 3,023.
-3. The line is filled for core 1 at 2,929, where an armed tag parity flip is taken, and the set is
-   reported at 2,935. Core 1 gets E and stores to word 5 at 2,938.
-4. The second parity eviction sends OP_INV_ORDERED to every core. Core 1 answers from M at 2,955.
-   Core 2 still holds its WriteBack data and answers with it again at 2,964, also with ``dirty`` =
-   1, and its answer is not stripped.
-5. Port 1 writes the line without poison at 3,002.
-
-Memory must hold core 1's store to word 5 or a poisoned line. The read at 8,028 finds unpoisoned
-data. The check prints only words 0 and 4, which agree, so the word that differs was not printed.
-From the stores in the trace it is word 5, written by core 2 at 871. The other runs have the same
-sequence: in ``regress_parity_data_quad`` seed 13 core 0 answers at 65,027 and again at 65,324
-after core 2's answer from M, and in ``regress_random_default`` seed 13 core 6 answers at 99,505
-and again at 100,420 after core 3's.
-
-The bank keeps one line buffer entry per coherence job, and every snoop answer with ``dirty`` = 1
-writes it (``line_write`` in ``cm_bank_subbank``), while ``cm_coherence_engine`` only ORs the
-dirty flags. The last dirty answer to arrive is therefore written. This is safe only while at most
-one answer of a job carries data, which the adapter ensures by giving WriteBack data out once
-(Models chapter, section Findings): ``cm_core_port_snoop`` sets ``given`` for the reorder-buffer
-slot of the WriteBack when it delivers a snoop of the line (``give_valid_o``) and strips the data
-of a later answer (``context_in.strip``). The match is made at the delivery, from slots that are
-neither held nor delivered (``snoop_hits`` in ``cm_core_port_rob``). The give is lost when the L1
-answers from a WriteBack that has no such slot at that cycle: one that the L1 has not yet
-presented or that waits on the request channel (core 0 answers at 65,027 and its WriteBack is
-accepted at 65,229, core 6 at 99,505 and 99,524), one accepted while the delivered snoop waits for
-the core's snoop ready, or one whose slot is held behind an earlier request of the line. The
-second answer of seed 21 came two cycles after the acceptance, and which of the last two cases
-applied was not traced.
-
-The directed test ``stale_writeback_small`` reproduces the fault in the small build. Core 0 holds
-a hub line in M, and a clean and invalidate of the line is started while core 0 holds its snoop
-ready low. Core 0 then sends a WriteBack, which is accepted at cycle 333, and holds its responses
-so that the WriteBack stays in flight. It answers the snoop from the WriteBack data at 433. The
-line is filled again for core 1 with a tag parity flip armed (568) and stored to (576), and a
-load of core 2 finds the error (585). Core 1 answers the eviction's Invalidate from M at 603, and
-core 0, whose snoop ready is held low again, answers with its WriteBack data at 978. The line is
-written without poison at 1,006, and core 2's read at 1,027 finds core 0's data.
-
-The cause was checked by running the quad build with an L1 agent that answers from WriteBack data
-once and with ``dirty`` = 0 afterwards. ``regress_migration_quad`` seed 22 and
-``regress_parity_data_quad`` seed 13 then passed, and ``regress_migration_quad`` seed 21 passed
-every check but missed ``full.axi_writes``. In the small build the same agent makes core 0
-answer clean at 978, and ``stale_writeback_small`` passes. That agent departs from the Interface
-chapter and was not kept. ``regress_random_default`` seed 13 was not run with it.
-
-The testbench follows the specification here. The Interface chapter (section Obligations of the
-L1) requires an L1 to answer ``dirty`` = 1 while its WriteBack is in flight and to answer snoops
-from the WriteBack data until the WriteBack's response. The message model gives the data out once
-in the L1 itself and takes a WriteBack into the adapter in the step that the L1 sends it, so it
-has neither the wait on the request channel nor the snoop waiting at the core, and it cannot show
-this gap. The Protocol chapter states neither the rule nor which data a parity eviction writes
-when two answers are dirty.
-
-The adapter could close the cases that it sees (a WriteBack on its request channel, a held slot,
-a snoop waiting for the core's ready) by recording the give when a dirty answer is accepted rather
-than at the delivery. It cannot find a WriteBack that the L1 has not yet presented, and cannot
-tell an answer from M from one from a WriteBack, so the fix cannot be made in the adapter alone.
-The proposed fix
-adds the model's rule to the obligations of the L1: an L1 returns the data of a WriteBack in one
-snoop answer at most and answers later snoops of the line with ``dirty`` = 0 until the WriteBack's
-response. The L1 agent would follow it, the adapter's strip stays as a guard, and the coherence
-engine would assert that a job takes at most one dirty answer. This changes the interface
-contract but no message, credit or order of the fabric, and the message model already assumes
-it. Its wait on the request channel and at the snoop channel must still be added to the model and
-run before the change is made.
 
 Weaknesses
 ----------
@@ -460,6 +377,17 @@ Weaknesses
   What keeps a locator below 16 was not found.
 - The memory check of the reference model prints words 0 and 4 of the two lines it compares, so
   a mismatch in another word shows two equal-looking values.
+- The coherence engine's assertion ``engine_second_dirty_answer`` sees the answers of one job
+  only. An L1 that returns WriteBack data a second time is caught when that answer meets another
+  dirty answer in its job, as in ``stale_writeback_small`` and the runs of design review row P15.
+  A second answer that is the only dirty answer of its job, for example in a parity eviction after
+  the line's newer data reached the L2 by a Pull, looks like a fresh answer to the L2, and only
+  the memory check of the reference model would find the lost store. The L1 agent keeps the rule,
+  so no test drives such an answer.
+- The message model gives WriteBack data out once in the L1, but takes a WriteBack into the
+  adapter in the step that the L1 sends it and delivers a snoop to the L1 at once. It has neither
+  the wait of a WriteBack on the request channel nor a snoop waiting for the core's ready, so the
+  orders of design review row P15 have not been checked there.
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
   No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
   delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did. The

@@ -694,6 +694,40 @@ that the other core's snoop would otherwise wait behind. Lowering the grant keep
 step with the core, because the bank clears the sharer bit exactly when ``keep`` is 0. The core
 retries a ReadUnique or Upgrade that completes below M.
 
+WriteBack data
+~~~~~~~~~~~~~~
+
+The data of a WriteBack leaves the core once, either as the OP_WB_DATA of a Pull or in one snoop
+answer with ``dirty`` = 1. The bank writes every dirty answer of a job into the job's line buffer,
+and cannot tell an old copy from a newer one, so a job must never take more than one dirty answer.
+The rule is kept by the L1 and the adapter together.
+
+* The L1 returns the data of a WriteBack in one snoop answer at most. Its WriteBack is in flight
+  from the cycle in which it gives up the line, also while the request still waits on the request
+  channel, until the WriteBack's response. In that time it answers the first snoop of the line
+  with ``dirty`` = 1 and the WriteBack data, and every later snoop of the line with ``dirty`` = 0
+  and ``keep`` = 0 (see the Interface chapter, section Obligations of the L1).
+* The L1 does not see the Pull, so the adapter covers it. A Pull marks the WriteBack's
+  reorder-buffer slot as given. When the adapter delivers a snoop of a line whose WriteBack slot
+  is marked, it passes the L1's answer on with ``dirty`` = 0 and drops its data beats. The
+  delivery of a snoop also marks the slot. The adapter matches a snoop only to a WriteBack slot
+  that is neither held nor delivered at the delivery, so it misses a WriteBack that waits on the
+  request channel or behind an older request of its line, and cannot replace the L1's rule.
+
+A snoop answer and a Pull never both take the data. A snoop answer of the core clears its sharer
+bit (``keep`` = 0), and the WriteBack is served after the snoop's job because requests to a line
+wait behind its open transaction, so the WriteBack finds its bit clear and is answered without a
+Pull. When the snoop belongs to a parity eviction, the line leaves the bank and the WriteBack is
+answered as stale by the locator. After a Pull, the directory no longer names the core, and only
+the OP_INV_ORDERED of a parity eviction can reach it before the WriteBack's response. That
+Invalidate travels in the response class behind the Pull, so the slot is marked when the snoop is
+delivered.
+
+Every source of dirty data for a line is therefore given out once, and only one core at a time can
+hold such data, because a core can gain E or M only after the bank has taken the data of the
+previous owner by a snoop or a Pull. Each job takes at most one dirty answer, and the coherence
+engine asserts this (``engine_second_dirty_answer``).
+
 Probe fence
 ~~~~~~~~~~~
 
@@ -1025,8 +1059,9 @@ looked up again until the line has left the migrating state. No commit starts wh
 is in the lookup, because the report must cancel the migration before the Install rewrites the
 way. A report for a line whose parity eviction has already started is dropped. The bank fences the
 line as for a victim. It cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every
-core and collects every answer. It then writes the line back poisoned, or writes the dirty data
-that an L1 returned with that data's own poison, waits for OP_WB_ACK, invalidates the way and
+core and collects every answer. At most one answer carries data (section WriteBack data). The bank
+then writes the line back poisoned, or writes the dirty data that an L1 returned with that data's
+own poison, waits for OP_WB_ACK, invalidates the way and
 sends OP_CMD_DONE. The locator invalidates its entry and replays the line's queue.
 
 A report for a way that the table shows empty starts a parity repair, because no victim choice

@@ -409,9 +409,9 @@ Directed tests
      - A core answers a clean and invalidate of its M line from a WriteBack accepted after the
        snoop's delivery, and holds its responses so that the WriteBack stays in flight. The line
        is refilled for another core with a tag parity flip and stored to, and the first core
-       answers the parity eviction's Invalidate last. Memory must hold the store or a poisoned
-       line.
-     - P15, ``stale_writeback_small`` (fails, see the Known Issues chapter)
+       answers the parity eviction's Invalidate last, with ``dirty`` = 0 because its first
+       answer gave the data. Memory must hold the store or a poisoned line.
+     - P15, ``stale_writeback_small``
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.

@@ -250,9 +250,12 @@ module cm_coherence_engine
 
   logic start_empty;
   logic answer_known;
+  logic dirty_answer;
 
-  assign start_empty  = (start_data_i.snoop | start_data_i.fence | start_data_i.ordered) == '0;
+  assign start_empty = (start_data_i.snoop | start_data_i.fence | start_data_i.ordered) == '0;
   assign answer_known = answer_flit_i.hdr.op == OP_SNP_RSP || answer_flit_i.hdr.op == OP_FENCE_ACK;
+  assign dirty_answer = answer_valid_i && answer_flit_i.hdr.op == OP_SNP_RSP &&
+      answer_flit_i.hdr.dirty && !answer_flit_i.hdr.beat;
 
   `CM_ASSERT_INIT(engine_cores_valid, NUM_CORES <= MAX_CORES)
   `CM_ASSERT_NEVER(engine_start_busy, start_i && busy_q[start_job_i])
@@ -260,6 +263,8 @@ module cm_coherence_engine
   `CM_ASSERT_NEVER(engine_start_same_line, start_i && start_same_line != '0)
   `CM_ASSERT(engine_answer_matched, answer_valid_i |-> $onehot(match))
   `CM_ASSERT(engine_answer_op, answer_valid_i |-> answer_known)
+  // WriteBack data is given out once, so one job takes at most one dirty answer
+  `CM_ASSERT_NEVER(engine_second_dirty_answer, dirty_answer && data_q[answer_job_o])
   `CM_ASSERT_HANDSHAKE(engine_snoop, snp_valid_o, snp_ready_i, snp_flit_o)
 
 endmodule

@@ -30,6 +30,7 @@ class tb_l1_agent;
   // contents
   tb_l1_line_t lines[tb_addr_t];
   tb_line_t writebacks[tb_addr_t];
+  bit writeback_given[tb_addr_t];
   int unsigned line_requests[tb_addr_t];
   int unsigned line_reads[tb_addr_t];
   int unsigned new_line_reads;
@@ -199,6 +200,7 @@ class tb_l1_agent;
       tb_upstream_beat_t upstream;
       ref_model.dirtied(addr);
       writebacks[addr] = line.value;
+      writeback_given[addr] = 1'b0;
       request.writeback_value = line.value;
       for (int beat = 0; beat < 2; beat++) begin
         upstream.beat.kind = WDATA_WRITEBACK;
@@ -435,6 +437,7 @@ class tb_l1_agent;
       end
       REQ_WRITEBACK: begin
         writebacks.delete(addr);
+        writeback_given.delete(addr);
         if (op != null) op.done = 1'b1;
       end
       default: begin
@@ -492,8 +495,10 @@ class tb_l1_agent;
         set_state(addr, MESI_I, value, 1'b0);
       end
     end else if (writebacks.exists(addr)) begin
+      // the data of a WriteBack goes out in one snoop answer at most
       value = writebacks[addr];
-      answer.dirty = 1'b1;
+      answer.dirty = !writeback_given[addr];
+      writeback_given[addr] = 1'b1;
       coverage.hit("transient.snoop_on_writeback");
     end
     if (cfg.trace) begin
@@ -711,6 +716,7 @@ class tb_l1_agent;
     end
     lines.delete();
     writebacks.delete();
+    writeback_given.delete();
     line_requests.delete();
     line_reads.delete();
     new_line_reads = 0;
