@@ -305,10 +305,8 @@ Failing tests
      - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
        waiting for B at most). Seed 13 passes with every cover point.
    * - ``regress_random_default``, ``regress_migration_default``
-     - Seed 13 stops at cycle 108,140 on the memory check for line 0001c82a3, because a parity
-       eviction writes stale WriteBack data (see Stale WriteBack data in a parity eviction).
-       Seeds 11, 12 and 21 pass every check but miss ``full.miss_registers`` (12 or 13 reads of
-       one bankset at most), and seeds 11 and 21 also ``full.axi_writes``.
+     - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (12 to 15 reads of
+       one bankset at most), and seeds 11, 13 and 21 also ``full.axi_writes``.
    * - ``regress_random_three``, ``regress_migration_three``
      - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (10 to 13 reads of
        one bankset at most), and seeds 12 and 13 also ``full.axi_writes``.

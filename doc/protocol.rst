@@ -711,8 +711,8 @@ The rule is kept by the L1 and the adapter together.
   reorder-buffer slot as given. When the adapter delivers a snoop of a line whose WriteBack slot
   is marked, it passes the L1's answer on with ``dirty`` = 0 and drops its data beats. The
   delivery of a snoop also marks the slot. The adapter matches a snoop only to a WriteBack slot
-  that is neither held nor delivered at the delivery, so it misses a WriteBack that waits on the
-  request channel or behind an older request of its line, and cannot replace the L1's rule.
+  that is neither held nor delivered at the delivery, so it misses a WriteBack accepted after the
+  delivery or held behind an older request of its line, and cannot replace the L1's rule.
 
 A snoop answer and a Pull never both take the data. A snoop answer of the core clears its sharer
 bit (``keep`` = 0), and the WriteBack is served after the snoop's job because requests to a line
