@@ -344,9 +344,10 @@ Unit protocol
        that follows a Pull. WriteBack data thus leaves the core once (Protocol chapter, section
        WriteBack data), and the coherence engine asserts that a job takes at most one dirty
        answer (``engine_second_dirty_answer``). The L2's RTL is otherwise unchanged.
-     - top-level test ``stale_writeback_small``, which stops on the assertion when the L1 agent
-       answers from the WriteBack data every time, and the four runs above, which no longer
-       stop on the memory check (Verification chapter, section Long run results)
+     - top-level test ``stale_writeback_small``, which stops on the assertion at cycle 986 with
+       an L1 agent that answers from the WriteBack data every time (before the memory check that
+       it failed at cycle 1,027), and the runs above, which no longer stop on the memory check
+       (Verification chapter, section Long run results)
 
 Protocol models
 ---------------

@@ -1145,8 +1145,9 @@ thus held neither the newest data of the line nor a poisoned copy. In the three 
 (``regress_migration_quad`` seed 21, ``regress_random_quad`` seed 13 with the quad A options and
 ``regress_random_default`` seed 13), the Invalidates of the parity eviction found one L1 in M
 with the newest data and another L1 in I whose WriteBack of the line was still in flight, and
-which returned that older data as dirty. The cases and their cause are given in the Known Issues
-chapter (section Stale WriteBack data in a parity eviction).
+which returned that older data as dirty (design review row P15). After the fix of that row,
+``regress_random_default`` seed 13 ran to its end at cycle 127,164 and passed every check, but
+missed ``full.miss_registers`` and ``full.axi_writes`` (15 reads, 15 writes).
 
 No run of the builds with 16 miss registers reached ``full.miss_registers``. The most reads of one
 bankset were 10 to 14 with read stalls, against 8 to 12 before them. A run of the three-bankset
