@@ -346,8 +346,10 @@ Unit protocol
        answer (``engine_second_dirty_answer``). The L2's RTL is otherwise unchanged.
      - top-level test ``stale_writeback_small``, which stops on the assertion at cycle 986 with
        an L1 agent that answers from the WriteBack data every time (before the memory check that
-       it failed at cycle 1,027), and the runs above, which no longer stop on the memory check
-       (Verification chapter, section Long run results)
+       it failed at cycle 1,027). ``regress_parity_data_quad`` seed 13 and
+       ``regress_migration_quad`` seeds 21 and 22 pass, and ``regress_random_default`` seed 13
+       passes every check but misses two cover points (Verification chapter, section Long run
+       results)
 
 Protocol models
 ---------------

@@ -294,13 +294,6 @@ Failing tests
        migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
        of 320 rounds with a burst of 16 over 40 delays, did not reach it either. By reading the
        RTL, no top-level sequence reaches that cycle (design review row P8).
-   * - ``regress_parity_data_quad``
-     - Seed 13 stops at cycle 70,079 on the memory check for line 000005e91, because a parity
-       eviction writes stale WriteBack data (see Stale WriteBack data in a parity eviction).
-   * - ``regress_migration_quad``
-     - Seeds 21 and 22 stop on the memory check, at cycle 8,028 for line 00002c399 and at 104,387
-       for line 0000297da, because a parity eviction writes stale WriteBack data (see Stale
-       WriteBack data in a parity eviction). Neither seed reaches ``full.axi_writes``.
    * - ``regress_random_quad``
      - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
        waiting for B at most). Seed 13 passes with every cover point.
@@ -370,7 +363,7 @@ Weaknesses
   of ``regress_random_small`` with the options it had before ``+read_stalls``) reaches it, so there the point depends on the timing of one random
   run, and the directed test ``axi_writes_full_small`` does not reach it (see Failing tests).
 - No run of a build with 16 miss registers has reached ``full.miss_registers``. With
-  ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 14, and 8 to 12
+  ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 15, and 8 to 12
   without it.
   What keeps a locator below 16 was not found.
 - The memory check of the reference model prints words 0 and 4 of the two lines it compares, so

@@ -1145,14 +1145,16 @@ thus held neither the newest data of the line nor a poisoned copy. In the three 
 (``regress_migration_quad`` seed 21, ``regress_random_quad`` seed 13 with the quad A options and
 ``regress_random_default`` seed 13), the Invalidates of the parity eviction found one L1 in M
 with the newest data and another L1 in I whose WriteBack of the line was still in flight, and
-which returned that older data as dirty (design review row P15). After the fix of that row,
-``regress_random_default`` seed 13 ran to its end at cycle 127,164 and passed every check, but
-missed ``full.miss_registers`` and ``full.axi_writes`` (15 reads, 15 writes).
+which returned that older data as dirty (design review row P15). After the fix of that row the
+four runs were made again on their own options. ``regress_parity_data_quad`` seed 13 (114,705
+cycles) and ``regress_migration_quad`` seeds 21 and 22 (117,551 and 117,405 cycles) passed with
+every cover point (4, 16). ``regress_random_default`` seed 13 ran to its end at cycle 127,164 and
+passed every check, but missed ``full.miss_registers`` and ``full.axi_writes`` (15, 15).
 
 No run of the builds with 16 miss registers reached ``full.miss_registers``. The most reads of one
-bankset were 10 to 14 with read stalls, against 8 to 12 before them. A run of the three-bankset
-build with ``+l1_lines=64`` (seed 11, 40,000 cycles, otherwise as ``regress_random_three``) also
-reached 14. What limits the misses of a locator below 16 was not found.
+bankset were 10 to 14 with read stalls (15 in the second run of ``regress_random_default`` seed
+13), against 8 to 12 before them. A run of the three-bankset build with ``+l1_lines=64`` (seed 11,
+40,000 cycles, otherwise as ``regress_random_three``) also reached 14. What limits the misses of a locator below 16 was not found.
 
 Targets
 -------
