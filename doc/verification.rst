@@ -409,9 +409,9 @@ Directed tests
      - A core answers a clean and invalidate of its M line from a WriteBack accepted after the
        snoop's delivery, and holds its responses so that the WriteBack stays in flight. The line
        is refilled for another core with a tag parity flip and stored to, and the first core
-       answers the parity eviction's Invalidate last. Memory must hold the store or a poisoned
-       line.
-     - P15, ``stale_writeback_small`` (fails, see the Known Issues chapter)
+       answers the parity eviction's Invalidate last, with ``dirty`` = 0 because its first
+       answer gave the data. Memory must hold the store or a poisoned line.
+     - P15, ``stale_writeback_small``
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.
@@ -1145,13 +1145,16 @@ thus held neither the newest data of the line nor a poisoned copy. In the three 
 (``regress_migration_quad`` seed 21, ``regress_random_quad`` seed 13 with the quad A options and
 ``regress_random_default`` seed 13), the Invalidates of the parity eviction found one L1 in M
 with the newest data and another L1 in I whose WriteBack of the line was still in flight, and
-which returned that older data as dirty. The cases and their cause are given in the Known Issues
-chapter (section Stale WriteBack data in a parity eviction).
+which returned that older data as dirty (design review row P15). After the fix of that row the
+four runs were made again on their own options. ``regress_parity_data_quad`` seed 13 (114,705
+cycles) and ``regress_migration_quad`` seeds 21 and 22 (117,551 and 117,405 cycles) passed with
+every cover point (4, 16). ``regress_random_default`` seed 13 ran to its end at cycle 127,164 and
+passed every check, but missed ``full.miss_registers`` and ``full.axi_writes`` (15, 15).
 
 No run of the builds with 16 miss registers reached ``full.miss_registers``. The most reads of one
-bankset were 10 to 14 with read stalls, against 8 to 12 before them. A run of the three-bankset
-build with ``+l1_lines=64`` (seed 11, 40,000 cycles, otherwise as ``regress_random_three``) also
-reached 14. What limits the misses of a locator below 16 was not found.
+bankset were 10 to 14 with read stalls (15 in the second run of ``regress_random_default`` seed
+13), against 8 to 12 before them. A run of the three-bankset build with ``+l1_lines=64`` (seed 11,
+40,000 cycles, otherwise as ``regress_random_three``) also reached 14. What limits the misses of a locator below 16 was not found.
 
 Targets
 -------
