@@ -349,7 +349,8 @@ Unit protocol
        it failed at cycle 1,027). ``regress_parity_data_quad`` seed 13 and
        ``regress_migration_quad`` seeds 21 and 22 pass, and ``regress_random_default`` seed 13
        passes every check but misses two cover points (Verification chapter, section Long run
-       results)
+       results). The message model's give_once run, in which the L1 answers every snoop from its
+       WriteBack data, fails in 34 steps on a stale read, and the model passes with the rule
 
 Protocol models
 ---------------

@@ -64,12 +64,15 @@ Features not complete
        gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed netlist
        passed the reset check, and only the synthesized netlist ran in ``tb_top``.
    * - ``make model``
-     - All 16 runs passed when last run as a whole, after the edge routers gained their second
-       local port, which the models do not represent. That run took 96 minutes under a load
-       average near 20, so the target runs outside CI. The counterexample runs
-       (``make -C model counterexamples``) were made again after that change, and each replaced
-       rule failed as required, the inv_ordered run on another property than the one the Models
-       chapter names (section Findings). Neither model holds the far
+     - With fill forwarding, local placement and the core waits added to the message model, 16
+       of the 17 runs passed. The pipeline model's locator run stopped on its 300 s processor
+       time limit after about 1,340,000 states under a load average of 25 to 40 (it passed earlier
+       with 1,411,435 states at a load near 10). The runs were made with ``make -k
+       WALL_FACTOR=8`` after a first ``make model`` stopped on the wall-clock limit of the
+       evictions run, and took 88 minutes. The counterexample runs give_once, fill_id, wb_credit,
+       inv_ordered and sharer_unique were made again and fail as required, the inv_ordered run on
+       another property than the one the Models
+chapter names (section Findings). Neither model holds the far
        request credits (LOC_REQ_CREDITS, 4), because the message model takes a far request into
        the locator without a credit or a queue limit and the pipeline model takes arrivals at the
        lookup as inputs.
@@ -375,10 +378,9 @@ Weaknesses
   the line's newer data reached the L2 by a Pull, looks like a fresh answer to the L2, and only
   the memory check of the reference model would find the lost store. The L1 agent keeps the rule,
   so no test drives such an answer.
-- The message model gives WriteBack data out once in the L1, but takes a WriteBack into the
-  adapter in the step that the L1 sends it and delivers a snoop to the L1 at once. It has neither
-  the wait of a WriteBack on the request channel nor a snoop waiting for the core's ready, so the
-  orders of design review row P15 have not been checked there.
+- The message model holds a WriteBack on the request channel and a snoop at the core only in
+  its coherence and parity runs. Its evictions run has neither wait, because with both it came
+  too close to the time limit of a run (Models chapter).
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.
   No top-level sequence is known to reach it. A top-level sweep of two sharers' stores over 25
   delays, the small random runs and ``snoop_answer_small`` (see Failing tests) never did. The
