@@ -71,8 +71,8 @@ Features not complete
        WALL_FACTOR=8`` after a first ``make model`` stopped on the wall-clock limit of the
        evictions run, and took 88 minutes. The counterexample runs give_once, fill_id, wb_credit,
        inv_ordered and sharer_unique were made again and fail as required, the inv_ordered run on
-       another property than the one the Models
-chapter names (section Findings). Neither model holds the far
+       another property than the one the Models chapter names (section Findings). Neither model
+       holds the far
        request credits (LOC_REQ_CREDITS, 4), because the message model takes a far request into
        the locator without a credit or a queue limit and the pipeline model takes arrivals at the
        lookup as inputs.
