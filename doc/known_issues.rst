@@ -72,10 +72,9 @@ Features not complete
        evictions run, and took 88 minutes. The counterexample runs give_once, fill_id, wb_credit,
        inv_ordered and sharer_unique were made again and fail as required, the inv_ordered run on
        another property than the one the Models chapter names (section Findings). Neither model
-       holds the far
-       request credits (LOC_REQ_CREDITS, 4), because the message model takes a far request into
-       the locator without a credit or a queue limit and the pipeline model takes arrivals at the
-       lookup as inputs.
+       holds the far request credits (LOC_REQ_CREDITS, 4), because the message model takes a far
+       request into the locator without a credit or a queue limit and the pipeline model takes
+       arrivals at the lookup as inputs.
    * - ``make regress``
      - Not run as a whole. Every long random run (``regress_random_*``, ``regress_migration_*``
        and ``regress_parity_data_quad``) was made on the RTL before the parity report order of design
