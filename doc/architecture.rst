@@ -324,9 +324,19 @@ A migration holds a way across several commands, so its lock is kept apart from 
 table in a lock table of MIGRATION_SLOTS entries per sub-bank, each holding a set and a way. A
 locked way keeps its tag, data and directory fields, never matches a lookup and is never chosen as
 a victim, and an Unlock only clears the entry. Install data waits in a buffer of BANK_CMD_CREDITS
-lines per sub-bank, taken in command order. A LockVictim that finds no way it may choose is parked
+lines per sub-bank, taken in command order. An Allocate that finds no way it may choose is parked
 in the transaction table and tries again whenever an entry is released or a lock ends, so the
-commands behind it, among them the Install, Release or Unlock that frees a way, go on.
+commands behind it, among them the Install, Release or Unlock that frees a way, go on. A
+LockVictim that finds no way is answered with Nack, because the migration that holds the way may
+wait for this one.
+
+A sub-bank forwards every fill beat to the requester as it arrives, or as soon as the Allocate
+arrives when the beat came first, with the state that the locator granted in the Allocate. Beats
+wait in the fill buffer, which shares its read port with the install and gives the install the
+port first. A forward unit keeps the requester of each fill id and the beats already read, and a
+two-entry queue holds the beats until the response link takes them. The install waits until the
+victim has left and both beats have been read out, writes the line with the requester as its one
+sharer, and answers the core no more.
 
 Mesh fabric
 -----------
@@ -531,7 +541,9 @@ the snoop is still on its way, which the response class always delivers.
      - locator, command queue of each yard bank and hub sub-bank
      - BANK_CMD_CREDITS (4) each
      - every command (forward, Allocate, migration, parity eviction, maintenance)
-     - OP_CREDIT (CREDIT_BANK_CMD) with the command's address when the command leaves the queue
+     - the OP_VICTIM of an Allocate or LockVictim that chooses a way (``credit`` =
+       CREDIT_BANK_CMD), or for every other command, a parked Allocate included, OP_CREDIT
+       (CREDIT_BANK_CMD) with the command's address when the command leaves the queue
    * - fill buffer
      - locator, fill buffers of each yard bank and hub sub-bank
      - FILL_BUFFERS (4) each, with ids 0 to 3
@@ -542,6 +554,10 @@ the snoop is still on its way, which the response class always delivers.
      - WB_BUFFER_DEPTH divided by the number of banksets on that port (8 in the default build)
      - OP_ALLOCATE, OP_PARITY_EVICT and OP_MAINT_WAY
      - see below
+
+A parked Allocate returns its command credit at once. Were it returned with the victim report,
+BANK_CMD_CREDITS Allocates parked in different sets of one bank would hold every credit, and the
+Install, Release or Unlock that frees one of their ways could never be sent.
 
 The near-probe queue of a yard bank holds 4 entries and that of a hub sub-bank 2 x NUM_CORES
 entries, the sum of the credits that can point at it. The locator input queue holds

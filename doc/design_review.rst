@@ -134,6 +134,32 @@ Architecture
        only on install, eviction and move, and the directory fields that change on hits live in
        1R1W register files or flops.
      - top-level test ``hub_throughput`` (target missed, see Known Issues)
+   * - R17
+     - A miss sends four response flits through the locator's one intake: the bank's command
+       credit, its victim report, the fill-buffer credit and far-request traffic. At 0.85 lines
+       per cycle the intake is 0.85 busy even with local placement. Returning the command credit
+       in the victim report instead lets BANK_CMD_CREDITS Allocates parked in different sets of
+       one bank hold every credit, while the Install or Release that frees one of their ways waits
+       behind them at the locator.
+     - major
+     - A bank returns the command credit of an Allocate or LockVictim that chooses a way inside
+       its victim report. An Allocate that parks returns its credit at once in an OP_CREDIT, and
+       its later victim report carries none.
+     - bank unit test (four Allocates parked in four sets of the yard whose last way a migration
+       locks, then the commits that release those ways; the same test on a copy of the bank that
+       keeps the parked credit does not finish), assertions ``subbank_credits_held_range`` and
+       ``subbank_victim_report_carries_credit``
+   * - R19
+     - The core's data of a miss waits for the victim to leave and for the install, about 20
+       cycles, and the load latency misses its budget.
+     - major
+     - The bank forwards each fill beat to the requester as it arrives, with the state that the
+       locator grants in the Allocate. The line stays transient at the locator until the register
+       is freed and waits at the bank behind the allocation until the install, so no other
+       request, snoop, migration or maintenance operation reaches the forwarded copy.
+     - bank unit test (parked Allocates forward before a way is chosen, fills before and after
+       the Allocate, random traffic), top-level small-build tests; the message model case is not
+       yet run
 
 Unit protocol
 -------------

@@ -550,6 +550,10 @@ Where requests meet
      - served from the write-back buffer, or issued after the write's B response
    * - a request to a line chosen as a victim
      - waits at the locator until the line has left, then misses and refills
+   * - a request to a line whose miss has delivered its data but is not yet installed, from the
+       requester or another core
+     - waits at the locator while the miss is in progress, then at the bank until the line is
+       installed with the requester as its owner, and is then served
    * - a request to a line being migrated
      - cancels the migration before its commit, or is served at the new location after it
    * - misses to one set of one bank

@@ -61,7 +61,8 @@ Header
      - sharer vector
    * - ``credit``
      - 2
-     - credit pool of an OP_CREDIT
+     - credit pool of an OP_CREDIT, or CREDIT_BANK_CMD in an OP_VICTIM that returns the command
+       credit of its Allocate or LockVictim
    * - ``maint``
      - 2
      - maintenance operation (clean, invalidate, clean and invalidate)
@@ -122,7 +123,7 @@ a line.
      - 3
      - req
      - locator to static bank
-     - req, addr, core, txn, mshr, fill
+     - req, addr, core, txn, mshr, fill, state (granted)
      - 1
    * - OP_LOCK
      - 4
@@ -266,7 +267,7 @@ a line.
      - 34
      - rsp
      - bank to locator
-     - addr (victim), way, bank, mshr, valid_line, state, dirty, sharers
+     - addr (victim), way, bank, mshr, valid_line, state, dirty, sharers, credit
      - 1
    * - OP_VICTIM_DONE
      - 35
@@ -525,10 +526,13 @@ on. A fill then runs as follows.
    registers can issue.
 #. The bank picks a victim way. It takes an invalid way first and otherwise the pseudo-LRU way,
    never a locked way, a way in parity error or one with an open transaction. It locks the way
-   and reports it with OP_VICTIM. When no way can be chosen, the Allocate is set aside in the
-   transaction table and chooses again when an entry is released or a lock in the set ends, so
-   that the commands queued behind it go on, because the Install, Release, Unlock or parity
-   eviction that frees a way may be among them.
+   and reports it with OP_VICTIM, which also returns the Allocate's command credit
+   (``credit`` = CREDIT_BANK_CMD). When no way can be chosen, the Allocate is set aside in the
+   transaction table, returns its command credit at once in an OP_CREDIT and chooses again when
+   an entry is released or a lock in the set ends. The commands queued behind it go on, because the
+   Install, Release, Unlock or parity eviction that frees a way may be among them, and parked
+   Allocates to different sets never hold every command credit of the bank. The victim report of
+   a parked Allocate carries no credit.
 #. The locator clears the pending victim choice of that bank and set and checks the victim against
    its miss-status registers and migration slots. A migration that moves the victim line is
    cancelled. A valid victim becomes transient until VictimDone. A victim with ``valid_line`` = 0
@@ -546,9 +550,11 @@ on. A fill then runs as follows.
    fill id. In the cycle after the line leaves the read tracker for its output register, it sends
    FillSent on the sideband. The two flits then wait only for the mesh, which always takes them.
 #. The fill data waits in the fill buffer named by its id, also when it arrives before the
-   Allocate. Once the Allocate and both beats are present and the victim has left, the bank
-   installs the line, grants E for a ReadShared and M for a ReadUnique or Upgrade, sends
-   OP_RSP_DATA with ``miss`` = 1, and returns the fill buffer with OP_CREDIT (CREDIT_FILL).
+   Allocate. Each beat is forwarded to the requester as OP_RSP_DATA (``miss`` = 1, ``state`` from
+   the Allocate) once both the beat and the Allocate are present (see Forwarded fill below). Once
+   both beats have been forwarded and the victim has left, the bank installs the line with the
+   requester as its one sharer in the granted state, and returns the fill buffer with OP_CREDIT
+   (CREDIT_FILL).
 #. The locator frees the miss-status register when both FillSent and VictimDone have arrived and
    replays the line's conflict queue. The table already holds the new tag.
 
@@ -557,6 +563,61 @@ is installed, and the bank holds it behind the allocation. A fill buffer id is r
 its line is installed, so data of an earlier fill still in the mesh can never land in a new
 allocation. VictimDone follows the write-back acknowledgment, so a later miss to the victim line
 finds its data in the write-back buffer or its write tracked until the B response.
+
+Forwarded fill
+~~~~~~~~~~~~~~
+
+The requester receives its data from the fill, not from the installed line, so it waits neither
+for the victim to leave nor for the install. The locator decides the granted state when it
+allocates the miss register and sends it in the Allocate's ``state``: E for a ReadShared, and M
+for a ReadUnique or an Upgrade. The line has no other copy while it is transient, so S is never
+granted on a miss.
+
+The bank sends the beats of a fill in beat order, one flit at a time, each as soon as it and the
+Allocate are present. The flit is OP_RSP_DATA to the requester with its ``txn``, ``req``,
+``state`` and ``miss`` = 1, and the poison of the fill beat. A beat that arrived before the
+Allocate leaves after it. Other responses of the bank may leave between the two beats, because the
+adapter stores a beat by ``txn`` and beat index. An Allocate that is parked forwards its fill all
+the same, because the data does not depend on the way.
+
+Until the install the forwarded copy is the only L1 copy, and it is held by the miss. The rules
+below keep every other operation away from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case before the install
+     - Outcome
+   * - another core's request to the line
+     - waits in the conflict queue while the miss register is held, then at the bank behind the
+       allocation. It is served after the install, and any snoop it needs goes to the requester
+       then
+   * - the requester's own Evict or WriteBack of the line
+     - its near probes miss, and it waits as above. After the install its sharer bit is set, so a
+       WriteBack is pulled and an Evict clears the bit
+   * - a snoop for the line that reaches the adapter before the forwarded beats
+     - the adapter holds it until the response is in its reorder buffer (section Snoops and
+       responses), which the response class always delivers
+   * - a migration, maintenance operation or parity eviction of the line
+     - the locator starts none while the line is transient, and a command that reaches the bank
+       after the register is freed waits behind the allocation
+   * - an uncorrectable error or AXI error on the fill
+     - the forwarded beat carries poison, and the installed line keeps it
+
+The bank installs the line only after both beats have been read out of the fill buffer for the
+requester, and returns the fill id with the install. The locator therefore never reuses a fill
+buffer whose beats have not left, and the later install finds the same data in it.
+
+The following points were decided for the bank and must hold in the message model:
+
+* the granted state is fixed at allocation, and the installed directory entry is the requester
+  alone in that state with the dirty bit clear, whatever the requester did with the line meanwhile
+  (a silent E to M change comes back by WriteBack after the install);
+* forwarding needs only the Allocate and the beat, never the victim or a way;
+* the install needs the victim gone and both beats forwarded;
+* a request that reaches the bank for the line before the install waits behind the allocation and
+  is never served from the fill buffer.
 
 Locator transient states
 ------------------------
@@ -1077,8 +1138,11 @@ Credits
 
 The credit pools, their sizes and their rules are given in the Architecture chapter, section Flow
 control and credits. Near-probe credits return with the bank's first answer to the probe, and
-write-back credits return inside the locator or on the sideband. Every other credit returns as an
-OP_CREDIT message whose ``credit`` field names the pool. CREDIT_BANK_CMD carries the address of the
-command, which selects the hub sub-bank, and CREDIT_FILL carries the fill id.
+write-back credits return inside the locator or on the sideband. An Allocate or LockVictim that
+chooses a way returns its command credit in its OP_VICTIM with ``credit`` = CREDIT_BANK_CMD. Every
+other credit returns as an OP_CREDIT message whose ``credit`` field names the pool, among them the
+command credit of every other command and of an Allocate that parks. The locator counts a command
+credit from either message, so every command returns exactly one. CREDIT_BANK_CMD carries an
+address of the command's set, which selects the hub sub-bank, and CREDIT_FILL carries the fill id.
 
 .. include:: models.rst

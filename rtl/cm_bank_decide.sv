@@ -416,6 +416,10 @@ module cm_bank_decide
               action_o.loc_msg.state = way_valid_i[victim_way] ? dir.state : MESI_I;
               action_o.loc_msg.dirty = way_valid_i[victim_way] && dir.dirty;
               action_o.loc_msg.sharers = way_valid_i[victim_way] ? dir.sharers : '0;
+              // a parked Allocate gave its command credit back when it parked
+              if (from_queue) begin
+                action_o.loc_msg.credit = CREDIT_BANK_CMD;
+              end
               if (way_valid_i[victim_way]) begin
                 // fence the near probers, then take the line back from every L1
                 entry.state = ENTRY_SNOOP;
@@ -546,6 +550,7 @@ module cm_bank_decide
               action_o.loc_push = 1'b1;
               action_o.loc_msg = victim_report(action_o.loc_msg, victim_way, victim_addr,
                                                way_valid_i[victim_way], victim_fields);
+              action_o.loc_msg.credit = CREDIT_BANK_CMD;
               if (way_valid_i[victim_way]) begin
                 entry.victim_addr = victim_addr;
                 lock_fence = 1'b1;
@@ -700,19 +705,15 @@ module cm_bank_decide
       end
 
       STEP_INSTALL: begin
-        grant = (request.req == REQ_READ_SHARED) ? MESI_E : MESI_M;
+        // the requester already has the line from the forwarded fill beats
         action_o.way = way;
         action_o.tag_write = 1'b1;
         action_o.tag_valid = 1'b1;
         action_o.tag = tag;
-        action_o.dir_row[way] = dir_value(grant, self, 1'b0, 1'b0, 2'd0);
+        action_o.dir_row[way] = dir_value(request.grant, self, 1'b0, 1'b0, 2'd0);
         action_o.dir_write = 1'b1;
         action_o.data_op = DATA_WRITE;
         action_o.payload = PAYLOAD_FILL;
-        action_o.core_push = 1'b1;
-        action_o.core_hdr.op = OP_RSP_DATA;
-        action_o.core_hdr.state = grant;
-        action_o.core_hdr.miss = 1'b1;
         action_o.loc_push = 1'b1;
         action_o.loc_msg.op = OP_CREDIT;
         action_o.loc_msg.credit = CREDIT_FILL;
@@ -835,6 +836,7 @@ module cm_bank_decide
   logic        migration_release;
   logic        refusing_victim;
   logic        departure;
+  logic        installing;
 
   assign parity_clear_way_o = way;
 
@@ -851,6 +853,7 @@ module cm_bank_decide
       (request.op == OP_ALLOCATE || request.op == OP_LOCK_VICTIM) && candidates != '0;
   assign refusing_victim = pass_i.valid && pass_i.step == STEP_REQUEST &&
       request.op == OP_LOCK_VICTIM && candidates == '0;
+  assign installing = pass_i.valid && pass_i.step == STEP_INSTALL;
   assign migration_release = pass_i.valid && pass_i.step == STEP_REQUEST &&
       (request.op == OP_INSTALL || request.op == OP_RELEASE || request.op == OP_UNLOCK);
 
@@ -870,6 +873,12 @@ module cm_bank_decide
   `CM_COVER(decide_allocate_parked, allocating && accept_o && candidates == '0)
   `CM_COVER(decide_lock_victim_nack, refusing_victim && accept_o)
   `CM_ASSERT(decide_allocate_absent, allocating |-> hit == '0)
+  `CM_ASSERT(
+      decide_install_grant,
+      installing |-> (request.req == REQ_READ_SHARED ? request.grant == MESI_E : request.grant == MESI_M))
+  `CM_ASSERT_NEVER(
+      decide_report_credit_from_table,
+      action_o.valid && action_o.loc_push && action_o.loc_msg.op == OP_VICTIM && action_o.loc_msg.credit == CREDIT_BANK_CMD && !from_queue)
   `CM_ASSERT(decide_grant_no_survivor, granting_unique |-> survivors == '0)
   `CM_ASSERT_NEVER(decide_reject_from_table, reject_o && !from_queue)
 

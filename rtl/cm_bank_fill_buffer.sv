@@ -12,6 +12,7 @@ module cm_bank_fill_buffer
     input  cm_data_t                     write_data_i,
     input  logic                         write_poison_i,
     output logic      [FILL_BUFFERS-1:0] ready_o,
+    output cm_beats_t                    present_o     [FILL_BUFFERS],
     input  logic                         read_i,
     input  cm_fill_t                     read_fill_i,
     output cm_line_t                     read_data_o,
@@ -39,7 +40,8 @@ module cm_bank_fill_buffer
 
   always_comb begin
     for (int unsigned fill = 0; fill < FILL_BUFFERS; fill++) begin
-      ready_o[fill] = (present_q[fill] == '1);
+      ready_o[fill]   = (present_q[fill] == '1);
+      present_o[fill] = present_q[fill];
     end
   end
 

@@ -44,6 +44,7 @@ package cm_bank_pkg;
     cm_fill_t fill;
     cm_maint_e maint;
     logic valid_line;
+    cm_mesi_e grant;
   } cm_bank_req_t;
 
   typedef enum logic [1:0] {
@@ -129,6 +130,18 @@ package cm_bank_pkg;
     cm_beats_t poison;
     cm_line_t data;
   } cm_core_msg_t;
+
+  // one fill beat on its way to the requester of its Allocate
+  typedef struct packed {
+    cm_laddr_t addr;
+    cm_req_e req;
+    cm_core_t core;
+    cm_txn_t txn;
+    cm_mesi_e grant;
+    logic beat;
+    logic poison;
+    cm_data_t data;
+  } cm_forward_beat_t;
 
   typedef struct packed {
     cm_op_e op;

@@ -82,6 +82,7 @@ module cm_bank_subbank
     rx_fields.fill = rx_flit_i.hdr.fill;
     rx_fields.maint = rx_flit_i.hdr.maint;
     rx_fields.valid_line = rx_flit_i.hdr.valid_line;
+    rx_fields.grant = rx_flit_i.hdr.state;
   end
 
   assign rx_request = rx_valid_i && rx_flit_i.hdr.cls == CLASS_REQ;
@@ -244,6 +245,8 @@ module cm_bank_subbank
   logic                                   pull_match;
   cm_entry_t                              pull_index;
   logic           [     FILL_BUFFERS-1:0] fill_ready;
+  logic           [     FILL_BUFFERS-1:0] fill_forwarded;
+  logic           [     FILL_BUFFERS-1:0] fill_done;
 
   cm_bank_txn_table #(
       .NUM_BANKSETS(NUM_BANKSETS),
@@ -286,7 +289,7 @@ module cm_bank_subbank
       .pull_last_i       (pull_valid && rx_flit_i.hdr.last),
       .ack_i             (ack_valid),
       .ack_addr_i        (rx_flit_i.hdr.addr),
-      .fill_ready_i      (fill_ready),
+      .fill_ready_i      (fill_done),
       .wake_i            (unlock || parity_clear)
   );
 
@@ -402,6 +405,10 @@ module cm_bank_subbank
   cm_beats_t line_poison;
   cm_line_t  fill_data;
   cm_beats_t fill_poison;
+  cm_beats_t fill_present     [FILL_BUFFERS];
+  logic      install_read;
+  logic      forward_read;
+  cm_fill_t  forward_fill;
 
   assign line_write = pull_valid || (answer_valid && rx_flit_i.hdr.op == OP_SNP_RSP && rx_flit_i.hdr.dirty);
   assign line_write_index = pull_valid ? pull_index : answer_job;
@@ -422,6 +429,8 @@ module cm_bank_subbank
       .read_poison_o (line_poison)
   );
 
+  assign install_read = pass_s2_q.valid && pass_s2_q.step == STEP_INSTALL;
+
   cm_bank_fill_buffer u_fill_buffer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -431,12 +440,42 @@ module cm_bank_subbank
       .write_data_i  (rx_flit_i.data),
       .write_poison_i(rx_flit_i.hdr.poison),
       .ready_o       (fill_ready),
-      .read_i        (pass_s2_q.valid && pass_s2_q.step == STEP_INSTALL),
-      .read_fill_i   (pass_s2_q.req.fill),
+      .present_o     (fill_present),
+      .read_i        (install_read || forward_read),
+      .read_fill_i   (install_read ? pass_s2_q.req.fill : forward_fill),
       .read_data_o   (fill_data),
       .read_poison_o (fill_poison),
       .release_i     (fill_release),
       .release_fill_i(pass_s2_q.req.fill)
+  );
+
+  // fill beats go on to the requester as they arrive, and the install waits until both have left
+  logic             forward_register;
+  logic             forward_valid;
+  cm_forward_beat_t forward_beat;
+  logic             forward_take;
+
+  assign forward_register = accept && pass_s2_q.source == SOURCE_CMD &&
+      pass_s2_q.req.op == OP_ALLOCATE;
+  assign fill_done = fill_ready & fill_forwarded;
+
+  cm_bank_forward u_forward (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .register_i    (forward_register),
+      .register_req_i(pass_s2_q.req),
+      .release_i     (fill_release),
+      .release_fill_i(pass_s2_q.req.fill),
+      .present_i     (fill_present),
+      .read_busy_i   (install_read),
+      .read_o        (forward_read),
+      .read_fill_o   (forward_fill),
+      .read_data_i   (fill_data),
+      .read_poison_i (fill_poison),
+      .forwarded_o   (fill_forwarded),
+      .valid_o       (forward_valid),
+      .beat_o        (forward_beat),
+      .take_i        (forward_take)
   );
 
   // coherence engine
@@ -614,6 +653,15 @@ module cm_bank_subbank
       .take_i   (mig_take)
   );
 
+  // An Allocate or LockVictim that chooses a way returns its command credit in the victim report.
+  // Every other command, a parked Allocate included, returns it at once.
+  logic report_credit;
+  logic plain_credit;
+
+  assign report_credit = action_s2.valid && action_s2.loc_push &&
+      action_s2.loc_msg.op == OP_VICTIM && action_s2.loc_msg.credit == CREDIT_BANK_CMD;
+  assign plain_credit = cmd_commit && !report_credit;
+
   // output queues
   cm_bank_tx #(
       .NUM_CORES(NUM_CORES)
@@ -634,8 +682,11 @@ module cm_bank_subbank
       .mem_count_o        (mem_count),
       .core_pop_o         (core_pop),
       .loc_pop_o          (loc_pop),
-      .credit_i           (cmd_commit),
+      .credit_i           (plain_credit),
       .credit_addr_i      (pass_s2_q.req.addr),
+      .forward_valid_i    (forward_valid),
+      .forward_beat_i     (forward_beat),
+      .forward_take_o     (forward_take),
       .mig_valid_i        (mig_valid),
       .mig_flit_i         (mig_flit),
       .mig_last_i         (mig_last),
@@ -683,5 +734,40 @@ module cm_bank_subbank
       pass_s2_q.valid && pass_s2_q.source == SOURCE_CMD && pass_s2_q.req.op == OP_INSTALL && !migration_locked[pass_s2_q.req.way])
   `CM_ASSERT(subbank_request_op, rx_request |-> request_known)
   `CM_ASSERT_NEVER(subbank_reject_and_release, reject && table_release)
+
+  // command credits: one per command accepted from the queue, plain or in its victim report
+  logic choosing_command;
+
+  assign choosing_command = cmd_commit &&
+      (pass_s2_q.req.op == OP_ALLOCATE || pass_s2_q.req.op == OP_LOCK_VICTIM);
+
+  `CM_ASSERT(subbank_report_credit_of_command, report_credit |-> choosing_command)
+  `CM_ASSERT(
+      subbank_victim_report_carries_credit,
+      (choosing_command && action_s2.loc_push && action_s2.loc_msg.op == OP_VICTIM) |-> report_credit)
+  `CM_COVER(subbank_allocate_parked_credit,
+            plain_credit && pass_s2_q.req.op == OP_ALLOCATE && !action_s2.loc_push)
+`ifdef CM_ASSERTIONS_ON
+  // credits held here, from the command's arrival until its credit leaves on the response link
+  localparam int unsigned HELD_W = $clog2(BANK_CMD_CREDITS + 1) + 1;
+
+  logic [HELD_W-1:0] held_q;
+  logic              credit_sent;
+
+  assign credit_sent = tx_valid_o[CLASS_RSP] && tx_ready_i[CLASS_RSP] &&
+      tx_flit_o[CLASS_RSP].hdr.credit == CREDIT_BANK_CMD &&
+      (tx_flit_o[CLASS_RSP].hdr.op == OP_CREDIT || tx_flit_o[CLASS_RSP].hdr.op == OP_VICTIM);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + HELD_W'(cmd_push) - HELD_W'(credit_sent);
+    end
+  end
+
+  `CM_ASSERT(subbank_credits_held_range, 32'(held_q) <= BANK_CMD_CREDITS)
+  `CM_ASSERT_NEVER(subbank_credit_without_command, credit_sent && held_q == '0 && !cmd_push)
+`endif
 
 endmodule

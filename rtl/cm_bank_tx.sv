@@ -28,6 +28,10 @@ module cm_bank_tx
     input logic      credit_i,
     input cm_laddr_t credit_addr_i,
 
+    input  logic             forward_valid_i,
+    input  cm_forward_beat_t forward_beat_i,
+    output logic             forward_take_o,
+
     input  logic     mig_valid_i,
     input  cm_flit_t mig_flit_i,
     input  logic     mig_last_i,
@@ -60,10 +64,11 @@ module cm_bank_tx
     RSP_LOCATOR = 3'd1,
     RSP_CREDIT = 3'd2,
     RSP_PARITY = 3'd3,
-    RSP_MIGRATION = 3'd4
+    RSP_MIGRATION = 3'd4,
+    RSP_FORWARD = 3'd5
   } rsp_source_e;
 
-  localparam int unsigned RSP_SOURCES = 5;
+  localparam int unsigned RSP_SOURCES = 6;
 
   // endpoint ids
   cm_ep_t self_ep;
@@ -249,8 +254,11 @@ module cm_bank_tx
   cm_flit_t                      loc_flit;
   cm_flit_t                      credit_flit;
   cm_flit_t                      parity_flit;
+  cm_flit_t                      forward_flit;
 
-  assign rsp_request = {mig_valid_i, parity_ready, credit_q != '0, loc_valid, core_valid};
+  assign rsp_request = {
+    forward_valid_i, mig_valid_i, parity_ready, credit_q != '0, loc_valid, core_valid
+  };
 
   cm_rr_arbiter #(
       .N(RSP_SOURCES)
@@ -350,6 +358,24 @@ module cm_bank_tx
     parity_flit.hdr.way = pending_way_q;
     parity_flit.hdr.bank = bank_i;
     parity_flit.hdr.last = 1'b1;
+
+    // each fill beat leaves as it comes, so the two beats of a line may have others between them
+    forward_flit = '0;
+    forward_flit.hdr.cls = CLASS_RSP;
+    forward_flit.hdr.dst = ep_core(forward_beat_i.core);
+    forward_flit.hdr.src = self_ep;
+    forward_flit.hdr.op = OP_RSP_DATA;
+    forward_flit.hdr.addr = forward_beat_i.addr;
+    forward_flit.hdr.req = forward_beat_i.req;
+    forward_flit.hdr.core = forward_beat_i.core;
+    forward_flit.hdr.txn = forward_beat_i.txn;
+    forward_flit.hdr.state = forward_beat_i.grant;
+    forward_flit.hdr.miss = 1'b1;
+    forward_flit.hdr.bank = bank_i;
+    forward_flit.hdr.beat = forward_beat_i.beat;
+    forward_flit.hdr.last = forward_beat_i.beat;
+    forward_flit.hdr.poison = forward_beat_i.poison;
+    forward_flit.data = forward_beat_i.data;
   end
 
   always_comb begin
@@ -374,6 +400,11 @@ module cm_bank_tx
         rsp_flit_o  = mig_flit_i;
         rsp_last    = mig_last_i;
       end
+      RSP_FORWARD: begin
+        rsp_valid_o = forward_valid_i;
+        rsp_flit_o  = forward_flit;
+        rsp_last    = 1'b1;
+      end
       default: begin
         rsp_valid_o = core_valid;
         rsp_flit_o  = core_flit;
@@ -390,6 +421,7 @@ module cm_bank_tx
   assign credit_pop = rsp_take && source == RSP_CREDIT;
   assign parity_pop = rsp_take && source == RSP_PARITY;
   assign mig_take_o = rsp_take && source == RSP_MIGRATION;
+  assign forward_take_o = rsp_take && source == RSP_FORWARD;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

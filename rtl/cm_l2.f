@@ -38,6 +38,7 @@ rtl/cm_bank_tag_path.sv
 rtl/cm_bank_data.sv
 rtl/cm_bank_buffer.sv
 rtl/cm_bank_fill_buffer.sv
+rtl/cm_bank_forward.sv
 rtl/cm_bank_txn_table.sv
 rtl/cm_bank_policy.sv
 rtl/cm_bank_migration.sv

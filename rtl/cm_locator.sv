@@ -333,7 +333,9 @@ module cm_locator
     end
   end
 
-  assign credit_bank_cmd = response_valid_q && response_q.op == OP_CREDIT &&
+  // the command credit of an Allocate or LockVictim that chose a way comes in its victim report
+  assign credit_bank_cmd = response_valid_q && (response_q.op == OP_CREDIT ||
+                                                response_q.op == OP_VICTIM) &&
                            response_q.credit == CREDIT_BANK_CMD;
   assign credit_fill = response_valid_q && response_q.op == OP_CREDIT &&
                        response_q.credit == CREDIT_FILL;

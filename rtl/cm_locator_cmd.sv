@@ -112,6 +112,7 @@ module cm_locator_cmd
     allocate_hdr.mshr = issue_index_i;
     allocate_hdr.fill = issue_fill_i;
     allocate_hdr.bank = issue_bank_i;
+    allocate_hdr.state = (issue_req_i == REQ_READ_SHARED) ? MESI_E : MESI_M;
     allocate_hdr.last = 1'b1;
   end
 

@@ -373,6 +373,10 @@ module tb_bank;
     bit                     force_forward;
     bit                     random_migrations;
     int                     random_percent;
+    bit                     hold_repairs;
+    snoop_t                 held_repairs             [         $];
+    int                     reports_without_credit;
+    int                     early_fills;
     cm_laddr_t              pool                     [         $];
 
     // observations
@@ -856,6 +860,15 @@ module tb_bank;
             requests[core][txn].final_op = OP_RSP_DATA;
             requests[core][txn].final_state = flit.hdr.state;
             requests[core][txn].miss = flit.hdr.miss;
+            if (flit.hdr.miss) begin
+              if (flit.hdr.state != ((requests[core][txn].req == REQ_READ_SHARED) ?
+                                     MESI_E : MESI_M)) begin
+                fail($sformatf("miss of core %0d granted %0d", core, flit.hdr.state));
+              end
+              if (miss_open(core, txn)) begin
+                early_fills++;
+              end
+            end
             served(ep, core, txn);
             apply_answer(core, txn);
           end
@@ -887,6 +900,16 @@ module tb_bank;
         go_far(core, txn);
       end
       retire_if_done(core, txn);
+    endfunction
+
+    // the miss register of a request, still open while its line is not installed
+    function bit miss_open(input int core, input int txn);
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (mshrs[mshr].active && mshrs[mshr].core == core && mshrs[mshr].txn == txn) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
     function void core_snoop(input int core, input int ep, input cm_flit_t flit);
@@ -1250,6 +1273,9 @@ module tb_bank;
       if (int'(flit.hdr.mshr) != slot || flit.hdr.bank != bank_number(ep)) begin
         fail("victim report of a LockVictim without its slot or bank");
       end
+      if (flit.hdr.credit != CREDIT_BANK_CMD) begin
+        fail("victim report of a LockVictim without its command credit");
+      end
       if (way_locked[ep][set][way] || way_reserved[ep][set][way]) begin
         fail($sformatf("LockVictim chose the locked way %0d", way));
       end
@@ -1430,6 +1456,7 @@ module tb_bank;
       flit.hdr.txn = cm_txn_t'(far.txn);
       flit.hdr.mshr = cm_mshr_t'(mshr);
       flit.hdr.fill = cm_fill_t'(fill);
+      flit.hdr.state = (flit.hdr.req == REQ_READ_SHARED) ? MESI_E : MESI_M;
       send_command(ep, flit, allocate_delay);
       return 1'b1;
     endfunction
@@ -1533,9 +1560,20 @@ module tb_bank;
       try_free(mshr);
     endfunction
 
+    function void command_credit(input int ep, input cm_laddr_t addr);
+      int target;
+      target = (ep == 0) ? 0 : hub_ep(addr);
+      if (target != ep) begin
+        fail("command credit from the wrong sub-bank");
+      end
+      command_credits[target]++;
+      if (command_credits[target] > BANK_CMD_CREDITS) begin
+        fail("command credit overflow");
+      end
+    endfunction
+
     function void locator_receive(input int ep, input cm_flit_t flit);
       int mshr;
-      int target;
       cm_laddr_t line;
       case (flit.hdr.op)
         OP_VICTIM: begin
@@ -1544,6 +1582,11 @@ module tb_bank;
           report.flit = flit;
           victim_reports.push_back(report);
           victim_report_due.push_back(cycle + victim_delay);
+          if (flit.hdr.credit == CREDIT_BANK_CMD) begin
+            command_credit(ep, flit.hdr.addr);
+          end else begin
+            reports_without_credit++;
+          end
         end
         OP_VICTIM_DONE: begin
           snoop_t report;
@@ -1559,14 +1602,7 @@ module tb_bank;
             end
             fill_free[ep][flit.hdr.fill] = 1'b1;
           end else if (flit.hdr.credit == CREDIT_BANK_CMD) begin
-            target = (ep == 0) ? 0 : hub_ep(flit.hdr.addr);
-            if (target != ep) begin
-              fail("command credit from the wrong sub-bank");
-            end
-            command_credits[target]++;
-            if (command_credits[target] > BANK_CMD_CREDITS) begin
-              fail("command credit overflow");
-            end
+            command_credit(ep, flit.hdr.addr);
           end else begin
             fail("unexpected credit kind");
           end
@@ -1596,7 +1632,11 @@ module tb_bank;
               repair_way[line] = int'(flit.hdr.way);
               command = new_flit(CLASS_REQ, LOCATOR_EP, endpoint_id(ep), OP_PARITY_EVICT, line);
               command.hdr.way = flit.hdr.way;
-              send_command(ep, command, 0);
+              if (hold_repairs) begin
+                held_repairs.push_back('{ep: ep, flit: command});
+              end else begin
+                send_command(ep, command, 0);
+              end
             end
           end
         end
@@ -2442,6 +2482,126 @@ module tb_bank;
       end
     endtask
 
+    // Allocates that park hold no command credit. Four sets of the yard bank are left with one
+    // usable way each, the other fifteen failing tag parity and their repair held, and a migration
+    // locks that way. An Allocate to each set then parks, and the Release of a migration's commit
+    // needs a command credit of the yard to free the way.
+    localparam int unsigned PARKED_SETS = BANK_CMD_CREDITS;
+
+    task directed_parked_credits();
+      int sets[PARKED_SETS];
+      cm_laddr_t lines[PARKED_SETS];
+      cm_laddr_t misses[PARKED_SETS];
+      int saved;
+      int previous;
+      int early;
+      int start;
+      sets = '{1, 4, 13, 27};
+      saved = force_bank;
+      hold_repairs = 1'b1;
+      for (int index = 0; index < PARKED_SETS; index++) begin
+        for (int way = 0; way < WAYS - 1; way++) begin
+          cm_laddr_t spoiled;
+          spoiled = make_addr(sets[index], 4000 + way);
+          force_bank = 0;
+          run(1, REQ_READ_SHARED, spoiled);
+          run(1, REQ_EVICT, spoiled);
+          inject_pending[0] = '{valid: 1'b1, kind: INJECT_TAG_EMPTY, bit_index: 9'(way)};
+          wait_cycles(2);
+          way_broken[0][sets[index]][resident_way[spoiled]] = 1'b1;
+          maintain(spoiled, MAINT_INVALIDATE);
+        end
+        lines[index] = make_addr(sets[index], 4100);
+        make_resident(0, lines[index]);
+        misses[index] = make_addr(sets[index], 4200);
+      end
+      force_bank = saved;
+
+      // every usable way locked by a migration toward the hub
+      for (int slot = 0; slot < PARKED_SETS; slot++) begin
+        migrate_start(slot, lines[slot], HUB);
+        migration_wait_locked(slot);
+      end
+      if (command_credits[0] != BANK_CMD_CREDITS) begin
+        fail("command credits of the yard not home after the locks");
+      end
+
+      // one miss per set, each Allocate with nothing to choose
+      previous = reports_without_credit;
+      early = early_fills;
+      force_bank = 0;
+      for (int index = 0; index < PARKED_SETS; index++) begin
+        request(index, REQ_READ_SHARED, misses[index]);
+      end
+      start = cycle;
+      wait_cycles(2);
+      while (!answered_all() || command_credits[0] != BANK_CMD_CREDITS) begin
+        @(tick);
+        if (cycle - start > REQUEST_TIMEOUT) begin
+          fail("parked Allocates kept their command credits or their data");
+          break;
+        end
+      end
+      force_bank = saved;
+      if (early_fills - early != PARKED_SETS) begin
+        fail($sformatf(
+             "%0d of %0d fills reached the core before a way was chosen",
+             early_fills - early,
+             PARKED_SETS
+             ));
+      end
+      for (int index = 0; index < PARKED_SETS; index++) begin
+        for (int mshr = 0; mshr < MSHRS; mshr++) begin
+          if (mshrs[mshr].active && mshrs[mshr].addr == misses[index] && mshrs[mshr].way >= 0) begin
+            fail($sformatf("Allocate to set %0d chose a way while every way was taken", sets[index]
+                 ));
+          end
+        end
+      end
+
+      // each commit releases the locked way through the yard's command queue
+      for (int slot = 0; slot < PARKED_SETS; slot++) begin
+        migration_commit(slot);
+      end
+      wait_quiet();
+      if (reports_without_credit - previous != PARKED_SETS) begin
+        fail($sformatf(
+             "%0d victim reports of parked Allocates came without the credit, expected %0d",
+             reports_without_credit - previous,
+             PARKED_SETS
+             ));
+      end
+      for (int index = 0; index < PARKED_SETS; index++) begin
+        if (!resident_ep.exists(misses[index]) || resident_ep[misses[index]] != 0) begin
+          fail($sformatf("parked miss %h not installed in the yard", misses[index]));
+        end
+      end
+
+      // the install left the requester as the one owner
+      for (int index = 0; index < PARKED_SETS; index++) begin
+        run((index + 1) % NUM_CORES, REQ_READ_SHARED, misses[index]);
+        expect_answer("read after a parked miss", (index + 1) % NUM_CORES, OP_RSP_DATA, MESI_S);
+        expect_state("parked miss requester downgraded", index, misses[index], MESI_S);
+        run(index, REQ_EVICT, misses[index]);
+        run((index + 1) % NUM_CORES, REQ_EVICT, misses[index]);
+      end
+      hold_repairs = 1'b0;
+      foreach (held_repairs[index]) begin
+        send_command(held_repairs[index].ep, held_repairs[index].flit, 0);
+      end
+      held_repairs.delete();
+      wait_quiet();
+    endtask
+
+    function bit answered_all();
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (outstanding(core) != 0 || directed_queue[core].size() != 0) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
     // maintenance on a way
     task maintain(input cm_laddr_t addr, input cm_maint_e kind);
       cm_flit_t command;
@@ -3248,6 +3408,9 @@ module tb_bank;
       force_forward = 1'b0;
       random_migrations = 1'b0;
       random_percent = 20;
+      hold_repairs = 1'b0;
+      reports_without_credit = 0;
+      early_fills = 0;
       yard_latency_min = 1000;
       yard_latency_max = 0;
       hub_latency_min = 1000;
@@ -3292,6 +3455,7 @@ module tb_bank;
       directed_ecc();
       directed_parity();
       directed_parity_empty();
+      directed_parked_credits();
       directed_maintenance();
       directed_migration();
       directed_migration_ecc();
