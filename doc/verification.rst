@@ -203,6 +203,14 @@ data, victim ways and candidates come from the testbench's own data, replacement
 counter models. During the random phases it also starts migrations at random and commits or
 cancels them as a locator would.
 
+The testbench counts a bank's command credits as a locator does, from OP_CREDIT and from a victim
+report that carries CREDIT_BANK_CMD, and fails on a count above BANK_CMD_CREDITS and on a credit
+that has not come back when the traffic has drained. A LockVictim's victim report must carry the
+credit. A data answer to a miss must grant E to a ReadShared and M otherwise, and the answers
+that arrive while the miss register is still open are counted. In the parked-Allocate case all
+four fills must reach their cores before a way is chosen, and four victim reports must come
+without the credit.
+
 Configurations
 --------------
 
@@ -310,6 +318,17 @@ Directed tests
      - Sixteen lines move out of one hub set into empty yard ways, then fills target that set.
        Every fill completes.
      - R5, ``model_release``
+   * - every command credit of a bank held by parked Allocates
+     - Four sets of one yard bank have fifteen ways in tag parity error, with their repair held,
+       and a migration locks the last way of each. An Allocate to each set parks, and the commits
+       then free the ways through the bank's command queue. Every credit returns and every fill
+       completes.
+     - R17, bank unit test (not built at the top level)
+   * - fill forwarded before its install
+     - A fill reaches the requester while its Allocate is parked, before and after the Allocate
+       arrives and under random traffic. The grant is E for a ReadShared and M otherwise, and the
+       installed line has the requester as its one sharer.
+     - R19, bank unit test; the top-level runs stop on the copy check (Known Issues)
    * - three-bankset aliasing
      - Addresses that differ only in bits [7:6] and above are written with distinct values and
        read back.

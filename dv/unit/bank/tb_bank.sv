@@ -2591,7 +2591,29 @@ module tb_bank;
       end
       held_repairs.delete();
       wait_quiet();
+
+      // a bank reports one failing way at a time, found by any pass through its set
+      for (int index = 0; index < PARKED_SETS; index++) begin
+        for (int round = 0; round < WAYS + 2 && broken_ways(0, sets[index]) != 0; round++) begin
+          run(0, REQ_READ_SHARED, make_addr(sets[index], 4300 + round));
+          run(0, REQ_EVICT, make_addr(sets[index], 4300 + round));
+        end
+        if (broken_ways(0, sets[index]) != 0) begin
+          fail($sformatf(
+               "%0d failing ways of set %0d not repaired", broken_ways(0, sets[index]), sets[index]
+               ));
+        end
+      end
     endtask
+
+    function int broken_ways(input int ep, input int set);
+      int count;
+      count = 0;
+      for (int way = 0; way < WAYS; way++) begin
+        count += int'(way_broken[ep][set][way]);
+      end
+      return count;
+    endfunction
 
     function bit answered_all();
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -3244,6 +3266,8 @@ module tb_bank;
         end
       end
       wait_quiet();
+      // a credit still inside a bank is not seen by the drain check
+      wait_cycles(20);
       if (yard_credits != YARD_REQ_CREDITS) begin
         fail("yard near-probe credits not all returned");
       end
