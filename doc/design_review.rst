@@ -146,9 +146,9 @@ Architecture
        its victim report. An Allocate that parks returns its credit at once in an OP_CREDIT, and
        its later victim report carries none.
      - bank unit test (four Allocates parked in four sets of the yard whose last way a migration
-       locks, then the commits that release those ways; the same test on a copy of the bank that
-       keeps the parked credit does not finish), assertions ``subbank_credits_held_range`` and
-       ``subbank_victim_report_carries_credit``
+       locks, then the commits that release those ways; with the parked credit kept until the
+       victim report, no commit finishes and the traffic does not drain), assertions
+       ``subbank_credits_held_range`` and ``subbank_victim_report_carries_credit``
    * - R19
      - The core's data of a miss waits for the victim to leave and for the install, about 20
        cycles, and the load latency misses its budget.
@@ -158,8 +158,8 @@ Architecture
        is freed and waits at the bank behind the allocation until the install, so no other
        request, snoop, migration or maintenance operation reaches the forwarded copy.
      - bank unit test (parked Allocates forward before a way is chosen, fills before and after
-       the Allocate, random traffic), top-level small-build tests; the message model case is not
-       yet run
+       the Allocate, random traffic); the top-level runs stop on the copy check until it counts
+       the forwarded copy (see Known Issues); no message model case yet
 
 Unit protocol
 -------------

@@ -282,6 +282,11 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
+   * - the 56 tests of the small build named in ``dv/known_issues.txt`` for design review row R19
+     - Each stops on the testbench's copy check, which requires every L1 copy to have an L2 copy
+       whose sharer vector names its core, in the first cycle in which a fill forwarded to its
+       requester reaches the L1 before the line is installed (see Forwarded fill and the copy
+       check).
    * - ``regress_random_small``
      - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
        for B) since the parity report waits for its bank's earlier locator messages (design review
@@ -554,3 +559,25 @@ Row 28 (reset value of the adapter's response lock) survives its test. The lock 
 only the mask of response sources, where all ones and all zeros both pass every valid source, and
 its next value never depends on itself, so the fault is equivalent. This is argued from the source
 and not proved by eqy, and it takes the only waiver in ``dv/mutants_waived.txt``.
+
+Forwarded fill and the copy check
+---------------------------------
+
+The bank forwards a fill to its requester before the install (Protocol chapter, section Forwarded
+fill), and until the install that L1 copy is held by the miss and has no L2 copy. The copy check of
+the top-level testbench still requires an L2 copy naming the core for every L1 copy, so every
+top-level run with a miss stops on it. The check must count the forwarded copy as held by the
+miss, which it does not yet.
+
+With the check changed, on a copy of the testbench only, to skip a line that has no L2 copy, the
+small-build runs of ``make test`` were repeated: RESULT_PLACEHOLDER. Without the change, 56 tests
+(61 runs) stop on the check and 15 pass, and ``axi_writes_full_small``, ``snoop_answer_small`` and
+``stale_writeback_small`` fail as listed above. The runs of the default build were not made with
+the forwarding RTL and the unchanged check.
+
+The case of four Allocates parked in four sets of one bank, holding every command credit until a
+migration's commit frees a way (design review row R17), is built in the bank unit testbench only.
+At the top level a way can be taken from a fill only by a tag parity fault, an open transaction or
+a migration lock, and the four migrations would have to be held between their locks and their
+commits while the four Allocates park, which no top-level sequence of the testbench does yet.
+

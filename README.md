@@ -33,6 +33,8 @@ locators, so every hub bank is one mesh hop from every core.
 - MESI directory in every tag with Invalidate and Downgrade snoops, in-order responses per core
   from a 32-entry reorder buffer, and the snoop/response ordering table of the core port.
 - Per-line FIFO conflict queue and 4 to 16 miss-status registers per locator.
+- Fill data forwarded to the requester beat by beat as it arrives, before the victim has left and
+  the line is installed.
 - SECDED (72,64) on data with poison stored as a reserved check pattern, parity on tags with
   eviction as poisoned, poison carried on every data beat and on the AXI USER signals.
 - Two AXI4 masters with 32 outstanding reads each, a 16-entry write-back buffer each and
