@@ -570,10 +570,35 @@ top-level run with a miss stops on it. The check must count the forwarded copy a
 miss, which it does not yet.
 
 With the check changed, on a copy of the testbench only, to skip a line that has no L2 copy, the
-small-build runs of ``make test`` were repeated: RESULT_PLACEHOLDER. Without the change, 56 tests
-(61 runs) stop on the check and 15 pass, and ``axi_writes_full_small``, ``snoop_answer_small`` and
-``stale_writeback_small`` fail as listed above. The runs of the default build were not made with
-the forwarding RTL and the unchanged check.
+small-build runs of ``make test`` were repeated (79 runs of 74 tests, seed as in the test list).
+73 runs pass and 6 fail. Three are the known failures of ``axi_writes_full_small``,
+``snoop_answer_small`` and ``stale_writeback_small`` listed above, and three are new.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure with the copy check changed
+   * - ``random_small_stall_parity`` seed 12
+     - Stops at cycle 59,332 on the memory check. An AXI read of line 000007326 finds stale data
+       in memory, about 300 cycles after a tag parity fault on that line was taken and its parity
+       eviction began. The cause was not traced. Stale WriteBack data in a parity eviction (above)
+       gives the same symptom.
+   * - ``migration_source_nack_small``
+     - Stops at cycle 2,096 because the load of the line whose fill waits for a way completes.
+       The test expects it to wait, but its fill is now forwarded while the Allocate is parked.
+       The test must check that the Allocate stays parked instead.
+   * - ``migration_locked_victim_small``
+     - Stops at cycle 1,659 on the sharer check. Core 0 holds line 0005302f1, and its copy in
+       bank 0 way 14 shows no sharer. The cause was not traced. One candidate is the cycle
+       between the install's tag write and its directory write as the testbench sees them, which
+       the L1 copy now precedes.
+
+Without the change, 56 tests (61 runs) stop on the copy check and 15 runs pass, and
+``axi_writes_full_small``, ``snoop_answer_small`` and ``stale_writeback_small`` fail as listed
+above. The tests of the default build were not run with the forwarding RTL and the unchanged
+check.
 
 The case of four Allocates parked in four sets of one bank, holding every command credit until a
 migration's commit frees a way (design review row R17), is built in the bank unit testbench only.
