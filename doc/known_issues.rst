@@ -591,9 +591,11 @@ small-build runs of ``make test`` were repeated (79 runs of 74 tests, seed as in
        The test must check that the Allocate stays parked instead.
    * - ``migration_locked_victim_small``
      - Stops at cycle 1,659 on the sharer check. Core 0 holds line 0005302f1, and its copy in
-       bank 0 way 14 shows no sharer. The cause was not traced. One candidate is the cycle
-       between the install's tag write and its directory write as the testbench sees them, which
-       the L1 copy now precedes.
+       bank 0 way 14 shows no sharer. By reading the test and the check, way 14 is the locked
+       victim way of an earlier fill, which keeps the line's old tag until that fill installs,
+       and core 0 holds the copy forwarded by the line's new fill. The check leaves a locked
+       victim way out only beside a second copy, so it must also count this forwarded copy as
+       held by the miss. This was not traced in a waveform.
 
 Without the change, 56 tests (61 runs) stop on the copy check and 15 runs pass, and
 ``axi_writes_full_small``, ``snoop_answer_small`` and ``stale_writeback_small`` fail as listed
