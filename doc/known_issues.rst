@@ -600,7 +600,10 @@ small-build runs of ``make test`` were repeated (79 runs of 74 tests, seed as in
 Without the change, 56 tests (61 runs) stop on the copy check and 15 runs pass, and
 ``axi_writes_full_small``, ``snoop_answer_small`` and ``stale_writeback_small`` fail as listed
 above. The tests of the default build were not run with the forwarding RTL and the unchanged
-check.
+check. With the changed check, ``latency``, ``hub_throughput`` and ``payoff_apache`` of the default
+build pass on seed 1 (``make run.latency.1 run.hub_throughput.1 run.payoff_apache.1``): every yard
+hit in 6 cycles and every hub hit in 13, Evict hits to one hub sub-bank at 1.00 per cycle, and a
+mean read latency of 53.2 cycles with migration disabled and 24.6 enabled, 53.9% lower.
 
 The case of four Allocates parked in four sets of one bank, holding every command credit until a
 migration's commit frees a way (design review row R17), is built in the bank unit testbench only.
