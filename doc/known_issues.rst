@@ -284,6 +284,11 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
+   * - the 56 tests of the small build named in ``dv/known_issues.txt`` for design review row R19
+     - Each stops on the testbench's copy check, which requires every L1 copy to have an L2 copy
+       whose sharer vector names its core, in the first cycle in which a fill forwarded to its
+       requester reaches the L1 before the line is installed (see Forwarded fill and the copy
+       check).
    * - ``regress_random_small``
      - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
        for B) since the parity report waits for its bank's earlier locator messages (design review
@@ -474,3 +479,55 @@ Row 28 (reset value of the adapter's response lock) survives its test. The lock 
 only the mask of response sources, where all ones and all zeros both pass every valid source, and
 its next value never depends on itself, so the fault is equivalent. This is argued from the source
 and not proved by eqy, and it takes the only waiver in ``dv/mutants_waived.txt``.
+
+Forwarded fill and the copy check
+---------------------------------
+
+The bank forwards a fill to its requester before the install (Protocol chapter, section Forwarded
+fill), and until the install that L1 copy is held by the miss and has no L2 copy. The copy check of
+the top-level testbench still requires an L2 copy naming the core for every L1 copy, so every
+top-level run with a miss stops on it. The check must count the forwarded copy as held by the
+miss, which it does not yet.
+
+With the check changed, on a copy of the testbench only, to skip a line that has no L2 copy, the
+small-build runs of ``make test`` were repeated (79 runs of 74 tests, seed as in the test list).
+73 runs pass and 6 fail. Three are the known failures of ``axi_writes_full_small``,
+``snoop_answer_small`` and ``stale_writeback_small`` listed above, and three are new.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure with the copy check changed
+   * - ``random_small_stall_parity`` seed 12
+     - Stops at cycle 59,332 on the memory check. An AXI read of line 000007326 finds stale data
+       in memory, about 300 cycles after a tag parity fault on that line was taken and its parity
+       eviction began. The cause was not traced. Stale WriteBack data in a parity eviction (above)
+       gives the same symptom.
+   * - ``migration_source_nack_small``
+     - Stops at cycle 2,096 because the load of the line whose fill waits for a way completes.
+       The test expects it to wait, but its fill is now forwarded while the Allocate is parked.
+       The test must check that the Allocate stays parked instead.
+   * - ``migration_locked_victim_small``
+     - Stops at cycle 1,659 on the sharer check. Core 0 holds line 0005302f1, and its copy in
+       bank 0 way 14 shows no sharer. By reading the test and the check, way 14 is the locked
+       victim way of an earlier fill, which keeps the line's old tag until that fill installs,
+       and core 0 holds the copy forwarded by the line's new fill. The check leaves a locked
+       victim way out only beside a second copy, so it must also count this forwarded copy as
+       held by the miss. This was not traced in a waveform.
+
+Without the change, 56 tests (61 runs) stop on the copy check and 15 runs pass, and
+``axi_writes_full_small``, ``snoop_answer_small`` and ``stale_writeback_small`` fail as listed
+above. The tests of the default build were not run with the forwarding RTL and the unchanged
+check. With the changed check, ``latency``, ``hub_throughput`` and ``payoff_apache`` of the default
+build pass on seed 1 (``make run.latency.1 run.hub_throughput.1 run.payoff_apache.1``): every yard
+hit in 6 cycles and every hub hit in 13, Evict hits to one hub sub-bank at 1.00 per cycle, and a
+mean read latency of 53.2 cycles with migration disabled and 24.6 enabled, 53.9% lower.
+
+The case of four Allocates parked in four sets of one bank, holding every command credit until a
+migration's commit frees a way (design review row R17), is built in the bank unit testbench only.
+At the top level a way can be taken from a fill only by a tag parity fault, an open transaction or
+a migration lock, and the four migrations would have to be held between their locks and their
+commits while the four Allocates park, which no top-level sequence of the testbench does yet.
+
