@@ -156,6 +156,18 @@ answer, commit, cancel and done ports of every locator, and the error event outp
 L1 copy is checked at the ports only: a write after a migration must invalidate every sharer, and
 the single-writer check above fails when a sharer bit was lost.
 
+The sharer check takes the misses in flight from the Allocates that leave each locator, read at
+the hub switch's locator ports (``locator_tx_valid_i``, ``locator_tx_flit_i`` and
+``locator_tx_ready_o`` of the request class). An Allocate names the line, the requester in
+``core`` and the fill bank in ``dst``. The miss ends at its install, the first tag write of the
+line into a way of the fill bank, and two cycles later, because the tag path writes the directory
+fields two stages after the tag. Until then the fill bank may already have forwarded the fill to
+the requester (Architecture chapter, section Request flow), and the requester's L1 copy counts as
+held by the miss. It needs neither an L2 copy nor a sharer bit. Every other L1 copy must still
+have an L2 copy whose sharer vector names its core, so an L1 copy with no miss in flight and no L2
+copy fails. A miss that has not installed within the request bound (20,000 cycles) also fails.
+The settle step of the migration tests waits, besides the migrations, until no miss is in flight.
+
 A line may be valid in two ways of the tag arrays in two cases only. The first is the stale and
 the installed copy of a committed swap, in the swap's two ways, from the commit until two cycles
 after the slot ends. The second is a fill's locked victim. A victim way keeps the old tag, locked,
@@ -734,7 +746,10 @@ cycles, SLVERR and DECERR on reads and writes, correctable data errors and tag p
 in random banks, and resets at random cycles in mid-traffic. Uncorrectable data errors are left to
 the directed tests, because an L1 may keep a clean S copy of a line whose L2 copy a Downgrade's
 data has just poisoned, which the reference model cannot tell from a stale copy. Migration runs
-with its reset settings, and with migration disabled. The test ``migration_random`` runs the
+with its reset settings, and with migration disabled. Fill placement runs with its reset value,
+local placement, and with the static policy in ``random_small_placement_static`` and
+``random_default_placement_static`` and their long forms under ``make regress``. The option
+``+placement=static`` is read by the environment, so any test can take it. The test ``migration_random`` runs the
 same traffic with both thresholds at 1 and a token every eight cycles, in the default build, the
 small build, the build with three banksets and the build with four banksets and four miss
 registers (``migration_random_default`` and ``_small``, and ``_three`` and ``_quad`` under
@@ -780,6 +795,9 @@ parity error in its set.
      - resets at random cycles in the middle half of the run
    * - ``+migration=0``
      - migration disabled
+   * - ``+placement=static``
+     - after every reset the environment writes PLACEMENT_STATIC into REG_PLACEMENT and reads it
+       back, and the run fails unless the bit reads 1, so that misses fill the line's static bank
    * - ``+cover_require=G,...``
      - the run fails unless every cover point of the named groups was hit
 

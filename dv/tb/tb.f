@@ -9,6 +9,7 @@ dv/tb/tb_axi_if.sv
 dv/tb/tb_apb_if.sv
 dv/tb/tb_lifetime_probe.sv
 dv/tb/tb_lifetime_steps.sv
+dv/tb/tb_link_load.sv
 dv/tb/tb_copy_probe.sv
 dv/tb/tb_locator_trace.sv
 dv/tb/tb_top.sv

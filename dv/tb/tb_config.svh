@@ -30,6 +30,9 @@ class tb_config;
   bit fixed_latency = 0;
   int unsigned fixed_latency_cycles = 50;
 
+  // fill placement, written to REG_PLACEMENT after every reset when static
+  bit placement_static = 0;
+
   // limits
   bit trace;
   bit keep_history;
@@ -44,6 +47,15 @@ class tb_config;
     this.bank_kb = bank_kb;
     this.num_mshrs = num_mshrs;
     this.seed = seed;
+    placement_from_args();
+  endfunction
+
+  function void placement_from_args();
+    string placement;
+    if (!$value$plusargs("placement=%s", placement)) return;
+    if (placement == "static") placement_static = 1;
+    else if (placement == "local") placement_static = 0;
+    else tb_fail($sformatf("+placement=%s is neither static nor local", placement));
   endfunction
 
   // random backpressure on every core and AXI channel

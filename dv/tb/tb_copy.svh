@@ -91,6 +91,27 @@ class tb_copy;
   static longint unsigned correctable_events;
   static longint unsigned uncorrectable_events;
 
+  // Misses by line, from the Allocate that leaves the locator to the install in the fill bank. The
+  // fill bank may forward the fill to the requester before it installs the line, and that copy
+  // counts as held by the miss until the install. The tag path writes the directory fields two
+  // stages after the tag, so the hold ends INSTALL_CYCLES after the tag write.
+  typedef struct {
+    int unsigned core;
+    int unsigned bank;
+    longint unsigned allocate_cycle;
+    longint unsigned install_cycle;
+    bit installed;
+  } miss_t;
+
+  typedef miss_t miss_queue_t[$];
+
+  localparam int unsigned INSTALL_CYCLES = 2;
+
+  static miss_queue_t misses[longint unsigned];
+  static longint unsigned misses_seen;
+  static longint unsigned forwarded_holds;
+  static longint unsigned most_install_wait;
+
   // lines whose copies, sharers or holders changed in this cycle, checked once every write of
   // the cycle is in
   static bit touched_locator[longint unsigned];
@@ -200,6 +221,7 @@ class tb_copy;
       touched_bank[line] = 1;
       emptied_line.delete(key);
       emptied_cycle.delete(key);
+      install(line, bank);
     end
     bank_writes++;
   endfunction
@@ -272,6 +294,7 @@ class tb_copy;
     if (valid) begin
       text = $sformatf("line %h", line_addr(bankset, set, tag));
       flipped[set_key(bankset, bank, set)][line_addr(bankset, set, tag)] = 1;
+      install(line_key(bankset, set, tag), bank);
     end
     tb_note($sformatf("tag parity fault taken by bankset %0d bank %0d set %0d, %s", bankset,
                       bank, set, text));
@@ -421,8 +444,76 @@ class tb_copy;
     slots.delete(slot_key(bankset, slot));
   endfunction
 
+  // an Allocate names the requester in core and the fill bank by its destination
+  static function void allocate(tb_addr_t addr, int unsigned core, int unsigned bank);
+    miss_t miss;
+    longint unsigned line;
+    if (!enabled) return;
+    line = addr_key(addr);
+    miss.core = core;
+    miss.bank = bank;
+    miss.allocate_cycle = tb_cycle;
+    miss.install_cycle = 0;
+    miss.installed = 0;
+    misses[line].push_back(miss);
+    misses_seen++;
+  endfunction
+
+  // the first miss of the line not yet installed whose fill bank wrote the tag
+  static function void install(longint unsigned line, int unsigned bank);
+    if (!misses.exists(line)) return;
+    foreach (misses[line][index]) begin
+      if (!misses[line][index].installed && misses[line][index].bank == bank) begin
+        misses[line][index].installed = 1;
+        misses[line][index].install_cycle = tb_cycle;
+        if (tb_cycle - misses[line][index].allocate_cycle > most_install_wait) begin
+          most_install_wait = tb_cycle - misses[line][index].allocate_cycle;
+        end
+        return;
+      end
+    end
+  endfunction
+
+  // cores whose L1 copy of the line is held by a miss in flight
+  static function bit [MAX_CORES-1:0] miss_holders(longint unsigned line);
+    bit [MAX_CORES-1:0] cores;
+    cores = '0;
+    if (!misses.exists(line)) return cores;
+    foreach (misses[line][index]) cores[misses[line][index].core] = 1'b1;
+    return cores;
+  endfunction
+
+  static function int unsigned misses_in_flight();
+    return misses.size();
+  endfunction
+
+  // Misses end INSTALL_CYCLES after their install, and a miss still open after the request
+  // bound is an error, because its forwarded copy would otherwise stay excused.
+  static function void end_misses();
+    longint unsigned lines[$];
+    foreach (misses[line]) lines.push_back(line);
+    foreach (lines[index]) begin
+      longint unsigned line;
+      line = lines[index];
+      while (misses[line].size() != 0 && misses[line][0].installed &&
+             misses[line][0].install_cycle + INSTALL_CYCLES <= tb_cycle) begin
+        void'(misses[line].pop_front());
+        touched_bank[line] = 1;
+      end
+      if (misses[line].size() != 0 &&
+          tb_cycle > misses[line][0].allocate_cycle + 64'(request_bound())) begin
+        tb_fail($sformatf(
+                "line %h allocated to bank %0d for core %0d at cycle %0d is not installed after the request bound",
+                addr_of(line), misses[line][0].bank, misses[line][0].core,
+                misses[line][0].allocate_cycle));
+      end
+      if (misses[line].size() == 0) misses.delete(line);
+    end
+  endfunction
+
   // a reset ends every migration
   static function void migration_reset();
+    misses.delete();
     slots.delete();
     ended.delete();
     locked_victims.delete();
@@ -592,10 +683,12 @@ class tb_copy;
   endfunction
 
   // Every L1 copy has an L2 copy whose sharer vector names its core. A line that migrates is
-  // left out, because its only copy may be in the engine's buffer or in an Install.
+  // left out, because its only copy may be in the engine's buffer or in an Install. The copy of
+  // the requester of a miss in flight is held by the miss and needs neither.
   static function void check_sharers(longint unsigned line, key_queue_t places);
     bit [MAX_CORES-1:0] holders;
     bit [MAX_CORES-1:0] sharers;
+    bit [MAX_CORES-1:0] held_by_miss;
     if (ref_model == null) return;
     holders = ref_model.holders(addr_of(line));
     if (holders == 0 || migrating(line)) return;
@@ -604,6 +697,10 @@ class tb_copy;
     foreach (places[index]) begin
       if (sharers_at.exists(places[index])) sharers |= sharers_at[places[index]];
     end
+    held_by_miss = miss_holders(line);
+    if ((holders & ~sharers & held_by_miss) != 0) forwarded_holds++;
+    holders &= ~held_by_miss;
+    if (holders == 0) return;
     if (places.size() == 0) begin
       tb_fail($sformatf("line %h is held by L1s %b and has no L2 copy", addr_of(line), holders));
     end else if ((holders & ~sharers) != 0) begin
@@ -718,6 +815,7 @@ class tb_copy;
                 place_text(place), line_name(fill_line[place])));
       end
     end
+    end_misses();
     foreach (locked_victims[line]) touched_bank[line] = 1;
     if (ref_model != null) begin
       foreach (ref_model.holders_moved[addr]) touched_bank[addr_key(addr)] = 1;
@@ -811,6 +909,9 @@ class tb_copy;
             bank_writes, locator_writes, slots_ended, slots_committed, swaps_checked,
             victims_allowed, clears_awaited, fills_awaited, most_fill_wait, sharer_checks,
             flips_seen));
+    tb_note($sformatf(
+            "copy check: %0d misses followed from Allocate to install (at most %0d cycles), %0d checks of an L1 copy held by its miss, %0d misses open",
+            misses_seen, most_install_wait, forwarded_holds, misses.size()));
     tb_note($sformatf(
             "error events: %0d tag parity, %0d correctable, %0d uncorrectable", parity_events,
             correctable_events, uncorrectable_events));

@@ -187,6 +187,20 @@ module tb_copy_probe
     end
   end
 
+  // Allocates as they leave each locator, with the requester and the fill bank
+  for (genvar bankset = 0; bankset < NUM_BANKSETS; bankset++) begin : g_allocate
+    always @(posedge clk_i) begin
+      cm_flit_t flit;
+      flit = tb_top.dut.u_mesh.u_hub_switch.locator_tx_flit_i[bankset][CLASS_REQ];
+      if (rst_ni && tb_top.dut.u_mesh.u_hub_switch.locator_tx_valid_i[bankset][CLASS_REQ] &&
+          tb_top.dut.u_mesh.u_hub_switch.locator_tx_ready_o[bankset][CLASS_REQ] &&
+          flit.hdr.op == OP_ALLOCATE) begin
+        tb_copy::allocate(tb_addr_t'(flit.hdr.addr), int'(flit.hdr.core),
+                          ep_is_yard(flit.hdr.dst) ? int'(ep_owner_core(flit.hdr.dst)) : NUM_CORES);
+      end
+    end
+  end
+
   always @(negedge clk_i) tb_copy::end_cycle();
 
 endmodule

@@ -101,6 +101,17 @@ class tb_env;
       waited++;
       if (waited > limit) tb_fail("init_done_o never rises");
     end
+    apply_placement();
+  endtask
+
+  task apply_placement();
+    bit [APB_DATA_W-1:0] value;
+    if (!cfg.placement_static) return;
+    apb.write(cm_reg_pkg::REG_PLACEMENT, 32'(1) << cm_reg_pkg::PLACEMENT_STATIC);
+    apb.read(cm_reg_pkg::REG_PLACEMENT, value);
+    if (!value[cm_reg_pkg::PLACEMENT_STATIC]) begin
+      tb_fail($sformatf("PLACEMENT reads %h after PLACEMENT_STATIC was written", value));
+    end
   endtask
 
   task start(int unsigned reset_cycles = 5);

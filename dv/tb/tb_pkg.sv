@@ -14,5 +14,6 @@ package tb_pkg;
   `include "tb_port_monitor.svh"
   `include "tb_env.svh"
   `include "tb_lifetime.svh"
+  `include "tb_load.svh"
   `include "tb_copy.svh"
 endpackage

@@ -205,6 +205,14 @@ module tb_top;
       .clk_i(clk)
   );
 
+  tb_link_load #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_BANKSETS(NUM_BANKSETS),
+      .BANK_KB     (BANK_KB)
+  ) link_load (
+      .clk_i(clk)
+  );
+
   tb_copy_probe #(
       .NUM_CORES   (NUM_CORES),
       .NUM_BANKSETS(NUM_BANKSETS)

@@ -67,12 +67,12 @@ virtual class tb_test_migration_top_base extends tb_test;
     int unsigned lines;
     if (!held) env.wait_idle();
     waited = 0;
-    while (in_flight() != 0) begin
+    while (in_flight() != 0 || (!held && tb_copy::misses_in_flight() != 0)) begin
       env.wait_cycles(1);
       waited++;
       if (waited > SETTLE_LIMIT) begin
-        tb_fail($sformatf("%s: %0d migrations still in flight after %0d cycles", text,
-                          in_flight(), SETTLE_LIMIT));
+        tb_fail($sformatf("%s: %0d migrations and %0d misses still in flight after %0d cycles",
+                          text, in_flight(), tb_copy::misses_in_flight(), SETTLE_LIMIT));
       end
     end
     env.wait_cycles(SETTLE_CYCLES);

@@ -48,9 +48,13 @@ endclass
 class tb_test_bandwidth extends tb_test;
   localparam int unsigned L1_LINES = 16;
   localparam int unsigned TARGET_PERCENT = 85;
+  localparam real TARGET_LINES_PER_CYCLE = 0.85;
   int unsigned lines_per_core = 1500;
   int unsigned warmup = 1500;
   int unsigned window = 6000;
+  longint unsigned window_start;
+  bit missed;
+  bit target = 1;
 
   function new(tb_env env);
     super.new(env);
@@ -60,10 +64,11 @@ class tb_test_bandwidth extends tb_test;
     cfg.fixed_latency = 1;
     cfg.l1_lines = L1_LINES;
     cfg.max_outstanding = 64;
+    target = length_arg("target", 1) != 0;
   endfunction
 
   // where a load spends its time, over the loads accepted inside the window
-  function void report_loads(tb_op loads[$], longint unsigned window_start);
+  function void report_loads(tb_op loads[$]);
     real waiting = 0.0;
     real serving = 0.0;
     int unsigned count = 0;
@@ -84,20 +89,21 @@ class tb_test_bandwidth extends tb_test;
         count, waiting / real'(count), serving / real'(count));
   endfunction
 
-  task body();
-    bit missed;
-    tb_op loads[$];
-    longint unsigned window_start;
-    for (int core = 0; core < cfg.num_cores; core++) begin
-      for (int unsigned index = 0; index < lines_per_core; index++) begin
-        loads.push_back(agent(core).load((tb_addr_t'(core + 1) << 22) + tb_addr_t'(index)));
-      end
+  function real lines_per_cycle();
+    real lines = 0.0;
+    foreach (env.memories[port]) begin
+      lines += real'(env.memories[port].window_beats) / real'(BEATS) /
+          real'(env.memories[port].window_cycles);
     end
-    env.wait_cycles(warmup);
+    return lines;
+  endfunction
+
+  task run_window();
     window_start = tb_cycle;
     foreach (env.memories[port]) env.memories[port].start_window();
     tb_lifetime::start(window);
     tb_steps::start(window);
+    tb_load::start(window);
     env.wait_cycles(window);
     foreach (env.memories[port]) env.memories[port].stop_window();
     missed = 0;
@@ -113,11 +119,112 @@ class tb_test_bandwidth extends tb_test;
       expect_true(env.agents[core].op_queue.size() != 0 || env.agents[core].in_flight() != 0,
                   $sformatf("core %0d ran out of misses inside the window", core));
     end
-    env.wait_idle(400000);
+  endtask
+
+  function void report(tb_op loads[$]);
     tb_lifetime::report();
     tb_steps::report();
-    report_loads(loads, window_start);
-    expect_true(!missed, "memory bandwidth target missed");
+    report_loads(loads);
+    tb_load::report(lines_per_cycle(), TARGET_LINES_PER_CYCLE);
+  endfunction
+
+  task body();
+    tb_op loads[$];
+    for (int core = 0; core < cfg.num_cores; core++) begin
+      for (int unsigned index = 0; index < lines_per_core; index++) begin
+        loads.push_back(agent(core).load((tb_addr_t'(core + 1) << 22) + tb_addr_t'(index)));
+      end
+    end
+    env.wait_cycles(warmup);
+    run_window();
+    env.wait_idle(400000);
+    report(loads);
+    expect_true(!missed || !target, "memory bandwidth target missed");
+  endtask
+endclass
+
+// The same streams over a few sets of every bankset, run until every bank set that takes fills
+// is full of valid lines, so that every fill in the window evicts. Loads are queued a little
+// ahead of each core, so that the stream ends with the window.
+class tb_test_bandwidth_full extends tb_test_bandwidth;
+  localparam int unsigned AHEAD = 96;
+  localparam int unsigned IN_A_ROW = 512;
+  int unsigned sets = 16;
+  int unsigned preload_limit = 400000;
+  int unsigned next_index[MAX_CORES];
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    sets = length_arg("sets", sets);
+    if (sets > cfg.bank_kb) sets = cfg.bank_kb;
+  endfunction
+
+  // consecutive lines over the first sets of every bankset, then the same sets with the next tag
+  function tb_addr_t line(int unsigned core, int unsigned index);
+    int unsigned row;
+    row = sets * cfg.num_banksets;
+    return (tb_addr_t'(core + 1) << 22) + tb_addr_t'(index % row) +
+        (tb_addr_t'(index / row) * tb_addr_t'(cfg.bank_kb * cfg.num_banksets));
+  endfunction
+
+  function void feed(ref tb_op loads[$]);
+    for (int core = 0; core < cfg.num_cores; core++) begin
+      tb_l1_agent l1;
+      l1 = agent(core);
+      while (l1.op_queue.size() < AHEAD) begin
+        loads.push_back(l1.load(line(core, next_index[core])));
+        next_index[core]++;
+      end
+    end
+  endfunction
+
+  task body();
+    tb_op loads[$];
+    int unsigned waited;
+    int unsigned fills;
+    int unsigned evicting;
+    bit full;
+    if (cfg.num_banksets == 3) tb_fail("bandwidth_full needs a power-of-two bankset count");
+    disable_migration();
+    feed(loads);
+    waited = 0;
+    full   = tb_load::sets_full(WAYS, IN_A_ROW);
+    while (!full) begin
+      env.wait_cycles(16);
+      feed(loads);
+      waited += 16;
+      if (waited > preload_limit) begin
+        tb_load::fill_report();
+        tb_fail($sformatf("bank sets not full after %0d cycles of streaming", waited));
+      end
+      full = tb_load::sets_full(WAYS, IN_A_ROW);
+    end
+    $display("bandwidth full: bank sets full after %0d cycles, %0d lines per core", waited,
+             next_index[0]);
+    fork
+      run_window();
+      while (tb_cycle < window_start + window || window_start == 0) begin
+        env.wait_cycles(16);
+        feed(loads);
+      end
+    join
+    env.wait_idle(400000);
+    report(loads);
+    tb_load::fill_report();
+    fills = tb_load::window_fills;
+    evicting = tb_load::window_evicting;
+    expect_true(fills != 0, "no fill allocated in the window");
+    expect_true(evicting == fills, $sformatf(
+                "%0d of %0d fills in the window found an invalid victim", fills - evicting, fills));
+    expect_true(
+        tb_load::unmatched_reports == 0 && tb_load::doubled_commands == 0 &&
+                tb_load::pending.size() == 0,
+        "victim reports do not pair with their commands");
+    expect_true(!missed || !target, "memory bandwidth target missed");
   endtask
 endclass
 

@@ -82,6 +82,10 @@ package tb_tests_pkg;
         tb_test_bandwidth selected = new(env);
         test = selected;
       end
+      "bandwidth_full": begin
+        tb_test_bandwidth_full selected = new(env);
+        test = selected;
+      end
       "bounded_wait": begin
         tb_test_bounded_wait selected = new(env);
         test = selected;
