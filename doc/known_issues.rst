@@ -280,8 +280,13 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``bandwidth``
+   * - ``bandwidth``, ``bandwidth_full``
      - The target above is missed.
+   * - ``random_small_placement_static``, ``random_default_placement_static``,
+       ``regress_random_small_placement_static``, ``regress_random_default_placement_static``
+     - The write of PLACEMENT_STATIC that the environment makes after the tag sweep answers
+       ``pslverr``, because REG_PLACEMENT is not yet in the register map of the RTL, so the runs
+       stop before any traffic (seed 4 of the small build at cycle 45).
    * - ``regress_random_small``
      - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
        for B) since the parity report waits for its bank's earlier locator messages (design review
@@ -404,6 +409,22 @@ run before the change is made.
 
 Weaknesses
 ----------
+
+- The rule that a requester's L1 copy counts as held by its miss until the install (Verification
+  chapter, section Testbench) has only run where it excuses nothing. The current bank installs a
+  line before it sends the data response, so every run so far reports no check of an L1 copy held
+  by its miss. The strict half of the check, an L1 copy with no miss in flight and no L2 copy, is
+  unchanged.
+- The adapter intake of the fabric load is read at the edge node's one port toward the adapter
+  (``core_rx_valid_o``, ``core_rx_flit_o`` and ``core_rx_ready_i`` of ``cm_edge_node``), and the
+  local-path part of it is told by the flit's source. An adapter with a second intake needs its
+  second port added to ``tb_link_load`` as a point of its own.
+- The fabric load scaled to 0.85 lines per cycle assumes that the flits per line stay as
+  measured at the lower rate, so the scaled figures are an estimate and not a measurement.
+- ``bandwidth_full`` pairs each victim report with the command pending in its bank endpoint and
+  set. A report that finds no command, or a command that finds one still pending, fails the test,
+  so a change of the rule of one pending choice per bank and set will show as such a failure
+  rather than as a fill that did not evict.
 
 - Design review row P11 (held parity reports whose wait has ended, with every hold taken) is
   reproduced only by a directed case of the locator's unit test. No top-level test is known to

@@ -1247,6 +1247,73 @@ path as well: the far request credits, the locator table, command port and outpu
 buffers and transaction tables, the edge nodes, the corner ports and the reorder buffer. The
 figures and the steps that queue are given in the Known issues chapter, section Targets not met.
 
+Fabric load
+~~~~~~~~~~~
+
+Both bandwidth tests count, over their window, the flits that pass every point of the fabric
+that the Budgets section of the Architecture chapter limits to one flit per cycle, and print the
+load of each point in flits per cycle. The print gives each load as measured and scaled to 0.85
+lines per cycle, in proportion to the lines per cycle that both memory ports delivered in the
+window, which assumes the same mix of messages at the higher rate. It ends with the ten busiest
+points. The module ``tb_link_load`` reads every point by hierarchical reference in every cycle of
+the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Point
+     - Signals read
+     - A flit is counted when
+   * - mesh link, one for each direction between two neighbor routers (48)
+     - ``out_valid`` of ``cm_mesh`` at the sending router and the direction's output
+     - valid is high, because links are credited and every valid cycle carries a flit
+   * - local port of an edge or corner router, into and out of the router
+     - ``in_valid`` and ``out_valid`` of ``cm_mesh`` at the router and local port
+     - valid is high
+   * - hub switch center port, two per center router, into and out of the switch
+     - ``center_valid_i`` and ``center_valid_o`` of ``cm_hub_switch``
+     - valid is high
+   * - hub sub-bank, locator and migration engine into the switch
+     - ``hub_tx_valid_i`` and ``hub_tx_ready_o``, and the locator's and engine's ports of the
+       same kind, of ``cm_hub_switch``
+     - valid and ready of a class are both high, summed over the classes
+   * - hub sub-bank and migration engine out of the switch
+     - ``hub_rx_valid_o``, ``hub_rx_flit_o`` and ``hub_rx_ready_i``, and the engine's ports of the
+       same kind, of ``cm_hub_switch``
+     - valid and the ready of the flit's class are both high
+   * - locator intake
+     - ``locator_rx_valid_o``, ``locator_rx_flit_o`` and ``locator_rx_ready_i`` of
+       ``cm_hub_switch``
+     - valid and the ready of the flit's class are both high
+   * - adapter intake
+     - ``core_rx_valid_o``, ``core_rx_flit_o`` and ``core_rx_ready_i`` of ``cm_edge_node``
+     - valid and the ready of the flit's class are both high
+
+The local ports of a center router are the hub switch's center ports and are counted once, as
+those. The edge node gives its adapter one intake for the flits of the mesh and of the local path,
+so the adapter intake is one point. The flits of that intake whose source is one of the core's
+own yard banks are also printed apart, as the local-path part of it, and are not ranked. The
+fabric load is a report and no threshold is checked.
+
+Full bank sets
+~~~~~~~~~~~~~~
+
+The test ``bandwidth_full`` runs the same streams, but each core walks the first 16 sets of every
+bankset (``+sets=N``) before it moves to the next tag, and the stream runs until every bank set
+that takes fills is full of valid lines. Migration is disabled, so that no way is emptied. The
+test follows every victim choice from the messages at the hub switch's locator ports. An
+Allocate or LockVictim leaves the locator for a bank endpoint and set, and the OP_VICTIM that
+reaches the locator from that endpoint and set answers it, because at most one victim choice is
+pending per bank and set. A bank set is full once it has answered 16 Allocates with an invalid
+victim (``valid_line`` = 0). The window of 6,000 cycles opens once every bank set that took a fill
+is full and the last 512 fills in a row all evicted a valid line. The test then fails unless
+every Allocate that left a locator in the window is answered by a victim report with
+``valid_line`` = 1, every report pairs with a command and none is left pending. It prints the same
+occupancy, step and load figures as ``bandwidth``, and checks the same 85% target.
+``bandwidth_full_small`` runs it in the small build with ``+target=0``, which prints the
+occupancy without checking the target, because four miss registers per locator cannot reach it.
+
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from
 the measured hop counts and access fractions, beside the measured average latency, for both
