@@ -255,6 +255,16 @@ requesters are refused in every cycle. Scaled to 85% occupancy with the same mix
 intake would be busy about 94% of cycles, so the adapter needs a second intake port as well. That
 port belongs to the core port adapter and was not made.
 
+The bandwidth test now also counts the flits of every link, port and intake (Verification
+chapter, section Fabric load). In ``make run.bandwidth.1`` the locator intakes carry 0.774 flits
+per cycle, the busiest edge-to-center link 0.722 and the busiest adapter intake 0.636, at 0.557
+lines per cycle. Scaled to 0.85 lines per cycle that is 1.18, 1.10 and 0.97, against at most about
+0.65 that the latency budget allows, so with fills in the static bank the locator intake and the
+links into the center cannot carry the target rate whatever the other units do. Two hub switch
+center ports carry 0.768 and 0.767 while two others carry 0.230 and 0.239. When every fill
+evicts (``make run.bandwidth_full.1``) the occupancy falls to 44.2% and 44.5%, and 3.6 of a
+locator's 12.7 busy miss registers wait for a write-back credit.
+
 The ``locator`` meets 333 MHz with +165 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions. The
 ``migration`` engine meets it with +282 ps since the locator presents the read address of its line

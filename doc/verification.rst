@@ -1296,6 +1296,63 @@ so the adapter intake is one point. The flits of that intake whose source is one
 own yard banks are also printed apart, as the local-path part of it, and are not ranked. The
 fabric load is a report and no threshold is checked.
 
+The figures below are from ``make run.bandwidth.1`` in the default build, where both memory
+ports delivered 0.557 lines per cycle in the window. Fills go to the line's static bank in this
+RTL. The model columns give the load that a count of flits per line predicts for static
+placement at 0.85 lines per cycle (locator intake 1.18, busiest edge-to-center link 1.03, adapter
+intake 0.91), and the same scaled to the measured 0.557 lines per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Point
+     - Measured
+     - Scaled to 0.85
+     - Model at 0.557
+     - Model at 0.85
+   * - locator intake, busiest of four (locator 2)
+     - 0.774
+     - 1.18
+     - 0.773
+     - 1.18
+   * - edge-to-center link, busiest (core 0 to center (1,1))
+     - 0.722
+     - 1.10
+     - 0.675
+     - 1.03
+   * - adapter intake, busiest of eight (core 4)
+     - 0.636
+     - 0.97
+     - 0.596
+     - 0.91
+   * - local-path part of that intake
+     - 0.163
+     - 0.25
+     -
+     -
+   * - hub switch center port, busiest (from center (1,2) local 0)
+     - 0.768
+     - 1.17
+     -
+     -
+   * - hub switch center port, least busy into the switch (from center (2,1) local 0)
+     - 0.230
+     - 0.35
+     -
+     -
+   * - locator into the switch, busiest of four
+     - 0.496
+     - 0.76
+     -
+     -
+
+Every locator intake, the two busiest switch center ports and the busiest edge-to-center links
+are above the 0.65 flits per cycle of the budget once scaled to 0.85 lines per cycle. The
+switch center ports into the switch range from 0.230 to 0.768, so two of the eight carry over
+three times the load of two others. The switch's outputs toward the center routers carry 0.63 to
+0.66 on local port 0 of every center router and 0.16 on local port 1.
+
 Full bank sets
 ~~~~~~~~~~~~~~
 
@@ -1313,6 +1370,16 @@ every Allocate that left a locator in the window is answered by a victim report 
 occupancy, step and load figures as ``bandwidth``, and checks the same 85% target.
 ``bandwidth_full_small`` runs it in the small build with ``+target=0``, which prints the
 occupancy without checking the target, because four miss registers per locator cannot reach it.
+
+In ``make run.bandwidth_full.1`` (default build, seed 1) all 576 bank sets that the streams touch
+(16 sets of nine banks in four banksets) were full after 25,568 cycles, 1,733 lines per core, and
+all 2,657 fills allocated in the window evicted a valid line. Every report paired with its
+command. The ports delivered 44.2% and 44.5% read data occupancy, below the 55.8% and 55.7% of
+``bandwidth``, whose fills never evict. A locator held 12.7 of its 16 miss registers, 4.3 of them
+not yet issued, 3.6 of those waiting for a write-back credit, and a load took 280.8 cycles from
+acceptance to release. The run took 93 s of CPU time on a machine with a load average near 30.
+In ``bandwidth_full_small`` (seed 1) the 160 bank sets were full after 24,864 cycles and all 797
+fills in the window evicted.
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from

@@ -136,6 +136,8 @@ Results are listed with the target that measured them.
 | miss register lifetime from allocation to reuse in that run | 112.6 cycles, of which 69.9 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
 | miss registers in use per locator in that run, and misses waiting for one | 9.8 of 16, 0.09 | | `make run.bandwidth.1` |
 | load latency from request accepted to done in that run | 216.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| busiest fabric points in that run at 0.557 lines per cycle: locator intake, switch center port (from center router (1,2) local port 0), edge-to-center link (core 0), adapter intake (core 4) | 0.774, 0.768, 0.722 and 0.636 flits per cycle, about 1.18, 1.17, 1.10 and 0.97 scaled to 0.85 lines per cycle | at most about 0.65 at 0.85 lines per cycle | `make run.bandwidth.1` |
+| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 2,657 of 2,657, 44.2% and 44.5% | every fill, at least 85% (missed) | `make run.bandwidth_full.1` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
@@ -156,7 +158,8 @@ Results are listed with the target that measured them.
 | the same proof to depth 18 | pass, 310 s of wall time and 305 s of CPU time | every proof passes | `make formal-long` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
-(`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
+(`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue, and the
+Verification chapter (section Fabric load) gives the load of every link, port and intake.
 
 | step of a load | mean | 90th percentile | measured by |
 |---|---|---|---|
