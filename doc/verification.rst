@@ -749,11 +749,11 @@ data has just poisoned, which the reference model cannot tell from a stale copy.
 with its reset settings, and with migration disabled. Fill placement runs with its reset value,
 local placement, and with the static policy in ``random_small_placement_static`` and
 ``random_default_placement_static`` and their long forms under ``make regress``. The option
-``+placement=static`` is read by the environment, so any test can take it. The test ``migration_random`` runs the
-same traffic with both thresholds at 1 and a token every eight cycles, in the default build, the
-small build, the build with three banksets and the build with four banksets and four miss
-registers (``migration_random_default`` and ``_small``, and ``_three`` and ``_quad`` under
-``make regress``). It runs the copy checks in every cycle and once more after the read-back, and
+``+placement=static`` is read by the environment, so any test can take it. The test
+``migration_random`` runs the same traffic with both thresholds at 1 and a token every eight
+cycles, in the default build, the small build, the build with three banksets and the build
+with four banksets and four miss registers (``migration_random_default`` and ``_small``, and
+``_three`` and ``_quad`` under ``make regress``). It runs the copy checks in every cycle and once more after the read-back, and
 fails unless a migration committed and one was cancelled after the last reset. A tag fault flips
 the next tag write of its bank, which may belong to a line that migration brought there. The copy
 checks record the line of that write, which may be evicted poisoned once the bank reports a tag
