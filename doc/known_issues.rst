@@ -257,6 +257,16 @@ requesters are refused in every cycle. Scaled to 85% occupancy with the same mix
 intake would be busy about 94% of cycles, so the adapter needs a second intake port as well. That
 port belongs to the core port adapter and was not made.
 
+The bandwidth test now also counts the flits of every link, port and intake (Verification
+chapter, section Fabric load). In ``make run.bandwidth.1`` the locator intakes carry 0.774 flits
+per cycle, the busiest edge-to-center link 0.722 and the busiest adapter intake 0.636, at 0.557
+lines per cycle. Scaled to 0.85 lines per cycle that is 1.18, 1.10 and 0.97, against at most about
+0.65 that the latency budget allows, so with fills in the static bank the locator intake and the
+links into the center cannot carry the target rate whatever the other units do. Two hub switch
+center ports carry 0.768 and 0.767 while two others carry 0.230 and 0.239. When every fill
+evicts (``make run.bandwidth_full.1``) the occupancy falls to 44.2% and 44.5%, and 3.6 of a
+locator's 12.7 busy miss registers wait for a write-back credit.
+
 The ``locator`` meets 333 MHz with +165 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions. The
 ``migration`` engine meets it with +282 ps since the locator presents the read address of its line
@@ -282,13 +292,13 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``bandwidth``
+   * - ``bandwidth``, ``bandwidth_full``
      - The target above is missed.
-   * - the 56 tests of the small build named in ``dv/known_issues.txt`` for design review row R19
-     - Each stops on the testbench's copy check, which requires every L1 copy to have an L2 copy
-       whose sharer vector names its core, in the first cycle in which a fill forwarded to its
-       requester reaches the L1 before the line is installed (see Forwarded fill and the copy
-       check).
+   * - ``random_small_placement_static``, ``random_default_placement_static``,
+       ``regress_random_small_placement_static``, ``regress_random_default_placement_static``
+     - The write of PLACEMENT_STATIC that the environment makes after the tag sweep answers
+       ``pslverr``, because REG_PLACEMENT is not yet in the register map of the RTL, so the runs
+       stop before any traffic (seed 4 of the small build at cycle 45).
    * - ``regress_random_small``
      - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
        for B) since the parity report waits for its bank's earlier locator messages (design review
@@ -319,6 +329,22 @@ Failing tests
 
 Weaknesses
 ----------
+
+- The rule that a requester's L1 copy counts as held by its miss until the install (Verification
+  chapter, section Testbench) has only run where it excuses nothing. The current bank installs a
+  line before it sends the data response, so every run so far reports no check of an L1 copy held
+  by its miss. The strict half of the check, an L1 copy with no miss in flight and no L2 copy, is
+  unchanged.
+- The adapter intake of the fabric load is read at the edge node's one port toward the adapter
+  (``core_rx_valid_o``, ``core_rx_flit_o`` and ``core_rx_ready_i`` of ``cm_edge_node``), and the
+  local-path part of it is told by the flit's source. An adapter with a second intake needs its
+  second port added to ``tb_link_load`` as a point of its own.
+- The fabric load scaled to 0.85 lines per cycle assumes that the flits per line stay as
+  measured at the lower rate, so the scaled figures are an estimate and not a measurement.
+- ``bandwidth_full`` pairs each victim report with the command pending in its bank endpoint and
+  set. A report that finds no command, or a command that finds one still pending, fails the test,
+  so a change of the rule of one pending choice per bank and set will show as such a failure
+  rather than as a fill that did not evict.
 
 - Design review row P11 (held parity reports whose wait has ended, with every hold taken) is
   reproduced only by a directed case of the locator's unit test. No top-level test is known to

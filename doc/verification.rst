@@ -156,6 +156,18 @@ answer, commit, cancel and done ports of every locator, and the error event outp
 L1 copy is checked at the ports only: a write after a migration must invalidate every sharer, and
 the single-writer check above fails when a sharer bit was lost.
 
+The sharer check takes the misses in flight from the Allocates that leave each locator, read at
+the hub switch's locator ports (``locator_tx_valid_i``, ``locator_tx_flit_i`` and
+``locator_tx_ready_o`` of the request class). An Allocate names the line, the requester in
+``core`` and the fill bank in ``dst``. The miss ends at its install, the first tag write of the
+line into a way of the fill bank, and two cycles later, because the tag path writes the directory
+fields two stages after the tag. Until then the fill bank may already have forwarded the fill to
+the requester (Architecture chapter, section Request flow), and the requester's L1 copy counts as
+held by the miss. It needs neither an L2 copy nor a sharer bit. Every other L1 copy must still
+have an L2 copy whose sharer vector names its core, so an L1 copy with no miss in flight and no L2
+copy fails. A miss that has not installed within the request bound (20,000 cycles) also fails.
+The settle step of the migration tests waits, besides the migrations, until no miss is in flight.
+
 A line may be valid in two ways of the tag arrays in two cases only. The first is the stale and
 the installed copy of a committed swap, in the swap's two ways, from the commit until two cycles
 after the slot ends. The second is a fill's locked victim. A victim way keeps the old tag, locked,
@@ -753,11 +765,14 @@ cycles, SLVERR and DECERR on reads and writes, correctable data errors and tag p
 in random banks, and resets at random cycles in mid-traffic. Uncorrectable data errors are left to
 the directed tests, because an L1 may keep a clean S copy of a line whose L2 copy a Downgrade's
 data has just poisoned, which the reference model cannot tell from a stale copy. Migration runs
-with its reset settings, and with migration disabled. The test ``migration_random`` runs the
-same traffic with both thresholds at 1 and a token every eight cycles, in the default build, the
-small build, the build with three banksets and the build with four banksets and four miss
-registers (``migration_random_default`` and ``_small``, and ``_three`` and ``_quad`` under
-``make regress``). It runs the copy checks in every cycle and once more after the read-back, and
+with its reset settings, and with migration disabled. Fill placement runs with its reset value,
+local placement, and with the static policy in ``random_small_placement_static`` and
+``random_default_placement_static`` and their long forms under ``make regress``. The option
+``+placement=static`` is read by the environment, so any test can take it. The test
+``migration_random`` runs the same traffic with both thresholds at 1 and a token every eight
+cycles, in the default build, the small build, the build with three banksets and the build
+with four banksets and four miss registers (``migration_random_default`` and ``_small``, and
+``_three`` and ``_quad`` under ``make regress``). It runs the copy checks in every cycle and once more after the read-back, and
 fails unless a migration committed and one was cancelled after the last reset. A tag fault flips
 the next tag write of its bank, which may belong to a line that migration brought there. The copy
 checks record the line of that write, which may be evicted poisoned once the bank reports a tag
@@ -799,6 +814,9 @@ parity error in its set.
      - resets at random cycles in the middle half of the run
    * - ``+migration=0``
      - migration disabled
+   * - ``+placement=static``
+     - after every reset the environment writes PLACEMENT_STATIC into REG_PLACEMENT and reads it
+       back, and the run fails unless the bit reads 1, so that misses fill the line's static bank
    * - ``+cover_require=G,...``
      - the run fails unless every cover point of the named groups was hit
 
@@ -1250,6 +1268,140 @@ response, and prints the mean and the 90th percentile of each step. It samples t
 path as well: the far request credits, the locator table, command port and outputs, the fill
 buffers and transaction tables, the edge nodes, the corner ports and the reorder buffer. The
 figures and the steps that queue are given in the Known issues chapter, section Targets not met.
+
+Fabric load
+~~~~~~~~~~~
+
+Both bandwidth tests count, over their window, the flits that pass every point of the fabric
+that the Budgets section of the Architecture chapter limits to one flit per cycle, and print the
+load of each point in flits per cycle. The print gives each load as measured and scaled to 0.85
+lines per cycle, in proportion to the lines per cycle that both memory ports delivered in the
+window, which assumes the same mix of messages at the higher rate. It ends with the ten busiest
+points. The module ``tb_link_load`` reads every point by hierarchical reference in every cycle of
+the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Point
+     - Signals read
+     - A flit is counted when
+   * - mesh link, one for each direction between two neighbor routers (48)
+     - ``out_valid`` of ``cm_mesh`` at the sending router and the direction's output
+     - valid is high, because links are credited and every valid cycle carries a flit
+   * - local port of an edge or corner router, into and out of the router
+     - ``in_valid`` and ``out_valid`` of ``cm_mesh`` at the router and local port
+     - valid is high
+   * - hub switch center port, two per center router, into and out of the switch
+     - ``center_valid_i`` and ``center_valid_o`` of ``cm_hub_switch``
+     - valid is high
+   * - hub sub-bank, locator and migration engine into the switch
+     - ``hub_tx_valid_i`` and ``hub_tx_ready_o``, and the locator's and engine's ports of the
+       same kind, of ``cm_hub_switch``
+     - valid and ready of a class are both high, summed over the classes
+   * - hub sub-bank and migration engine out of the switch
+     - ``hub_rx_valid_o``, ``hub_rx_flit_o`` and ``hub_rx_ready_i``, and the engine's ports of the
+       same kind, of ``cm_hub_switch``
+     - valid and the ready of the flit's class are both high
+   * - locator intake
+     - ``locator_rx_valid_o``, ``locator_rx_flit_o`` and ``locator_rx_ready_i`` of
+       ``cm_hub_switch``
+     - valid and the ready of the flit's class are both high
+   * - adapter intake
+     - ``core_rx_valid_o``, ``core_rx_flit_o`` and ``core_rx_ready_i`` of ``cm_edge_node``
+     - valid and the ready of the flit's class are both high
+
+The local ports of a center router are the hub switch's center ports and are counted once, as
+those. The edge node gives its adapter one intake for the flits of the mesh and of the local path,
+so the adapter intake is one point. The flits of that intake whose source is one of the core's
+own yard banks are also printed apart, as the local-path part of it, and are not ranked. The
+fabric load is a report and no threshold is checked.
+
+The figures below are from ``make run.bandwidth.1`` in the default build, where both memory
+ports delivered 0.557 lines per cycle in the window. Fills go to the line's static bank in this
+RTL. The model columns give the load that a count of flits per line predicts for static
+placement at 0.85 lines per cycle (locator intake 1.18, busiest edge-to-center link 1.03, adapter
+intake 0.91), and the same scaled to the measured 0.557 lines per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Point
+     - Measured
+     - Scaled to 0.85
+     - Model at 0.557
+     - Model at 0.85
+   * - locator intake, busiest of four (locator 2)
+     - 0.774
+     - 1.18
+     - 0.773
+     - 1.18
+   * - edge-to-center link, busiest (core 0 to center (1,1))
+     - 0.722
+     - 1.10
+     - 0.675
+     - 1.03
+   * - adapter intake, busiest of eight (core 4)
+     - 0.636
+     - 0.97
+     - 0.596
+     - 0.91
+   * - local-path part of that intake
+     - 0.163
+     - 0.25
+     -
+     -
+   * - hub switch center port, busiest (from center (1,2) local 0)
+     - 0.768
+     - 1.17
+     -
+     -
+   * - hub switch center port, least busy into the switch (from center (2,1) local 0)
+     - 0.230
+     - 0.35
+     -
+     -
+   * - locator into the switch, busiest of four
+     - 0.496
+     - 0.76
+     -
+     -
+
+Every locator intake, the two busiest switch center ports and the busiest edge-to-center links
+are above the 0.65 flits per cycle of the budget once scaled to 0.85 lines per cycle. The
+switch center ports into the switch range from 0.230 to 0.768, so two of the eight carry over
+three times the load of two others. The switch's outputs toward the center routers carry 0.63 to
+0.66 on local port 0 of every center router and 0.16 on local port 1.
+
+Full bank sets
+~~~~~~~~~~~~~~
+
+The test ``bandwidth_full`` runs the same streams, but each core walks the first 16 sets of every
+bankset (``+sets=N``) before it moves to the next tag, and the stream runs until every bank set
+that takes fills is full of valid lines. Migration is disabled, so that no way is emptied. The
+test follows every victim choice from the messages at the hub switch's locator ports. An
+Allocate or LockVictim leaves the locator for a bank endpoint and set, and the OP_VICTIM that
+reaches the locator from that endpoint and set answers it, because at most one victim choice is
+pending per bank and set. A bank set is full once it has answered 16 Allocates with an invalid
+victim (``valid_line`` = 0). The window of 6,000 cycles opens once every bank set that took a fill
+is full and the last 512 fills in a row all evicted a valid line. The test then fails unless
+every Allocate that left a locator in the window is answered by a victim report with
+``valid_line`` = 1, every report pairs with a command and none is left pending. It prints the same
+occupancy, step and load figures as ``bandwidth``, and checks the same 85% target.
+``bandwidth_full_small`` runs it in the small build with ``+target=0``, which prints the
+occupancy without checking the target, because four miss registers per locator cannot reach it.
+
+In ``make run.bandwidth_full.1`` (default build, seed 1) all 576 bank sets that the streams touch
+(16 sets of nine banks in four banksets) were full after 25,568 cycles, 1,733 lines per core, and
+all 2,657 fills allocated in the window evicted a valid line. Every report paired with its
+command. The ports delivered 44.2% and 44.5% read data occupancy, below the 55.8% and 55.7% of
+``bandwidth``, whose fills never evict. A locator held 12.7 of its 16 miss registers, 4.3 of them
+not yet issued, 3.6 of those waiting for a write-back credit, and a load took 280.8 cycles from
+acceptance to release. The run took 93 s of CPU time on a machine with a load average near 30.
+In ``bandwidth_full_small`` (seed 1) the 160 bank sets were full after 24,864 cycles and all 797
+fills in the window evicted.
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from
