@@ -29,4 +29,11 @@ interface tb_ctrl_if (
   // request of its line arrives (cover snoop_meets_answer)
   int unsigned snoop_meets[cm_pkg::MAX_CORES];
 
+  // cycles in which the core port of each core takes the first answer and the first OP_INV_ORDERED
+  // for the watched line, zero until then, and the source of that answer
+  cm_pkg::cm_laddr_t watch_line;
+  longint unsigned watch_answer[cm_pkg::MAX_CORES];
+  longint unsigned watch_ordered[cm_pkg::MAX_CORES];
+  cm_pkg::cm_ep_t watch_answer_source[cm_pkg::MAX_CORES];
+
 endinterface

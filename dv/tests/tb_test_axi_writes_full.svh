@@ -1,5 +1,8 @@
-// every write-back buffer entry of one port waiting for B: dirty victims take all credits but the
-// one the locator keeps, and a tag parity eviction of a modified line takes that last one
+// Every write-back buffer entry of one port waiting for B. Dirty victims take every credit of the
+// port's locators but the one that each keeps, and a tag parity eviction of a modified line in
+// each bankset of the port takes that last one. Each bankset uses one core and lines whose
+// static bank is that core's yard bank, so that every fill of the bankset lands in the same bank
+// under either placement policy.
 class tb_test_axi_writes_full extends tb_test;
   function new(tb_env env);
     super.new(env);
@@ -9,58 +12,95 @@ class tb_test_axi_writes_full extends tb_test;
     cfg.l1_lines = 40;
   endfunction
 
+  // Clean fills of twice as many lines as ways push every line of the set out. The loads of a set
+  // go out together and the Evicts follow, because an Evict queued behind the load of its line
+  // holds back every later operation of the core.
+  task push_out(int unsigned set, int unsigned set_index, int unsigned core, int unsigned start);
+    tb_addr_t lines[$];
+    tb_op loads[$];
+    set_lines(lines, set, set_index, core, start, 2 * WAYS);
+    foreach (lines[index]) loads.push_back(agent(core).load(lines[index]));
+    wait_ops(loads);
+    foreach (lines[index]) void'(agent(core).evict(lines[index], TB_PREFER_EVICT));
+  endtask
+
   task body();
+    int unsigned ports;
     disable_migration();
-    for (int unsigned set = 0; set < cfg.num_banksets && set < MEM_PORTS; set++) begin
-      tb_addr_t bad;
-      tb_addr_t newcomers[$];
-      tb_op ops[$];
-      tb_op op;
-      int unsigned set_index;
-      int unsigned bank;
-      int unsigned port;
-      longint unsigned hits_before;
+    ports = length_arg("ports", MEM_PORTS);
+    for (int unsigned port = 0; port < ports && port < cfg.num_banksets; port++) begin
+      int unsigned banksets[$];
+      int unsigned share;
+      int unsigned victims;
       int unsigned waited;
-      set_index = (set * 23 + 5) % cfg.bank_kb;
-      bank = (set % 2 == 0) ? 1 : cfg.num_cores;
+      longint unsigned hits_before;
+      tb_addr_t bad[$];
+      tb_op ops[$];
+      for (int unsigned set = 0; set < cfg.num_banksets; set++) begin
+        if ((set & 1) == port) banksets.push_back(set);
+      end
+      share = WB_BUFFER_DEPTH / banksets.size();
+      victims = WB_BUFFER_DEPTH - banksets.size();
 
-      // The flip lands on the tag write of the next fill in the bank, which is the store of the
-      // bad line. Nothing else may look up its set until B is held.
-      bad = geometry.find_line(set, set_index, bank, 4000 + set * 500);
-      port = geometry.mem_port(bad);
-      arm_injection(2, 3 + set, bank, set);
-      do_store(0, bad, op);
-
-      // one line modified in the L2 in each of the other sets
-      for (int unsigned other = 1; other < WB_BUFFER_DEPTH; other++) begin
-        tb_addr_t dirty[$];
-        set_lines(dirty, set, (set_index + other) % cfg.bank_kb, bank, 4100 + set * 500, 1);
-        do_store(3 % cfg.num_cores, dirty[0], op);
-        do_evict(3 % cfg.num_cores, dirty[0], op, TB_PREFER_WRITEBACK);
+      // In each bankset one line modified in the L2 in each of share - 1 sets, and a line that
+      // the core keeps modified in its L1 whose tag takes the armed flip at its fill. Nothing
+      // else may look up the set of that line until B is held.
+      foreach (banksets[index]) begin
+        int unsigned set;
+        int unsigned core;
+        int unsigned set_index;
+        tb_op op;
+        set = banksets[index];
+        core = set % cfg.num_cores;
+        set_index = (set * 23 + 5) % cfg.bank_kb;
+        for (int unsigned other = 1; other < share; other++) begin
+          tb_addr_t dirty[$];
+          set_lines(dirty, set, (set_index + other) % cfg.bank_kb, core, 4100 + set * 500, 1);
+          do_store(core, dirty[0], op);
+          do_evict(core, dirty[0], op, TB_PREFER_WRITEBACK);
+        end
+        bad.push_back(geometry.find_line(set, set_index, core, 4000 + set * 500));
+        arm_injection(2, 3 + set, core, set);
+        do_store(core, bad[$], op);
       end
 
       // clean fills push the modified lines out while the port holds its write responses
       hits_before = env.coverage.hits["full.axi_writes"];
       env.memories[port].hold_responses = 1'b1;
-      for (int unsigned other = 1; other < WB_BUFFER_DEPTH; other++) begin
-        fill_set(set, (set_index + other) % cfg.bank_kb, bank, 6000 + set * 500, 2 * WAYS, 2);
+      foreach (banksets[index]) begin
+        int unsigned set;
+        int unsigned core;
+        int unsigned set_index;
+        set = banksets[index];
+        core = set % cfg.num_cores;
+        set_index = (set * 23 + 5) % cfg.bank_kb;
+        for (int unsigned other = 1; other < share; other++) begin
+          push_out(set, (set_index + other) % cfg.bank_kb, core, 6000 + set * 500);
+        end
       end
       waited = 0;
-      while (env.coverage.port_writes[port] < WB_BUFFER_DEPTH - 1 && waited < 20000) begin
+      while (env.coverage.port_writes[port] < victims && waited < 5000) begin
         env.wait_cycles(1);
         waited++;
       end
       env.wait_cycles(200);
-      expect_true(env.coverage.port_writes[port] == WB_BUFFER_DEPTH - 1, $sformatf(
+      expect_true(env.coverage.port_writes[port] == victims, $sformatf(
                   "port %0d has %0d victim writes waiting for B, expected %0d",
                   port,
                   env.coverage.port_writes[port],
-                  WB_BUFFER_DEPTH - 1
+                  victims
                   ));
 
-      // a miss to the bad set finds the parity error and evicts the line that core 0 modified
-      set_lines(newcomers, set, set_index, bank, 8000 + set * 500, 2);
-      foreach (newcomers[index]) ops.push_back(agent(1).load(newcomers[index]));
+      // a load to each bad set finds the parity error and evicts the line its core modified
+      foreach (banksets[index]) begin
+        int unsigned set;
+        int unsigned core;
+        tb_addr_t newcomers[$];
+        set = banksets[index];
+        core = set % cfg.num_cores;
+        set_lines(newcomers, set, geometry.set_index(bad[index]), core, 8000 + set * 500, 2);
+        foreach (newcomers[line]) ops.push_back(agent(core).load(newcomers[line]));
+      end
       waited = 0;
       while (env.coverage.hits["full.axi_writes"] == hits_before && waited < 3000) begin
         env.wait_cycles(1);
@@ -77,9 +117,11 @@ class tb_test_axi_writes_full extends tb_test;
       env.memories[port].hold_responses = 1'b0;
       wait_ops(ops);
       env.wait_idle();
-      expect_true(writes_of(bad) != 0, $sformatf(
-                  "line %h modified by core 0 was not written back by its parity eviction", bad));
-      expect_memory_current(bad, "parity eviction");
+      foreach (bad[index]) begin
+        expect_true(writes_of(bad[index]) != 0, $sformatf(
+                    "modified line %h was not written back by its parity eviction", bad[index]));
+        expect_memory_current(bad[index], "parity eviction");
+      end
       clear_error(ERROR_TAG_PARITY);
       reg_write(REG_IRQ_STATUS, 32'hffff_ffff);
       foreach (env.agents[core]) env.agents[core].evict_all();

@@ -30,6 +30,8 @@ package tb_tests_pkg;
   `include "tb_test_axi_writes_full.svh"
   `include "tb_test_parity_overtake.svh"
   `include "tb_test_stale_writeback.svh"
+  `include "tb_test_cover_full.svh"
+  `include "tb_test_snoop_parity.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -372,6 +374,18 @@ package tb_tests_pkg;
       end
       "axi_writes_full": begin
         tb_test_axi_writes_full selected = new(env);
+        test = selected;
+      end
+      "miss_registers_full": begin
+        tb_test_miss_registers_full selected = new(env);
+        test = selected;
+      end
+      "snoop_parity": begin
+        tb_test_snoop_parity selected = new(env);
+        test = selected;
+      end
+      "state_holders": begin
+        tb_test_state_holders selected = new(env);
         test = selected;
       end
       default: tb_fail($sformatf("unknown test %s", name));
