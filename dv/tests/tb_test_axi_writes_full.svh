@@ -13,16 +13,15 @@ class tb_test_axi_writes_full extends tb_test;
   endfunction
 
   // Clean fills of twice as many lines as ways push every line of the set out. The loads of a set
-  // go out together and the Evicts follow, because an Evict queued behind the load of its line
-  // holds back every later operation of the core.
-  task push_out(int unsigned set, int unsigned set_index, int unsigned core, int unsigned start);
+  // are queued together and the Evicts behind them, because an Evict waits for the load of its
+  // line and holds back every later operation of the core.
+  function void push_out(ref tb_op ops[$], input int unsigned set, input int unsigned set_index,
+                         input int unsigned core, input int unsigned start);
     tb_addr_t lines[$];
-    tb_op loads[$];
     set_lines(lines, set, set_index, core, start, 2 * WAYS);
-    foreach (lines[index]) loads.push_back(agent(core).load(lines[index]));
-    wait_ops(loads);
-    foreach (lines[index]) void'(agent(core).evict(lines[index], TB_PREFER_EVICT));
-  endtask
+    foreach (lines[index]) ops.push_back(agent(core).load(lines[index]));
+    foreach (lines[index]) ops.push_back(agent(core).evict(lines[index], TB_PREFER_EVICT));
+  endfunction
 
   task body();
     int unsigned ports;
@@ -75,11 +74,11 @@ class tb_test_axi_writes_full extends tb_test;
         core = set % cfg.num_cores;
         set_index = (set * 23 + 5) % cfg.bank_kb;
         for (int unsigned other = 1; other < share; other++) begin
-          push_out(set, (set_index + other) % cfg.bank_kb, core, 6000 + set * 500);
+          push_out(ops, set, (set_index + other) % cfg.bank_kb, core, 6000 + set * 500);
         end
       end
       waited = 0;
-      while (env.coverage.port_writes[port] < victims && waited < 5000) begin
+      while (env.coverage.port_writes[port] < victims && waited < 20000) begin
         env.wait_cycles(1);
         waited++;
       end
@@ -91,15 +90,10 @@ class tb_test_axi_writes_full extends tb_test;
                   victims
                   ));
 
-      // a load to each bad set finds the parity error and evicts the line its core modified
+      // Another core reads each flipped line. Its forward finds the parity error, and the parity
+      // eviction writes the data of the core that modified the line.
       foreach (banksets[index]) begin
-        int unsigned set;
-        int unsigned core;
-        tb_addr_t newcomers[$];
-        set = banksets[index];
-        core = set % cfg.num_cores;
-        set_lines(newcomers, set, geometry.set_index(bad[index]), core, 8000 + set * 500, 2);
-        foreach (newcomers[line]) ops.push_back(agent(core).load(newcomers[line]));
+        ops.push_back(agent((banksets[index] + 1) % cfg.num_cores).load(bad[index]));
       end
       waited = 0;
       while (env.coverage.hits["full.axi_writes"] == hits_before && waited < 3000) begin
