@@ -7,10 +7,13 @@
 // OP_INV_ORDERED at the reader's core port are compared.
 class tb_test_snoop_parity extends tb_test;
   localparam int unsigned READER = 0;
-  localparam int unsigned PROBES = 3;
+  localparam int unsigned PROBES = 12;
+  localparam int unsigned PROBE_GAP = 8;
+  localparam int unsigned SET = 8;
 
   int unsigned far_core;
   int unsigned bankset;
+  tb_addr_t probes[$];
 
   function new(tb_env env);
     super.new(env);
@@ -53,7 +56,6 @@ class tb_test_snoop_parity extends tb_test;
   task run_round(int unsigned index, int offset, int unsigned burst, output longint gap,
                  ref int unsigned reached);
     tb_addr_t line;
-    tb_addr_t probes[$];
     tb_addr_t far_lines[$];
     tb_op request;
     tb_op ops[$];
@@ -62,12 +64,10 @@ class tb_test_snoop_parity extends tb_test;
     string text;
     gap = 64'sh7fff_ffff;
 
-    // the line in the far core's yard bank, probe lines in the reader's, and the burst lines in
-    // the far core's yard bank of the other bankset
-    line = geometry.find_line(bankset, 40 + index, far_core, 500 + index * 50);
+    // the line in the far core's yard bank, and the burst lines in the far core's yard bank of
+    // the other bankset
+    line = geometry.find_line(bankset, SET, far_core, 500 + index * 50);
     make_resident(line, far_core);
-    set_lines(probes, bankset, 40 + index, READER, 600 + index * 50, PROBES);
-    foreach (probes[probe]) make_resident(probes[probe], READER);
     for (int unsigned count = 0; count < burst; count++) begin
       far_lines.push_back(geometry.find_line(1 - bankset, 60 + count, far_core,
                                              700 + index * 50));
@@ -103,13 +103,11 @@ class tb_test_snoop_parity extends tb_test;
       end
     end
 
-    // near probes to the set until the parity eviction has invalidated the reader
-    for (int unsigned step = 0; step < 40 && env.ctrl.watch_ordered[READER] == 0; step++) begin
-      tb_op probe;
-      probe = agent(READER).load(probes[step % PROBES]);
-      env.wait_op(probe);
-      probe = agent(READER).evict(probes[step % PROBES]);
-      env.wait_op(probe);
+    // Near probes of resident lines of the set, spaced so that one reads the tags soon after the
+    // Install. Their answers wait in the reorder buffer behind the request.
+    for (int unsigned step = 0; step < PROBES; step++) begin
+      ops.push_back(agent(READER).load(probes[step]));
+      env.wait_cycles(PROBE_GAP);
     end
     env.wait_op(request);
     wait_ops(ops);
@@ -155,6 +153,10 @@ class tb_test_snoop_parity extends tb_test;
     offset_low = -int'(length_arg("lead", 8));
     offset_high = int'(length_arg("span", 24)) + offset_low;
     set_migration(1'b0);
+
+    // resident lines of the reader's yard bank in the set of the moving lines
+    set_lines(probes, bankset, SET, READER, 600, PROBES);
+    foreach (probes[probe]) make_resident(probes[probe], READER);
     reached = 0;
     rounds = 0;
     closest = 64'sh7fff_ffff;
