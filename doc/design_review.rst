@@ -239,6 +239,16 @@ Unit protocol
        core's ReadUnique behind a burst of hub hits and requires the cover point. It has not
        reached the window in 32 rounds, nor in 480 rounds of every request pair and line place,
        and is a known failing test.
+
+       Top-level test ``snoop_parity_small`` takes the route through a migration. Core 0 reads a
+       line from a far yard bank, the line then moves into core 0's own yard bank with a tag flip
+       armed there, core 0's near probes find the flip, and the parity eviction sends
+       OP_INV_ORDERED to core 0 over the local path. The route was taken in all 12 rounds of
+       seed 1, and the far bank's answer reached core 0's port 49 to 59 cycles before the
+       OP_INV_ORDERED, whether a burst of 12 far hits by every core to the far core's other yard
+       bank started 8 cycles before the request or up to 14 cycles after it. The burst did not
+       hold the answer, so contention would have to add about 50 cycles. The test is a known
+       failing test.
    * - P9
      - A tag parity error strikes a way that holds no line. The locator drops the report because
        its table shows the way empty, and no victim choice takes a way in parity error, so the way

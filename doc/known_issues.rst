@@ -294,6 +294,12 @@ Failing tests
        migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
        of 320 rounds with a burst of 16 over 40 delays, did not reach it either. By reading the
        RTL, no top-level sequence reaches that cycle (design review row P8).
+   * - ``snoop_parity_small``
+     - The route of design review row P8 through a migration and a parity eviction is taken in
+       every round, but the far bank's answer reaches core 0 49 to 59 cycles before the
+       OP_INV_ORDERED (seed 1, 12 rounds), so the answer never meets its ordering cycle (cover
+       point ``snoop_meets_answer``). A burst of 12 far hits to the far core's other yard bank,
+       from 8 cycles before to 14 cycles after the request, did not move the arrival.
    * - ``regress_parity_data_quad``
      - Seed 13 stops at cycle 70,079 on the memory check for line 000005e91, because a parity
        eviction writes stale WriteBack data (see Stale WriteBack data in a parity eviction).
@@ -466,7 +472,8 @@ Weaknesses
   route through a migration, an answer to a forwarded request from a bank that the line has
   since left, was traced by reading. A sharer Invalidate cannot take it, and an OP_INV_ORDERED
   can only if link contention holds that answer from the migration's lock until the new home's
-  parity eviction has sent its fence. No test arranges that. The unit
+  parity eviction has sent its fence. ``snoop_parity_small`` arranges the route, and there the
+  answer arrives about 50 cycles ahead of the OP_INV_ORDERED (see Failing tests). The unit
   test reads the adapter's cover signal and reorder-buffer valid bits by hierarchical
   reference, and ``snoop_answer_small`` counts the same signal in every core port.
 - The copy check does not see locks. It allows a second bank copy of a line in the two ways of
@@ -517,7 +524,12 @@ Weaknesses
   queued when the line moves to the yard and is evicted there for a tag fault, and the
   OP_INV_ORDERED from the yard reaches the core before the grant, so the core keeps a copy that no
   sharer bit names. No existing run allows both, the repair_move run allows faults on empty ways
-  only, and whether the RTL can reach the sequence was not examined.
+  only. The RTL takes the same sequence in ``snoop_parity_small``, with the grant coming from a
+  far yard bank, and there the grant arrived 49 to 59 cycles before the OP_INV_ORDERED in every
+  round. A grant that arrived after it would be installed by an L1 that has just answered the
+  Invalidate, because the adapter delivers an OP_INV_ORDERED at once to a request with no answer
+  yet, and that L1 would then keep a copy that no sharer bit names. No test has held a grant
+  that long.
 - The write-back buffer pairs the two beats of a write-back by source and line, because the four
   sub-banks of a hub bank share one endpoint and their write-backs can interleave. Only
   ``maint_flush_small`` seed 2 has hit the interleave; no directed test drives it.

@@ -348,6 +348,18 @@ Directed tests
        ReadUnique against a ReadUnique and a ReadShared against an Upgrade, and to lines in
        either core's yard, a third core's yard or memory.
      - P8, ``snoop_answer_small``
+   * - answer in the ordering cycle through a parity eviction
+     - Core 0 reads a line that lies in the yard bank of core NUM_CORES/2, with both migration
+       thresholds at one and a rate limiter of one token, so that the line then moves into core
+       0's own yard bank of the bankset, where a tag flip is armed for the Install. Loads of
+       twelve resident lines of that set by core 0, one every eight cycles, find the flip, and
+       the parity eviction sends OP_INV_ORDERED to core 0 over the local path, while the far
+       bank's answer crosses the mesh behind a burst of 12 far hits by every core to the far
+       core's yard bank of the other bankset. The burst starts from 8 cycles before to 14 cycles
+       after the request, in steps of two. The testbench records the cycles in which core 0's
+       port takes the first answer and the OP_INV_ORDERED for the line, and the test fails
+       unless a round hit ``snoop_meets_answer``.
+     - P8, ``snoop_parity_small``
    * - delayed fill data
      - Misses to lines of one bank with memory latency of at most two cycles, while every core
        holds its response ready low for 150 to 350 cycles, so that fill data waits in the mesh
@@ -416,6 +428,34 @@ Directed tests
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.
      - R11, ``writeback_hit``
+   * - every write of a port waiting for B
+     - For each bankset of the port, one core writes back a modified line in each of
+       WB_BUFFER_DEPTH / (banksets of the port) - 1 sets of its own yard bank, and then modifies a
+       line of a further set whose install takes an armed tag flip. Every line has that yard bank
+       as its static bank, so the fills land there under either placement. With the port's B
+       responses held, clean fills of 32 lines per set push the modified lines out, and 16 minus
+       the number of the port's banksets writes must then wait for B. Another core then reads each
+       flipped line, its forward finds the parity error, and the parity evictions must take the
+       last entries, so that 16 writes wait. Once B is released, memory must hold the last value
+       of each flipped line.
+     - ``full.axi_writes``, ``axi_writes_full`` (port 0), ``axi_writes_full_small`` (both ports)
+   * - every miss register of a locator busy
+     - With the read data of both ports held, every core loads lines of bankset 0 that have its
+       own yard bank as static bank, each in a set of its own, at least one more line than
+       NUM_MSHRS (three per core with eight cores). Exactly NUM_MSHRS AXI reads of the bankset
+       must be outstanding 300 cycles after the last of them, no load may have completed, and a
+       load of a resident line of the bankset must complete meanwhile. Once the data is released
+       every load completes in E from memory and each line is read once.
+     - Interface chapter, section Where requests meet, ``full.miss_registers``,
+       ``miss_registers_full``
+   * - requests from I to lines held elsewhere
+     - Each core in turn sends a ReadShared for a line that another core holds in E, a
+       ReadShared for a line that two other cores hold in S, and a ReadUnique for a line that
+       another core holds in E. The grants must be S, S and M, each with data from the L2, and
+       the other holders must end in S, S and I. The served location is not checked, so the
+       test does not depend on the placement policy.
+     - ``state.ReadShared.I.E``, ``state.ReadShared.I.S``, ``state.ReadUnique.I.E``,
+       ``state_holders``
    * - AXI errors
      - SLVERR and DECERR on reads and on writes are logged and raise the interrupt as the
        Registers chapter specifies.
