@@ -1,6 +1,8 @@
 // Every miss register of one locator holds an AXI read while the read data is held, and the misses
-// beyond them wait. Each core asks for lines whose static bank is its own yard bank, so that a
-// fill lands in the same bank under either placement policy and no bank runs out of fill buffers.
+// beyond them wait. Each core but the last asks for lines whose static bank is its own yard bank,
+// so that a fill lands in the same bank under either placement policy and no bank runs out of fill
+// buffers. The last core, with nothing outstanding, reads a resident line meanwhile, because a
+// core takes its responses in request order.
 class tb_test_miss_registers_full extends tb_test;
   function new(tb_env env);
     super.new(env);
@@ -9,6 +11,8 @@ class tb_test_miss_registers_full extends tb_test;
   task body();
     int unsigned bankset;
     int unsigned per_core;
+    int unsigned missing;
+    int unsigned hitter;
     int unsigned waited;
     int unsigned done;
     longint unsigned hits_before;
@@ -18,16 +22,18 @@ class tb_test_miss_registers_full extends tb_test;
     tb_op hit;
     disable_migration();
     bankset = 0;
-    per_core = (cfg.num_mshrs + cfg.num_cores) / cfg.num_cores;
+    hitter = cfg.num_cores - 1;
+    missing = cfg.num_cores - 1;
+    per_core = (cfg.num_mshrs + missing) / missing;
     expect_true(per_core < FILL_BUFFERS, $sformatf(
                 "%0d misses per core would exceed the fill buffers of a bank", per_core));
 
     // a resident line of the bankset for a hit while every register is busy
-    hit_line = geometry.find_line(bankset, 1, 0, 3000);
-    make_resident(hit_line, 0);
+    hit_line = geometry.find_line(bankset, 1, hitter, 3000);
+    make_resident(hit_line, hitter);
 
     // lines of the bankset in sets of their own
-    for (int unsigned core = 0; core < cfg.num_cores; core++) begin
+    for (int unsigned core = 0; core < missing; core++) begin
       for (int unsigned index = 0; index < per_core; index++) begin
         lines.push_back(geometry.find_line(bankset, 2 + core * per_core + index, core, 3100));
       end
@@ -51,7 +57,7 @@ class tb_test_miss_registers_full extends tb_test;
                       cfg.num_mshrs, waited));
 
     // the misses beyond the registers wait, and a hit goes on
-    hit = agent(0).load(hit_line);
+    hit = agent(hitter).load(hit_line);
     env.wait_cycles(300);
     expect_true(env.coverage.bankset_reads[bankset] == cfg.num_mshrs, $sformatf(
                 "bankset %0d has %0d AXI reads outstanding with %0d miss registers", bankset,
