@@ -322,11 +322,18 @@ Failing tests
      - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (10 to 13 reads of
        one bankset at most), and seeds 12 and 13 also ``full.axi_writes``.
    * - ``axi_writes_full_small``
-     - The directed route to ``full.axi_writes`` does not work. While port 0 holds its B
-       responses, clean fills in 15 sets push out one line modified in the L2 from each, but the
-       victim writes waiting for B stop at 4, and the test stops at cycle 22,566 (seed 1) before
-       it looks up the set with the bad tag. The small build has 4 miss registers per locator,
-       but the cause was not traced. CI reaches the point with ``random_small_stall_parity``.
+     - While port 0 holds its B responses, clean fills push one line modified in the L2 out of
+       each of 15 sets of core 0's yard bank, but only 8 writes wait for B, and the test stops at
+       cycle 21,514 (seed 1) before the parity evictions. The bank reports every one of the 15
+       victims dirty and the memory interface takes their data (for line 00004018e in set 7,
+       OP_VICTIM with ``dirty`` = 1 at cycle 2,161 and OP_VICTIM_DONE at 2,180), and every fill
+       completes, but AW is issued only for the victims of the even sets 6 to 20. The victims of
+       the odd sets 7 to 19 stay in the write-back buffer for the next 19,000 cycles, although
+       the memory model is ready on AW and W and the Interface chapter allows 16 writes
+       outstanding per port. Why those writes wait was not traced at the ports. The earlier form
+       of the test stopped at 4 writes for a fault of its own (see the Verification chapter,
+       section Directed tests). CI reaches ``full.axi_writes`` with
+       ``random_small_stall_parity``.
 
 Stale WriteBack data in a parity eviction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,15 +462,23 @@ Weaknesses
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The last writes need tag parity evictions while B is held, which ``+stall_parity``
-  arranges. Every long run of the small build reached the point before design review row P14, and since
-  then seed 11 of ``regress_random_small`` misses it. 4 of the 14 long runs of the builds in
-  which two locators share a port reach it. In CI only ``random_small_stall_parity`` (seed 12
-  of ``regress_random_small`` with the options it had before ``+read_stalls``) reaches it, so there the point depends on the timing of one random
-  run, and the directed test ``axi_writes_full_small`` does not reach it (see Failing tests).
-- No run of a build with 16 miss registers has reached ``full.miss_registers``. With
+  arranges. Every long run of the small build reached the point before design review row P14,
+  and since then seed 11 of ``regress_random_small`` misses it. 4 of the 14 long runs of the
+  builds in which two locators share a port reach it. In CI only ``random_small_stall_parity``
+  (seed 12 of ``regress_random_small`` with the options it had before ``+read_stalls``) reaches
+  it, so there the point depends on the timing of one random run. The directed test
+  ``axi_writes_full_small`` stops at 8 writes (see Failing tests), and its default-build form
+  ``axi_writes_full`` and the three-bankset form ``axi_writes_full_three`` were not run.
+- No random run of a build with 16 miss registers has reached ``full.miss_registers``. With
   ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 14, and 8 to 12
-  without it.
-  What keeps a locator below 16 was not found.
+  without it. What keeps a locator below 16 in those runs was not found. The directed test
+  ``miss_registers_full`` holds the read data while 21 misses go to one bankset, but neither it
+  nor ``miss_registers_full_three`` was run. Its small-build form ``miss_registers_full_small``
+  was run (see the Verification chapter, section Directed tests).
+- The directed test ``state_holders`` for the points ``state.ReadShared.I.S``,
+  ``state.ReadShared.I.E`` and ``state.ReadUnique.I.E`` was run only in the small build
+  (``state_holders_small``, seed 1, passed). Its default-build form and ``state_holders_three``
+  were not run.
 - The memory check of the reference model prints words 0 and 4 of the two lines it compares, so
   a mismatch in another word shows two equal-looking values.
 - The race of design review row P8 is reproduced only by the core port unit test ``core_port``.

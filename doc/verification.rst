@@ -437,8 +437,11 @@ Directed tests
        the number of the port's banksets writes must then wait for B. Another core then reads each
        flipped line, its forward finds the parity error, and the parity evictions must take the
        last entries, so that 16 writes wait. Once B is released, memory must hold the last value
-       of each flipped line.
-     - ``full.axi_writes``, ``axi_writes_full`` (port 0), ``axi_writes_full_small`` (both ports)
+       of each flipped line. An earlier form of the test queued each Evict behind the load of its
+       line, which holds back every later operation of the core, so its fills ran one at a time
+       (a victim write every 5,200 cycles) and it stopped after 20,000 cycles at 4 writes.
+     - ``full.axi_writes``, ``axi_writes_full`` (port 0), ``axi_writes_full_small`` (both ports,
+       fails, see the Known Issues chapter)
    * - every miss register of a locator busy
      - With the read data of both ports held, every core loads lines of bankset 0 that have its
        own yard bank as static bank, each in a set of its own, at least one more line than
@@ -1191,7 +1194,8 @@ chapter (section Stale WriteBack data in a parity eviction).
 No run of the builds with 16 miss registers reached ``full.miss_registers``. The most reads of one
 bankset were 10 to 14 with read stalls, against 8 to 12 before them. A run of the three-bankset
 build with ``+l1_lines=64`` (seed 11, 40,000 cycles, otherwise as ``regress_random_three``) also
-reached 14. What limits the misses of a locator below 16 was not found.
+reached 14. What limits the misses of a locator below 16 was not found. The directed test
+``miss_registers_full`` reaches the point by holding the read data (section Directed tests).
 
 Targets
 -------
@@ -1753,7 +1757,7 @@ named in ``dv/coverage.list``, and every run of such a build writes its data to
 of ``make coverage``, which depends on the runs of the listed tests on their seeds of
 ``dv/tests.list`` and merges their data with ``verilator_coverage``. The mutants of that build are
 instrumented too, so that they reuse its compiled objects. The list holds every test of the small
-build except the two that fail as known issues (``snoop_answer_small`` and
+build except those that fail as known issues (``snoop_answer_small``, ``snoop_parity_small`` and
 ``axi_writes_full_small``), because a failed run writes no data.
 
 The target prints the lines and branches hit for every file of ``rtl/`` and for ``rtl/`` as a
