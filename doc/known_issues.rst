@@ -474,7 +474,7 @@ Weaknesses
   without it. What keeps a locator below 16 in those runs was not found. The directed test
   ``miss_registers_full`` holds the read data while 21 misses go to one bankset, but neither it
   nor ``miss_registers_full_three`` was run. Its small-build form ``miss_registers_full_small``
-  was run (see the Verification chapter, section Directed tests).
+  (four registers, seed 1) passes.
 - The directed test ``state_holders`` for the points ``state.ReadShared.I.S``,
   ``state.ReadShared.I.E`` and ``state.ReadUnique.I.E`` was run only in the small build
   (``state_holders_small``, seed 1, passed). Its default-build form and ``state_holders_three``

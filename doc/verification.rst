@@ -441,16 +441,18 @@ Directed tests
        line, which holds back every later operation of the core, so its fills ran one at a time
        (a victim write every 5,200 cycles) and it stopped after 20,000 cycles at 4 writes.
      - ``full.axi_writes``, ``axi_writes_full`` (port 0), ``axi_writes_full_small`` (both ports,
-       fails, see the Known Issues chapter)
+       fails, see the Known Issues chapter), ``axi_writes_full_three`` in ``make regress``
    * - every miss register of a locator busy
-     - With the read data of both ports held, every core loads lines of bankset 0 that have its
-       own yard bank as static bank, each in a set of its own, at least one more line than
-       NUM_MSHRS (three per core with eight cores). Exactly NUM_MSHRS AXI reads of the bankset
-       must be outstanding 300 cycles after the last of them, no load may have completed, and a
-       load of a resident line of the bankset must complete meanwhile. Once the data is released
+     - With the read data of both ports held, every core but the last loads lines of bankset 0
+       that have its own yard bank as static bank, each in a set of its own, at least one more
+       line than NUM_MSHRS (three per core with eight cores). Exactly NUM_MSHRS AXI reads of the
+       bankset must be outstanding 300 cycles after the last of them, no load may have completed,
+       and a load of a resident line of the bankset by the last core, which has nothing else
+       outstanding, must complete meanwhile. Once the data is released
        every load completes in E from memory and each line is read once.
      - Interface chapter, section Where requests meet, ``full.miss_registers``,
-       ``miss_registers_full``
+       ``miss_registers_full``, ``miss_registers_full_small`` (four registers),
+       ``miss_registers_full_three`` in ``make regress``
    * - requests from I to lines held elsewhere
      - Each core in turn sends a ReadShared for a line that another core holds in E, a
        ReadShared for a line that two other cores hold in S, and a ReadUnique for a line that
@@ -458,7 +460,7 @@ Directed tests
        the other holders must end in S, S and I. The served location is not checked, so the
        test does not depend on the placement policy.
      - ``state.ReadShared.I.E``, ``state.ReadShared.I.S``, ``state.ReadUnique.I.E``,
-       ``state_holders``
+       ``state_holders``, ``state_holders_small``, ``state_holders_three`` in ``make regress``
    * - AXI errors
      - SLVERR and DECERR on reads and on writes are logged and raise the interrupt as the
        Registers chapter specifies.
@@ -1195,7 +1197,8 @@ No run of the builds with 16 miss registers reached ``full.miss_registers``. The
 bankset were 10 to 14 with read stalls, against 8 to 12 before them. A run of the three-bankset
 build with ``+l1_lines=64`` (seed 11, 40,000 cycles, otherwise as ``regress_random_three``) also
 reached 14. What limits the misses of a locator below 16 was not found. The directed test
-``miss_registers_full`` reaches the point by holding the read data (section Directed tests).
+``miss_registers_full`` holds the read data to reach it (section Directed tests). Its small-build
+form reached the point (seed 1), and the forms with 16 registers were not run.
 
 Targets
 -------
