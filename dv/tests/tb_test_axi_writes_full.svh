@@ -38,7 +38,7 @@ class tb_test_axi_writes_full extends tb_test;
       for (int unsigned set = 0; set < cfg.num_banksets; set++) begin
         if ((set & 1) == port) banksets.push_back(set);
       end
-      share = WB_BUFFER_DEPTH / banksets.size();
+      share   = WB_BUFFER_DEPTH / banksets.size();
       victims = WB_BUFFER_DEPTH - banksets.size();
 
       // In each bankset one line modified in the L2 in each of share - 1 sets, and a line that

@@ -21,9 +21,9 @@ class tb_test_miss_registers_full extends tb_test;
     tb_op loads[$];
     tb_op hit;
     disable_migration();
-    bankset = 0;
-    hitter = cfg.num_cores - 1;
-    missing = cfg.num_cores - 1;
+    bankset  = 0;
+    hitter   = cfg.num_cores - 1;
+    missing  = cfg.num_cores - 1;
     per_core = (cfg.num_mshrs + missing) / missing;
     expect_true(per_core < FILL_BUFFERS, $sformatf(
                 "%0d misses per core would exceed the fill buffers of a bank", per_core));
@@ -39,8 +39,10 @@ class tb_test_miss_registers_full extends tb_test;
       end
     end
     expect_true(lines.size() > cfg.num_mshrs, $sformatf(
-                "%0d misses cannot fill %0d miss registers and leave one waiting", lines.size(),
-                cfg.num_mshrs));
+                "%0d misses cannot fill %0d miss registers and leave one waiting",
+                lines.size(),
+                cfg.num_mshrs
+                ));
 
     hits_before = env.coverage.hits["full.miss_registers"];
     hold_reads(1'b1);
@@ -52,16 +54,27 @@ class tb_test_miss_registers_full extends tb_test;
     end
     expect_true(env.coverage.bankset_reads[bankset] == cfg.num_mshrs, $sformatf(
                 "bankset %0d has %0d AXI reads outstanding after %0d cycles, expected %0d",
-                bankset, env.coverage.bankset_reads[bankset], waited, cfg.num_mshrs));
-    tb_note($sformatf("bankset %0d holds %0d AXI reads %0d cycles after the first load", bankset,
-                      cfg.num_mshrs, waited));
+                bankset,
+                env.coverage.bankset_reads[bankset],
+                waited,
+                cfg.num_mshrs
+                ));
+    tb_note($sformatf(
+            "bankset %0d holds %0d AXI reads %0d cycles after the first load",
+            bankset,
+            cfg.num_mshrs,
+            waited
+            ));
 
     // the misses beyond the registers wait, and a hit goes on
     hit = agent(hitter).load(hit_line);
     env.wait_cycles(300);
     expect_true(env.coverage.bankset_reads[bankset] == cfg.num_mshrs, $sformatf(
-                "bankset %0d has %0d AXI reads outstanding with %0d miss registers", bankset,
-                env.coverage.bankset_reads[bankset], cfg.num_mshrs));
+                "bankset %0d has %0d AXI reads outstanding with %0d miss registers",
+                bankset,
+                env.coverage.bankset_reads[bankset],
+                cfg.num_mshrs
+                ));
     done = 0;
     foreach (loads[index]) if (loads[index].done) done++;
     expect_true(done == 0, $sformatf("%0d loads completed while the read data was held", done));
@@ -80,8 +93,12 @@ class tb_test_miss_registers_full extends tb_test;
       expect_true(reads_of(lines[index]) == 1, $sformatf(
                   "line %h read %0d times from memory", lines[index], reads_of(lines[index])));
     end
-    tb_note($sformatf("%0d misses to bankset %0d served, most AXI reads outstanding %0d",
-                      loads.size(), bankset, env.coverage.most_bankset_reads));
+    tb_note($sformatf(
+            "%0d misses to bankset %0d served, most AXI reads outstanding %0d",
+            loads.size(),
+            bankset,
+            env.coverage.most_bankset_reads
+            ));
     foreach (env.agents[core]) env.agents[core].evict_all();
     env.wait_idle();
     env.read_back();
@@ -97,18 +114,35 @@ class tb_test_state_holders extends tb_test;
 
   function void expect_state(int unsigned core, tb_addr_t addr, cm_mesi_e state, string text);
     expect_true(agent(core).state(addr) == state, $sformatf(
-                "%s: core %0d holds line %h in %s, expected %s", text, core, addr,
-                tb_mesi_name(agent(core).state(addr)), tb_mesi_name(state)));
+                "%s: core %0d holds line %h in %s, expected %s",
+                text,
+                core,
+                addr,
+                tb_mesi_name(
+                    agent(core).state(addr)
+                ),
+                tb_mesi_name(
+                    state
+                )
+                ));
   endfunction
 
   function void expect_grant(tb_op op, cm_mesi_e grant, string text);
     tb_request request;
     request = op.last_request();
-    expect_true(op.requests.size() == 1, $sformatf("%s sent %0d requests", text,
-                                                   op.requests.size()));
+    expect_true(op.requests.size() == 1, $sformatf("%s sent %0d requests", text, op.requests.size()
+                ));
     expect_true(request.grant == grant && request.has_data, $sformatf(
-                "%s: grant %s data %b, expected %s with data", text, tb_mesi_name(request.grant),
-                request.has_data, tb_mesi_name(grant)));
+                "%s: grant %s data %b, expected %s with data",
+                text,
+                tb_mesi_name(
+                    request.grant
+                ),
+                request.has_data,
+                tb_mesi_name(
+                    grant
+                )
+                ));
     expect_true(request.served != SERVED_MEMORY, $sformatf(
                 "%s: resident line served from memory", text));
   endfunction
@@ -127,7 +161,7 @@ class tb_test_state_holders extends tb_test;
       second = (core + 2) % cfg.num_cores;
 
       // ReadShared with another core in E
-      addr = fresh_line(core % (cfg.num_cores + 1));
+      addr   = fresh_line(core % (cfg.num_cores + 1));
       do_load(first, addr, op);
       expect_state(first, addr, MESI_E, "setup");
       text = $sformatf("ReadShared of core %0d with core %0d in E", core, first);

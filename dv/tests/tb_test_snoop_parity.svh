@@ -62,20 +62,20 @@ class tb_test_snoop_parity extends tb_test;
     int unsigned meets_before;
     int unsigned commits_before;
     string text;
-    gap = 64'sh7fff_ffff;
+    gap  = 64'sh7fff_ffff;
 
     // the line in the far core's yard bank, and the burst lines in the far core's yard bank of
     // the other bankset
     line = geometry.find_line(bankset, SET, far_core, 500 + index * 50);
     make_resident(line, far_core);
     for (int unsigned count = 0; count < burst; count++) begin
-      far_lines.push_back(geometry.find_line(1 - bankset, 60 + count, far_core,
-                                             700 + index * 50));
+      far_lines.push_back(geometry.find_line(1 - bankset, 60 + count, far_core, 700 + index * 50));
       make_resident(far_lines[$], far_core);
     end
     if (bank_of(line) != int'(far_core)) begin
-      tb_note($sformatf("round %0d: line %h sits in bank %0d, not in the far yard", index, line,
-                        bank_of(line)));
+      tb_note($sformatf(
+              "round %0d: line %h sits in bank %0d, not in the far yard", index, line, bank_of(line)
+              ));
       return;
     end
 
@@ -122,10 +122,16 @@ class tb_test_snoop_parity extends tb_test;
       text = {text, "no OP_INV_ORDERED"};
     end else begin
       gap = longint'(env.ctrl.watch_answer[READER]) - longint'(env.ctrl.watch_ordered[READER]);
-      text = {text, $sformatf("answer from endpoint %0d at %0d, OP_INV_ORDERED at %0d (%0d)",
-                              env.ctrl.watch_answer_source[READER],
-                              env.ctrl.watch_answer[READER], env.ctrl.watch_ordered[READER],
-                              gap)};
+      text = {
+        text,
+        $sformatf(
+            "answer from endpoint %0d at %0d, OP_INV_ORDERED at %0d (%0d)",
+            env.ctrl.watch_answer_source[READER],
+            env.ctrl.watch_answer[READER],
+            env.ctrl.watch_ordered[READER],
+            gap
+        )
+      };
     end
     if (meets_seen() != meets_before) begin
       reached += meets_seen() - meets_before;
@@ -158,7 +164,7 @@ class tb_test_snoop_parity extends tb_test;
     set_lines(probes, bankset, SET, READER, 600, PROBES);
     foreach (probes[probe]) make_resident(probes[probe], READER);
     reached = 0;
-    rounds = 0;
+    rounds  = 0;
     closest = 64'sh7fff_ffff;
     for (int offset = offset_low; offset < offset_high; offset += 2) begin
       run_round(rounds, offset, burst, gap, reached);
@@ -166,8 +172,12 @@ class tb_test_snoop_parity extends tb_test;
       if (gap >= 0 && gap < closest) closest = gap;
       rounds++;
     end
-    tb_note($sformatf("%0d rounds, answer met the ordering %0d times, closest arrival %0d cycles",
-                      rounds, reached, closest));
+    tb_note($sformatf(
+            "%0d rounds, answer met the ordering %0d times, closest arrival %0d cycles",
+            rounds,
+            reached,
+            closest
+            ));
     expect_true(reached != 0, "no round reached the cycle in which a snoop meets the first answer");
     env.read_back();
   endtask
