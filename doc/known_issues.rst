@@ -296,6 +296,12 @@ Failing tests
        migration at its reset settings (``+migration``) and without the burst (``+burst=0``), and
        of 320 rounds with a burst of 16 over 40 delays, did not reach it either. By reading the
        RTL, no top-level sequence reaches that cycle (design review row P8).
+   * - ``snoop_parity_small``
+     - The route of design review row P8 through a migration and a parity eviction is taken in
+       every round, but the far bank's answer reaches core 0 49 to 59 cycles before the
+       OP_INV_ORDERED (seed 1, 12 rounds), so the answer never meets its ordering cycle (cover
+       point ``snoop_meets_answer``). A burst of 12 far hits to the far core's other yard bank,
+       from 8 cycles before to 14 cycles after the request, did not move the arrival.
    * - ``regress_random_quad``
      - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
        waiting for B at most). Seed 13 passes with every cover point.
@@ -306,11 +312,18 @@ Failing tests
      - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (10 to 13 reads of
        one bankset at most), and seeds 12 and 13 also ``full.axi_writes``.
    * - ``axi_writes_full_small``
-     - The directed route to ``full.axi_writes`` does not work. While port 0 holds its B
-       responses, clean fills in 15 sets push out one line modified in the L2 from each, but the
-       victim writes waiting for B stop at 4, and the test stops at cycle 22,566 (seed 1) before
-       it looks up the set with the bad tag. The small build has 4 miss registers per locator,
-       but the cause was not traced. CI reaches the point with ``random_small_stall_parity``.
+     - While port 0 holds its B responses, clean fills push one line modified in the L2 out of
+       each of 15 sets of core 0's yard bank, but only 8 writes wait for B, and the test stops at
+       cycle 21,514 (seed 1) before the parity evictions. The bank reports every one of the 15
+       victims dirty and the memory interface takes their data (for line 00004018e in set 7,
+       OP_VICTIM with ``dirty`` = 1 at cycle 2,161 and OP_VICTIM_DONE at 2,180), and every fill
+       completes, but AW is issued only for the victims of the even sets 6 to 20. The victims of
+       the odd sets 7 to 19 stay in the write-back buffer for the next 19,000 cycles, although
+       the memory model is ready on AW and W and the Interface chapter allows 16 writes
+       outstanding per port. Why those writes wait was not traced at the ports. The earlier form
+       of the test stopped at 4 writes for a fault of its own (see the Verification chapter,
+       section Directed tests). CI reaches ``full.axi_writes`` with
+       ``random_small_stall_parity``.
 
 Weaknesses
 ----------
@@ -359,15 +372,23 @@ Weaknesses
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The last writes need tag parity evictions while B is held, which ``+stall_parity``
-  arranges. Every long run of the small build reached the point before design review row P14, and since
-  then seed 11 of ``regress_random_small`` misses it. 4 of the 14 long runs of the builds in
-  which two locators share a port reach it. In CI only ``random_small_stall_parity`` (seed 12
-  of ``regress_random_small`` with the options it had before ``+read_stalls``) reaches it, so there the point depends on the timing of one random
-  run, and the directed test ``axi_writes_full_small`` does not reach it (see Failing tests).
-- No run of a build with 16 miss registers has reached ``full.miss_registers``. With
-  ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 15, and 8 to 12
-  without it.
-  What keeps a locator below 16 was not found.
+  arranges. Every long run of the small build reached the point before design review row P14,
+  and since then seed 11 of ``regress_random_small`` misses it. 4 of the 14 long runs of the
+  builds in which two locators share a port reach it. In CI only ``random_small_stall_parity``
+  (seed 12 of ``regress_random_small`` with the options it had before ``+read_stalls``) reaches
+  it, so there the point depends on the timing of one random run. The directed test
+  ``axi_writes_full_small`` stops at 8 writes (see Failing tests), and its default-build form
+  ``axi_writes_full`` and the three-bankset form ``axi_writes_full_three`` were not run.
+- No random run of a build with 16 miss registers has reached ``full.miss_registers``. With
+  ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 14, and 8 to 12
+  without it. What keeps a locator below 16 in those runs was not found. The directed test
+  ``miss_registers_full`` holds the read data while 21 misses go to one bankset, but neither it
+  nor ``miss_registers_full_three`` was run. Its small-build form ``miss_registers_full_small``
+  (four registers, seed 1) passes.
+- The directed test ``state_holders`` for the points ``state.ReadShared.I.S``,
+  ``state.ReadShared.I.E`` and ``state.ReadUnique.I.E`` was run only in the small build
+  (``state_holders_small``, seed 1, passed). Its default-build form and ``state_holders_three``
+  were not run.
 - The memory check of the reference model prints words 0 and 4 of the two lines it compares, so
   a mismatch in another word shows two equal-looking values.
 - The coherence engine's assertion ``engine_second_dirty_answer`` sees the answers of one job
@@ -386,7 +407,8 @@ Weaknesses
   route through a migration, an answer to a forwarded request from a bank that the line has
   since left, was traced by reading. A sharer Invalidate cannot take it, and an OP_INV_ORDERED
   can only if link contention holds that answer from the migration's lock until the new home's
-  parity eviction has sent its fence. No test arranges that. The unit
+  parity eviction has sent its fence. ``snoop_parity_small`` arranges the route, and there the
+  answer arrives about 50 cycles ahead of the OP_INV_ORDERED (see Failing tests). The unit
   test reads the adapter's cover signal and reorder-buffer valid bits by hierarchical
   reference, and ``snoop_answer_small`` counts the same signal in every core port.
 - The copy check does not see locks. It allows a second bank copy of a line in the two ways of
@@ -437,7 +459,12 @@ Weaknesses
   queued when the line moves to the yard and is evicted there for a tag fault, and the
   OP_INV_ORDERED from the yard reaches the core before the grant, so the core keeps a copy that no
   sharer bit names. No existing run allows both, the repair_move run allows faults on empty ways
-  only, and whether the RTL can reach the sequence was not examined.
+  only. The RTL takes the same sequence in ``snoop_parity_small``, with the grant coming from a
+  far yard bank, and there the grant arrived 49 to 59 cycles before the OP_INV_ORDERED in every
+  round. A grant that arrived after it would be installed by an L1 that has just answered the
+  Invalidate, because the adapter delivers an OP_INV_ORDERED at once to a request with no answer
+  yet, and that L1 would then keep a copy that no sharer bit names. No test has held a grant
+  that long.
 - The write-back buffer pairs the two beats of a write-back by source and line, because the four
   sub-banks of a hub bank share one endpoint and their write-backs can interleave. Only
   ``maint_flush_small`` seed 2 has hit the interleave; no directed test drives it.
