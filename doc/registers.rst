@@ -72,6 +72,11 @@ Register map
      - RW
      - 0x00800004
      - migration rate limiter
+   * - 0x028
+     - PLACEMENT
+     - RW
+     - 0x00000000
+     - bank that a miss fills
    * - 0x030
      - COUNTER_CTRL
      - WO
@@ -218,6 +223,28 @@ is cancelled as usual.
 
 A threshold of 0 behaves as 1. The bucket is full after reset. With TOKENS at 0 or PERIOD at 0 no
 migration starts.
+
+Placement
+---------
+
+PLACEMENT selects the bank that a miss fills. At its reset value a miss fills the requester's own
+yard bank of the line's bankset (local placement). With STATIC set a miss fills the line's static
+bank, which a constant table gives from the line address (see the Architecture chapter,
+Placement), so the fill bank depends on the address alone. The locator reads the field when it
+allocates the miss-status register and keeps the bank for that miss, so the field can be written
+at any time, also under traffic. A miss allocated in the cycle after the write completes uses the
+new value. Lines already resident stay where they are, and the locator finds them in any bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - PLACEMENT.STATIC
+     - [0]
+     - 0 fills the requester's yard bank, 1 fills the line's static bank
 
 Maintenance operations
 ----------------------

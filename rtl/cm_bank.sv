@@ -182,9 +182,12 @@ module cm_bank
 
   assign parity_addr_o = parity_out[LADDR_W-1:0];
 
-  // shared event width, and the rate limiter settings are the migration engine's
+  // shared event width, the rate limiter settings are the migration engine's and the placement
+  // policy is the locator's
   logic unused_parity;
-  assign unused_parity = ^{parity_out[LADDR_W], config_i.rate_tokens, config_i.rate_period};
+  assign unused_parity = ^{
+    parity_out[LADDR_W], config_i.rate_tokens, config_i.rate_period, config_i.placement_static
+  };
 
   `CM_ASSERT_INIT(bank_cores_valid, NUM_CORES <= MAX_CORES)
   `CM_ASSERT(bank_number_valid,

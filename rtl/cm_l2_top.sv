@@ -389,6 +389,7 @@ module cm_l2_top
           .ep_rx_flit_i        (locator_rx_flit[bankset]),
           .ep_rx_ready_o       (locator_rx_ready[bankset]),
           .migration_enable_i  (config_out.migration_enable),
+          .placement_static_i  (config_out.placement_static),
           .mig_start_valid_i   (start_valid),
           .mig_start_i         (start),
           .mig_start_ready_o   (start_ready),

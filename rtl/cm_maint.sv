@@ -83,6 +83,7 @@ module cm_maint
   // control registers
   word_t                         migration_q;
   word_t                         rate_q;
+  logic                          placement_static_q;
   cm_laddr_t                     maint_line_q;
   word_t                         maint_way_q;
   word_t                         maint_cmd_q;
@@ -96,8 +97,8 @@ module cm_maint
   logic        [ERROR_KINDS-1:0] error_clear;
   logic        [ERROR_KINDS-1:0] error_logged;
   logic        [ERROR_KINDS-1:0] record_valid;
-  cm_laddr_t                     record_addr   [ERROR_KINDS];
-  word_t                         record_count  [ERROR_KINDS];
+  cm_laddr_t                     record_addr        [ERROR_KINDS];
+  word_t                         record_count       [ERROR_KINDS];
   logic                          counter_clear;
   cm_core_t                      counter_core;
   cm_counter_e                   counter_index;
@@ -215,6 +216,7 @@ module cm_maint
         end
         REG_MIGRATION: read_data = migration_q;
         REG_RATE: read_data = rate_q;
+        REG_PLACEMENT: read_data[PLACEMENT_STATIC] = placement_static_q;
         REG_COUNTER_CTRL: read_data = '0;
         REG_MAINT_ADDR_LO: read_data = {maint_line_q[ADDR_LOW_W-1:0], LINE_OFFSET_W'(0)};
         REG_MAINT_ADDR_HI: read_data = word_t'(maint_line_q[LADDR_W-1:ADDR_LOW_W]);
@@ -325,6 +327,7 @@ module cm_maint
     if (!rst_ni) begin
       migration_q <= MIGRATION_RESET;
       rate_q <= RATE_RESET;
+      placement_static_q <= PLACEMENT_RESET[PLACEMENT_STATIC];
       maint_line_q <= '0;
       maint_way_q <= '0;
       maint_cmd_q <= '0;
@@ -353,6 +356,11 @@ module cm_maint
           end
           REG_RATE: begin
             rate_q <= merge(rate_q, strobe_mask, pwdata_i & 32'hFFFF_000F);
+          end
+          REG_PLACEMENT: begin
+            if (pstrb_i[PLACEMENT_STATIC/8]) begin
+              placement_static_q <= pwdata_i[PLACEMENT_STATIC];
+            end
           end
           REG_MAINT_ADDR_LO: begin
             maint_line_q[ADDR_LOW_W-1:0] <= address_low[31:LINE_OFFSET_W];
@@ -393,6 +401,7 @@ module cm_maint
   assign config_o.hub_threshold = migration_q[MIGRATION_HUB_LSB+:THRESHOLD_W];
   assign config_o.rate_tokens = rate_q[RATE_TOKENS_LSB+:RATE_TOKENS_W];
   assign config_o.rate_period = rate_q[RATE_PERIOD_LSB+:RATE_PERIOD_W];
+  assign config_o.placement_static = placement_static_q;
 
   // one-shot injection pulse to the addressed bank
   logic    [NUM_BANKSETS-1:0][BANKS-1:0] inject_valid_q;

@@ -136,6 +136,7 @@ package cm_reg_pkg;
     logic [THRESHOLD_W-1:0]   hub_threshold;
     logic [RATE_TOKENS_W-1:0] rate_tokens;
     logic [RATE_PERIOD_W-1:0] rate_period;
+    logic                     placement_static;
   } cm_config_t;
 
 endpackage

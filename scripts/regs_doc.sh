@@ -12,8 +12,8 @@ prints with +doc=. The check command compares the chapter with such a file of fa
 register package. It fails on a fact of the package that the chapter lacks or gives otherwise, on
 a table row of the chapter that the package does not have, on a table it cannot parse and on an
 empty side. A reset value is compared only for the registers whose reset the package holds (ID,
-VERSION, MIGRATION, RATE, IRQ_ENABLE), and the Access column and the descriptions are not
-compared.
+VERSION, MIGRATION, RATE, PLACEMENT, IRQ_ENABLE), and the Access column and the descriptions are
+not compared.
 USAGE
   exit 2
 }

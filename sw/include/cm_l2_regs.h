@@ -36,6 +36,13 @@
 #define CM_L2_RATE_PERIOD_SHIFT 16u
 #define CM_L2_RATE_PERIOD_MASK 0xFFFF0000u
 #define CM_L2_RATE_RESET 0x00800004u
+
+/* placement of new lines */
+#define CM_L2_PLACEMENT 0x028u
+#define CM_L2_PLACEMENT_STATIC (1u << 0)
+#define CM_L2_PLACEMENT_RESET 0x00000000u
+
+/* counter control */
 #define CM_L2_COUNTER_CTRL 0x030u
 #define CM_L2_COUNTER_CTRL_CLEAR (1u << 0)
 
