@@ -24,6 +24,7 @@ module cm_locator
     output logic          [NUM_CLASSES-1:0] ep_rx_ready_o,
     // migration engine of the bankset
     input  logic                            migration_enable_i,
+    input  logic                            placement_static_i,
     input  logic                            mig_start_valid_i,
     input  cm_mig_start_t                   mig_start_i,
     output logic                            mig_start_ready_o,
@@ -136,7 +137,14 @@ module cm_locator
   cm_txn_t issue_txn;
   cm_bank_t issue_bank;
   cm_loc_target_t issue_target;
+  cm_fill_t issue_fill;
   logic issue_ready;
+  logic read_open;
+  logic read_take;
+  cm_mshr_t read_index;
+  cm_laddr_t read_addr;
+  cm_bank_t read_bank;
+  cm_loc_target_t read_target;
 
   logic [CONFLICT_W:0] conflict_free;
   cm_laddr_t conflict_line;
@@ -533,6 +541,7 @@ module cm_locator
   ) u_mshr (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .placement_static_i (placement_static_i),
       .free_any_o         (mshr_free_any),
       .free_index_o       (mshr_free_index),
       .free_count_o       (mshr_free_count),
@@ -545,8 +554,15 @@ module cm_locator
       .bank_o             (mshr_bank),
       .choice_pending_o   (mshr_choice_pending),
       .blocked_i          (mshr_blocked),
-      .cmd_available_i    (cmd_available),
       .fill_available_i   (fill_available),
+      .fill_take_id_i     (fill_take_id),
+      .read_open_i        (read_open),
+      .read_valid_o       (read_take),
+      .read_index_o       (read_index),
+      .read_addr_o        (read_addr),
+      .read_bank_o        (read_bank),
+      .read_target_o      (read_target),
+      .cmd_available_i    (cmd_available),
       .wb_available_i     (wb_miss_available),
       .issue_valid_o      (issue_valid),
       .issue_index_o      (issue_index),
@@ -556,6 +572,7 @@ module cm_locator
       .issue_txn_o        (issue_txn),
       .issue_bank_o       (issue_bank),
       .issue_target_o     (issue_target),
+      .issue_fill_o       (issue_fill),
       .issue_ready_i      (issue_ready),
       .victim_i           (victim_alloc),
       .victim_mshr_i      (response_q.mshr),
@@ -664,7 +681,7 @@ module cm_locator
       .cmd_return_target_i (credit_target),
       .cmd_available_o     (cmd_available),
       .fill_take_i         (fill_take),
-      .fill_take_target_i  (issue_target),
+      .fill_take_target_i  (read_target),
       .fill_take_id_o      (fill_take_id),
       .fill_return_i       (credit_fill),
       .fill_return_target_i(credit_target),
@@ -786,8 +803,14 @@ module cm_locator
       .issue_txn_i      (issue_txn),
       .issue_bank_i     (issue_bank),
       .issue_target_i   (issue_target),
-      .issue_fill_i     (fill_take_id),
+      .issue_fill_i     (issue_fill),
       .issue_ready_o    (issue_ready),
+      .read_take_i      (read_take),
+      .read_mshr_i      (read_index),
+      .read_addr_i      (read_addr),
+      .read_fill_i      (fill_take_id),
+      .read_bank_i      (read_bank),
+      .read_open_o      (read_open),
       .read_o           (miss_read_o),
       .ack_valid_i      (ack_valid),
       .ack_hdr_i        (ack_hdr),

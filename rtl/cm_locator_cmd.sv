@@ -36,7 +36,13 @@ module cm_locator_cmd
     input  cm_fill_t       issue_fill_i,
     output logic           issue_ready_o,
 
-    // memory read of an issued miss, on its own wires to the memory interface
+    // memory read of a new miss, on its own wires to the memory interface
+    input  logic          read_take_i,
+    input  cm_mshr_t      read_mshr_i,
+    input  cm_laddr_t     read_addr_i,
+    input  cm_fill_t      read_fill_i,
+    input  cm_bank_t      read_bank_i,
+    output logic          read_open_o,
     output cm_miss_read_t read_o,
 
     // stale acknowledgments and returned request credits
@@ -126,9 +132,7 @@ module cm_locator_cmd
     credit_hdr.last = 1'b1;
   end
 
-  // A miss sends its Allocate and, on the read wires, its memory read in the same cycle. At most
-  // one miss issues every other cycle, which is the rate that the read intake of the memory
-  // interface takes from each of its two locators, and the lookup gets the next turn.
+  // After an Allocate the lookup gets the next turn.
   // parity evictions and maintenance may write the line back, so they hold a write-back credit
   assign lookup_evict = lookup_hdr_i.op == OP_MAINT_WAY ||
       (lookup_hdr_i.op == OP_PARITY_EVICT && lookup_hdr_i.valid_line);
@@ -137,8 +141,7 @@ module cm_locator_cmd
   // No miss issues while a maintenance command waits, so that no new victim choice can be
   // pending in its bank and set when it goes.
   assign lookup_maint = lookup_valid_i && lookup_hdr_i.op == OP_MAINT_WAY;
-  assign issue_win = issue_valid_i && !read_valid_q && !lookup_maint &&
-      !(lookup_want && prefer_lookup_q);
+  assign issue_win = issue_valid_i && !lookup_maint && !(lookup_want && prefer_lookup_q);
 
   always_comb begin
     request_in_valid = 1'b0;
@@ -170,17 +173,19 @@ module cm_locator_cmd
       read_valid_q <= 1'b0;
     end else begin
       prefer_lookup_q <= prefer_lookup_d;
-      read_valid_q <= issue_ready_o;
+      read_valid_q <= read_take_i;
     end
   end
 
-  // memory read, registered at the locator
+  // memory read, registered at the locator, at most every other cycle
+  assign read_open_o = !read_valid_q;
+
   always_ff @(posedge clk_i) begin
-    if (issue_ready_o) begin
-      read_addr_q <= issue_addr_i;
-      read_mshr_q <= issue_index_i;
-      read_fill_q <= issue_fill_i;
-      read_bank_q <= issue_bank_i;
+    if (read_take_i) begin
+      read_addr_q <= read_addr_i;
+      read_mshr_q <= read_mshr_i;
+      read_fill_q <= read_fill_i;
+      read_bank_q <= read_bank_i;
     end
   end
 
@@ -205,7 +210,7 @@ module cm_locator_cmd
       cmd_take_target_o = mig_target_i;
     end
   end
-  assign fill_take_o = issue_ready_o;
+  assign fill_take_o = read_take_i;
   assign wb_take_o   = issue_ready_o || (lookup_ready_o && lookup_evict);
 
   cm_fifo #(
@@ -261,12 +266,12 @@ module cm_locator_cmd
     ep_tx_flit_o[CLASS_RSP] = '{hdr: response_out_hdr, data: '0};
   end
 
-  `CM_ASSERT_KNOWN(cmd_control_known, {lookup_valid_i, issue_valid_i, ack_valid_i, owed_valid_i,
-                                       maint_valid_i})
+  `CM_ASSERT_KNOWN(cmd_control_known, {lookup_valid_i, issue_valid_i, read_take_i, ack_valid_i,
+                                       owed_valid_i, maint_valid_i})
   `CM_ASSERT_ONEHOT0(cmd_two_takes, {issue_ready_o, lookup_ready_o, mig_ready_o})
   `CM_ASSERT_NEVER(cmd_issue_past_maintenance, issue_ready_o && lookup_maint)
-  `CM_ASSERT_NEVER(cmd_issue_back_to_back, issue_ready_o && read_valid_q)
-  `CM_ASSERT(cmd_read_follows_issue, read_o.valid |-> $past(issue_ready_o))
+  `CM_ASSERT_NEVER(cmd_read_back_to_back, read_take_i && read_valid_q)
+  `CM_ASSERT(cmd_read_follows_take, read_o.valid |-> $past(read_take_i))
   `CM_ASSERT(cmd_mig_has_credit,
              (mig_ready_o && mig_credit_i) |-> cmd_available_i[target_index_t'(mig_target_i)])
   `CM_ASSERT(cmd_lookup_has_credit,

@@ -13,6 +13,7 @@ module cm_locator_mshr
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic placement_static_i,
 
     // allocation from the lookup pipeline
     output logic                     free_any_o,
@@ -30,9 +31,18 @@ module cm_locator_mshr
     output logic      [NUM_MSHRS-1:0] choice_pending_o,
     input  logic      [NUM_MSHRS-1:0] blocked_i,
 
-    // Allocate and MEM_READ issue
-    input  logic           [TARGETS-1:0] cmd_available_i,
+    // memory read with its fill buffer credit
     input  logic           [TARGETS-1:0] fill_available_i,
+    input  cm_fill_t                     fill_take_id_i,
+    input  logic                         read_open_i,
+    output logic                         read_valid_o,
+    output cm_mshr_t                     read_index_o,
+    output cm_laddr_t                    read_addr_o,
+    output cm_bank_t                     read_bank_o,
+    output cm_loc_target_t               read_target_o,
+
+    // Allocate issue
+    input  logic           [TARGETS-1:0] cmd_available_i,
     input  logic                         wb_available_i,
     output logic                         issue_valid_o,
     output cm_mshr_t                     issue_index_o,
@@ -42,6 +52,7 @@ module cm_locator_mshr
     output cm_txn_t                      issue_txn_o,
     output cm_bank_t                     issue_bank_o,
     output cm_loc_target_t               issue_target_o,
+    output cm_fill_t                     issue_fill_o,
     input  logic                         issue_ready_i,
 
     // events from banks and the memory interface
@@ -70,6 +81,8 @@ module cm_locator_mshr
   // entry state
   mask_t          valid_q;
   mask_t          valid_d;
+  mask_t          read_q;
+  mask_t          read_d;
   mask_t          issued_q;
   mask_t          issued_d;
   mask_t          reported_q;
@@ -84,12 +97,19 @@ module cm_locator_mshr
   cm_laddr_t      victim_q         [NUM_MSHRS];
   cm_bank_t       bank_q           [NUM_MSHRS];
   cm_loc_target_t target_q         [NUM_MSHRS];
+  cm_fill_t       fill_q           [NUM_MSHRS];
 
   index_t         issue_slot;
   index_t         victim_slot;
   index_t         victim_done_slot;
   index_t         fill_sent_slot;
   mask_t          set_pending;
+  mask_t          read_ready;
+  mask_t          read_grant;
+  index_t         read_slot;
+  logic           read_queued;
+  logic           read_direct;
+  mask_t          read_onehot;
   mask_t          ready;
   mask_t          grant;
   mask_t          alloc_onehot;
@@ -111,9 +131,61 @@ module cm_locator_mshr
 
   assign free_count_o = COUNT_W'($countones(~valid_q));
 
+  // fill bank, the requester's own yard bank unless the static policy is selected
   assign alloc_onehot = alloc_i ? (mask_t'(1) << free_index_o) : '0;
-  assign alloc_bank   = static_bank(alloc_op_i.addr, NUM_CORES, NUM_BANKSETS, BANK_KB);
+  assign alloc_bank = placement_static_i ? static_bank(
+      alloc_op_i.addr, NUM_CORES, NUM_BANKSETS, BANK_KB
+  ) : cm_bank_t'(alloc_op_i.core);
   assign alloc_target = loc_target(alloc_bank, alloc_op_i.addr, NUM_CORES, NUM_BANKSETS, BANK_KB);
+
+  // The read of a new miss goes in its cycle of allocation when its fill bank has a free buffer
+  // and no earlier read waits. Fill data may then reach the bank before the Allocate, which the
+  // bank's fill buffers take. Reads leave at most every other cycle, the rate that the memory
+  // interface takes from each locator.
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+      read_ready[entry] = valid_q[entry] && !read_q[entry] &&
+                          fill_available_i[target_index_t'(target_q[entry])];
+    end
+  end
+
+  cm_rr_arbiter #(
+      .N(NUM_MSHRS)
+  ) u_read_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(read_ready),
+      .grant_o  (read_grant),
+      .advance_i(read_queued)
+  );
+
+  always_comb begin
+    read_slot = '0;
+    for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+      if (read_grant[entry]) begin
+        read_slot = index_t'(entry);
+      end
+    end
+  end
+
+  assign read_queued = read_open_i && (read_ready != '0);
+  assign read_direct = read_open_i && (read_ready == '0) && alloc_i &&
+      fill_available_i[target_index_t'(alloc_target)];
+  assign read_valid_o = read_queued || read_direct;
+  assign read_onehot = read_queued ? read_grant : (read_direct ? alloc_onehot : '0);
+
+  always_comb begin
+    read_index_o  = cm_mshr_t'(read_slot);
+    read_addr_o   = op_q[read_slot].addr;
+    read_bank_o   = bank_q[read_slot];
+    read_target_o = target_q[read_slot];
+    if (!read_queued) begin
+      read_index_o  = free_index_o;
+      read_addr_o   = alloc_op_i.addr;
+      read_bank_o   = alloc_bank;
+      read_target_o = alloc_target;
+    end
+  end
 
   // one victim choice pending per bank and set
   always_comb begin
@@ -135,9 +207,8 @@ module cm_locator_mshr
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
-      ready[entry] = valid_q[entry] && !issued_q[entry] && !set_pending[entry] && !blocked_i[entry] &&
-                     cmd_available_i[target_index_t'(target_q[entry])] &&
-                     fill_available_i[target_index_t'(target_q[entry])] &&
+      ready[entry] = valid_q[entry] && read_q[entry] && !issued_q[entry] && !set_pending[entry] &&
+                     !blocked_i[entry] && cmd_available_i[target_index_t'(target_q[entry])] &&
                      wb_available_i;
     end
   end
@@ -176,10 +247,12 @@ module cm_locator_mshr
   assign issue_txn_o = op_q[issue_slot].txn;
   assign issue_bank_o = bank_q[issue_slot];
   assign issue_target_o = target_q[issue_slot];
+  assign issue_fill_o = fill_q[issue_slot];
 
   // events and release
   always_comb begin
     valid_d = valid_q | alloc_onehot;
+    read_d = read_q | read_onehot;
     issued_d = issued_q;
     reported_d = reported_q;
     victim_active_d = victim_active_q;
@@ -212,6 +285,7 @@ module cm_locator_mshr
 
     free_event = valid_q & victim_done_d & fill_sent_d;
     valid_d = valid_d & ~free_event;
+    read_d = read_d & ~free_event;
     issued_d = issued_d & ~free_event;
     reported_d = reported_d & ~free_event;
     victim_active_d = victim_active_d & ~free_event;
@@ -224,6 +298,7 @@ module cm_locator_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      read_q <= '0;
       issued_q <= '0;
       reported_q <= '0;
       victim_active_q <= '0;
@@ -231,6 +306,7 @@ module cm_locator_mshr
       fill_sent_q <= '0;
     end else begin
       valid_q <= valid_d;
+      read_q <= read_d;
       issued_q <= issued_d;
       reported_q <= reported_d;
       victim_active_q <= victim_active_d;
@@ -246,6 +322,9 @@ module cm_locator_mshr
         op_q[entry] <= alloc_op_i;
         bank_q[entry] <= alloc_bank;
         target_q[entry] <= alloc_target;
+      end
+      if (read_onehot[entry]) begin
+        fill_q[entry] <= fill_take_id_i;
       end
       if (victim_i && victim_valid_line_i && victim_slot == index_t'(entry)) begin
         victim_q[entry] <= victim_addr_i;
@@ -263,13 +342,26 @@ module cm_locator_mshr
   end
 
   `CM_ASSERT_INIT(mshr_count_valid, NUM_MSHRS >= 4 && NUM_MSHRS <= MAX_MSHRS)
-  `CM_ASSERT_KNOWN(mshr_control_known, {
-                   alloc_i, issue_ready_i, victim_i, victim_done_i, fill_sent_i})
+  `CM_ASSERT_KNOWN(mshr_control_known, {alloc_i, read_open_i, issue_ready_i, victim_i,
+                                        victim_done_i, fill_sent_i, placement_static_i})
   `CM_ASSERT_NEVER(mshr_alloc_without_free, alloc_i && !free_any_o)
   `CM_ASSERT(mshr_victim_index_range, victim_i |-> (32'(victim_mshr_i) < NUM_MSHRS))
   `CM_ASSERT(mshr_victim_done_index_range, victim_done_i |-> (32'(victim_done_mshr_i) < NUM_MSHRS))
   `CM_ASSERT(mshr_fill_sent_index_range, fill_sent_i |-> (32'(fill_sent_mshr_i) < NUM_MSHRS))
   `CM_ASSERT_NEVER(mshr_issue_without_grant, issue_ready_i && !issue_valid_o)
+  `CM_ASSERT(mshr_alloc_bank_range, alloc_i |-> (32'(alloc_bank) <= NUM_CORES))
+  `CM_ASSERT(mshr_alloc_local_yard,
+             (alloc_i && !placement_static_i) |-> (alloc_bank == cm_bank_t'(alloc_op_i.core)))
+  `CM_ASSERT(mshr_read_has_fill_buffer,
+             read_valid_o |-> (read_open_i && fill_available_i[target_index_t'(read_target_o)]))
+  `CM_ASSERT_ONEHOT0(mshr_read_one_entry, read_onehot)
+  `CM_ASSERT_NEVER(mshr_read_twice, (read_onehot & read_q) != '0)
+  `CM_ASSERT_NEVER(mshr_issue_before_read, issue_ready_i && !read_q[issue_slot])
+  `CM_COVER(mshr_read_at_allocation, read_direct)
+  `CM_COVER(mshr_read_after_allocation, read_queued)
+  `CM_COVER(mshr_read_behind_read, alloc_i && !read_open_i)
+  `CM_COVER(mshr_read_without_fill_buffer,
+            alloc_i && !fill_available_i[target_index_t'(alloc_target)])
 
   // event checks
   `CM_ASSERT(
@@ -282,7 +374,7 @@ module cm_locator_mshr
              victim_done_i |-> (valid_q[victim_done_slot] && victim_active_q[victim_done_slot]))
   `CM_ASSERT(
       mshr_fill_sent_matches,
-      fill_sent_i |-> (valid_q[fill_sent_slot] && issued_q[fill_sent_slot] && !fill_sent_q[fill_sent_slot]))
+      fill_sent_i |-> (valid_q[fill_sent_slot] && read_q[fill_sent_slot] && !fill_sent_q[fill_sent_slot]))
 
   for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_entry_checks
     `CM_ASSERT(mshr_free_after_both_events,
@@ -291,7 +383,7 @@ module cm_locator_mshr
                  (victim_i && !victim_valid_line_i && victim_slot == index_t'(entry))) &&
                 (fill_sent_q[entry] || (fill_sent_i && fill_sent_slot == index_t'(entry)))))
     `CM_ASSERT(mshr_flags_only_when_valid,
-               !valid_q[entry] |-> !(issued_q[entry] || reported_q[entry] ||
+               !valid_q[entry] |-> !(read_q[entry] || issued_q[entry] || reported_q[entry] ||
                                      victim_active_q[entry] || victim_done_q[entry] ||
                                      fill_sent_q[entry]))
     `CM_ASSERT_NEVER(mshr_victim_is_live_line,
