@@ -29,7 +29,9 @@ accesses that hit it and keeps the line's directory state in its tag.
 
 A request first probes the requester's yard bank and the hub bank of the line's bankset in the same
 cycle (the near probe). A bank that holds the line serves it. When both miss, the request goes to
-the locator, which forwards it to the bank that holds the line or starts a fill from memory.
+the locator, which forwards it to the bank that holds the line or starts a fill from memory. A
+fill goes to the requester's own yard bank of the line's bankset, where a line that has just
+missed belongs, because it has one user so far (see Placement below).
 
 Parameters and builds
 ---------------------
@@ -138,19 +140,58 @@ still starts at bit 8, so bits [7:6] are part of neither the bankset nor the set
 addresses that differ only in bits [7:6] (for example values 0 and 3) can have the same residue,
 set and upper tag, so the tag keeps bits [7:6] to keep such lines apart.
 
-A fill places its line in the line's static bank. The static bank is read from a constant table
-indexed by the six low set-index bits XORed with every six-bit group of the tag, starting at the
-low end (``static_bank``). The table entry for index i is i modulo (NUM_CORES + 1), where the value
-NUM_CORES names the hub bank. Mixing set bits into the index makes consecutive lines of one stream
-rotate over all banks of the bankset. Folding in the whole tag keeps streams of several cores
-whose regions are aligned to any power of two from landing on one bank, where they would share
-its fill buffers and command queue and wait for each other's victim choice in the same set.
-
 Within a hub bank the sub-bank is given by the two low set-index bits (``addr_subbank``).
 
 Banksets with an even number use memory port 0 and those with an odd number use memory port 1
 (``bankset_mem_port``). With three banksets, port 0 serves banksets 0 and 2 and port 1 serves
 bankset 1. The AXI address of a line is its line address followed by six zero bits.
+
+Placement
+---------
+
+A miss fills one bank of its line's bankset, the fill bank. The locator chooses the fill bank when
+it allocates the miss-status register, by the policy that the PLACEMENT register selects, and the
+miss keeps it to the end. Lines that are already resident stay where they are, because the
+locator finds a line in any bank of its bankset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 56
+
+   * - Policy
+     - PLACEMENT.STATIC
+     - Fill bank
+   * - local (reset value)
+     - 0
+     - the requester's yard bank, so bank number c for a miss of core c
+   * - static
+     - 1
+     - the line's static bank, from the line address alone
+
+Local placement is the reset value, and every target of the Verification chapter is measured with
+it. The data of a streaming load then stays inside the edge node on the local path, and the L1's
+later Evict of the line hits its near probe. Under static placement the data of eight misses in
+nine cross the mesh from another bank, and seven Evicts in nine go on to the locator and to a far
+bank. At the bandwidth target of the default build that puts more than one flit per cycle on the
+locator intake and on the busiest edge-to-center links (see the Design review chapter, row R15).
+
+The bank picks the victim in the fill bank as for any fill. Under local placement the new lines
+of one core fit only in that core's yard banks, and another core reaches them as far hits until
+migration moves them (see Migration policy). The static policy spreads the fills of every core
+over all banks of the bankset, for workloads in which one core needs more than its yard holds.
+
+The static bank is read from a constant table indexed by the six low set-index bits XORed with
+every six-bit group of the tag, starting at the low end (``static_bank``). The table entry for
+index i is i modulo (NUM_CORES + 1), where the value NUM_CORES names the hub bank. Mixing set bits
+into the index makes consecutive lines of one stream rotate over all banks of the bankset. Folding
+in the whole tag keeps streams of several cores whose regions are aligned to any power of two from
+landing on one bank, where they would share its fill buffers and command queue and wait for each
+other's victim choice in the same set.
+
+Under local placement the misses of one core to one bankset share the fill buffers and the
+command queue of one yard bank, so that core has at most FILL_BUFFERS (4) reads in flight to each
+bankset, 16 in the default build, and its misses to one set wait for each other's victim choice.
+Misses of different cores to one set go to different banks and do not wait for each other.
 
 Mesh node map
 -------------
@@ -456,7 +497,9 @@ Some signals travel on registered point-to-point wires instead of the mesh.
      - Content
    * - miss read (``cm_miss_read_t``)
      - each locator to the memory interface of its bankset
-     - line, MSHR number, fill id and static bank of a miss, in the cycle after the miss issues
+     - line, MSHR number, fill id and fill bank of a miss, in the cycle after its miss-status
+       register is allocated, or later when the fill bank has no free fill buffer or a read left
+       in the cycle before
    * - FillSent (``cm_fill_sent_t``)
      - memory interface to the locators of its banksets
      - bankset and MSHR number, in the cycle after the line leaves the read tracker for its
@@ -476,8 +519,8 @@ Some signals travel on registered point-to-point wires instead of the mesh.
      - correctable and uncorrectable data errors, tag parity errors, locator parity errors, AXI
        read and write errors, each with its line address
    * - configuration and error injection
-     - maintenance unit to banks and migration engines
-     - migration enables, thresholds, rate limiter, armed error injections
+     - maintenance unit to banks, migration engines and locators
+     - migration enables, thresholds, rate limiter, placement policy, armed error injections
    * - migration control
      - migration engine and its locator
      - start, commit and cancellation of a migration, and the line-buffer read of the Installs,
@@ -535,7 +578,7 @@ the snoop is still on its way, which the response class always delivers.
    * - fill buffer
      - locator, fill buffers of each yard bank and hub sub-bank
      - FILL_BUFFERS (4) each, with ids 0 to 3
-     - OP_ALLOCATE (the id travels in Allocate, Read and every fill flit)
+     - the miss read (the id travels in the Read, the Allocate and every fill flit)
      - OP_CREDIT (CREDIT_FILL) with the id, after the line is installed
    * - write-back
      - locator, write-back buffer of its memory interface
@@ -560,7 +603,7 @@ interface returns one credit at once, because the replacement takes no new entry
 
 Each memory interface can hold every read that its locators' miss-status registers can issue, so
 the read of a miss is always accepted. The read travels on the miss read sideband, not in the
-mesh. A locator issues at most one miss every other cycle, and the memory interface takes one read
+mesh. A locator sends at most one read every other cycle, and the memory interface takes one read
 per cycle from its two locators in turn, so the two-entry read queue it keeps for each locator
 never overflows.
 
@@ -668,27 +711,32 @@ memory (AR handshake to first R beat) leaves 25 cycles for the locator pipeline 
 sideband (1), the read queue and AR issue (2), the second beat (1), FillSent (1) and the wait of a
 freed register for the next miss. The read goes on its own wires because in the mesh it waited
 behind Allocates and forwards at the locator's command port and then crossed the busiest links of
-the hub region. The budget is also why a miss-status register is freed at FillSent and not at
+the hub region. It leaves in the cycle of allocation and does not wait for the Allocate, which can
+be held at the command port, because the fill buffers take data that arrives before its Allocate.
+The budget is also why a miss-status register is freed at FillSent and not at
 installation. A core that streams at 0.106 lines per cycle with a miss latency of about 110 cycles
 keeps 12 misses outstanding, which the 32-entry reorder buffer allows. Each memory corner sends 0.85
 fill flits per cycle through its two local ports. The miss reads leave the hub region on their own
 wires, which keeps 0.85 flits per cycle off its eight switch ports.
 
 At that rate a core also sends an Evict or WriteBack for every line it loads. Each load and each
-Evict or WriteBack sends a near-probe copy, every load goes far and so do seven in nine of the
-others, so the request port of an edge node carries 0.106 x (2 + 1 + 7/9), about 0.40 flits per
-cycle. Its second port carries the data responses, credits and victim reports of the four yard
+Evict or WriteBack sends a near-probe copy, and every load goes far. Under local placement the
+Evict or WriteBack hits its line in the core's own yard bank, so the request port of an edge node
+carries 0.106 x (2 + 1), about 0.32 flits per cycle. Under static placement seven in nine of them
+also go far, which gives 0.106 x (2 + 1 + 7/9), about 0.40 flits per cycle. Its second port carries the data responses, credits and victim reports of the four yard
 banks and the adapter's snoop answers. The two streams use separate ports so that the near probe
 and the far request never wait behind the data of an install.
 
 A far request holds its credit from the adapter until the locator's OP_CREDIT is back at the
-adapter. In a stream every load goes far, and so does every Evict or WriteBack whose line was
-filled into another core's yard bank, which is seven in nine. A core that streams 0.106 lines per
-cycle therefore sends 0.047 far requests per cycle to each of four locators. The credit came back
-42 cycles after the request was sent, on average in the bandwidth test with two credits
-(``make run.bandwidth.1``). That rate and that loop keep 0.047 times 42, about 2 credits, in use
-on average, which leaves no room for the burst of far requests that follows a group of near
-answers. LOC_REQ_CREDITS is therefore 4, and the locator input queue has 33 entries.
+adapter. The credits are sized for static placement, the heavier case. In a stream every load goes
+far, and under static placement so does every Evict or WriteBack whose line was filled into
+another core's yard bank, which is seven in nine. A core that streams 0.106 lines per cycle
+therefore sends 0.047 far requests per cycle to each of four locators (0.027 under local
+placement). The credit came back 42 cycles after the request was sent, on average in the
+bandwidth test with two credits and static placement (``make run.bandwidth.1``). That rate and
+that loop keep 0.047 times 42, about 2 credits, in use on average, which leaves no room for the
+burst of far requests that follows a group of near answers. LOC_REQ_CREDITS is therefore 4, and
+the locator input queue has 33 entries.
 
 Migration policy
 ----------------

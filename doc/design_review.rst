@@ -134,6 +134,30 @@ Architecture
        only on install, eviction and move, and the directory fields that change on hits live in
        1R1W register files or flops.
      - top-level test ``hub_throughput`` (target missed, see Known Issues)
+   * - R15
+     - Under static placement the data of a streaming load crosses the mesh from a far yard bank,
+       and seven Evicts in nine go far. At 0.85 lines per cycle the locator intake needs 1.18
+       flits per cycle, the busiest edge-to-center links 1.03 and the adapter intake 0.91, so no
+       buffer or port added elsewhere brings the loaded miss latency near 140 cycles, and the
+       bandwidth test stays at 55.8%.
+     - critical
+     - Local placement: a miss fills the requester's own yard bank, where the bank picks the victim
+       as for any fill. The static bank stays as a second policy, selected by PLACEMENT.STATIC,
+       whose reset value selects local placement.
+     - top-level test ``bandwidth`` in the default build, ``payoff_apache`` and ``payoff_ocean``
+       with local placement and their ``_static`` runs under ``make regress``, random runs with
+       either policy, and the locator unit test with both policies and a change under traffic;
+       no stream with every yard set full of valid lines yet (see Known Issues)
+   * - R18
+     - At the bandwidth target the locator shares one switch source with two hub sub-banks, 0.97
+       flits per cycle. The miss read waits until the Allocate has left the command port, which
+       takes 5 of the 8 cycles from allocation to the AR handshake.
+     - major
+     - The locator sends on two hub-switch sources split by class. The Read leaves in the cycle
+       that the miss-status register is allocated, ahead of the Allocate, which the fill buffers
+       allow because fill data may come before its Allocate (R4).
+     - step ``allocation to AR handshake`` of the top-level test ``bandwidth`` against its 3-cycle
+       budget, and the locator unit test, which fails a Read that comes after its Allocate
 
 Unit protocol
 -------------

@@ -217,7 +217,9 @@ when it does. Beat 0 holds bytes 0 to 31 of the line and beat 1 bytes 32 to 63.
    * - SERVED_FAR (2)
      - the yard bank of another core, or the locator for a stale WriteBack or Evict
    * - SERVED_MEMORY (3)
-     - the line was filled from memory for this request
+     - the line was filled from memory for this request, into the fill bank that ``node`` names:
+       the requester's own yard bank, or the line's static bank when PLACEMENT.STATIC is set when
+       the locator allocates the miss (see the Registers chapter, section Placement)
 
 .. list-table::
    :header-rows: 1

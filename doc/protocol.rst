@@ -121,7 +121,7 @@ a line.
    * - OP_ALLOCATE
      - 3
      - req
-     - locator to static bank
+     - locator to fill bank
      - req, addr, core, txn, mshr, fill
      - 1
    * - OP_LOCK
@@ -512,17 +512,22 @@ and set the dirty bit. The coherence engine sends one snoop flit per target and 
 Fill and eviction
 -----------------
 
-A miss at the locator needs a free miss-status register, a fill buffer of the line's static bank
-(of its sub-bank in the hub), a command credit for that bank, a write-back credit beyond the one
-that the locator keeps for parity evictions, and no other victim choice pending in that bank and
-set. Until all are free the miss waits, and later lookups go
-on. A fill then runs as follows.
+A miss at the locator takes a free miss-status register, and later lookups go on while it waits
+for anything else. Its fill bank is the requester's yard bank under local placement and the
+line's static bank under static placement (see the Architecture chapter, section Placement). The
+Read needs a fill buffer of the fill bank (of its sub-bank in the hub). The Allocate needs the
+Read to have left, a command credit for the fill bank, a write-back credit beyond the one that the
+locator keeps for parity evictions, and no other victim choice pending in that bank and set. A
+fill then runs as follows.
 
-#. The locator takes the register and the credits and, in the same cycle, sends OP_ALLOCATE to the
-   static bank and OP_MEM_READ to the memory interface of the bankset on the miss read sideband.
-   Both carry the register number and the fill id, and the Read carries the static bank number.
-   The Read needs no mesh credit because the memory interface holds every read that the
-   registers can issue.
+#. In the cycle that the register is allocated, the locator takes a fill buffer and sends
+   OP_MEM_READ to the memory interface of the bankset on the miss read sideband, unless the fill
+   bank has no free fill buffer, a Read left in the cycle before or an earlier Read waits, in
+   which case the Read leaves later. Once the Allocate's own needs are met the locator takes its
+   credits and sends OP_ALLOCATE to the fill bank. Both carry the register number and the fill
+   id, and the Read carries the fill bank number. The Read needs no mesh credit because the
+   memory interface holds every read that the registers can issue. Fill data and FillSent can
+   therefore come before the Allocate.
 #. The bank picks a victim way. It takes an invalid way first and otherwise the pseudo-LRU way,
    never a locked way, a way in parity error or one with an open transaction. It locks the way
    and reports it with OP_VICTIM. When no way can be chosen, the Allocate is set aside in the

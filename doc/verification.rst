@@ -141,6 +141,17 @@ cycles before the victim report is let go to six cycles after it, and the queued
 while the report writes the set. The testbench counts the cycles in which the report's write meets
 the compare stage of a lookup of the victim line and fails when no delay reaches one.
 
+The locator's testbench drives the placement input itself. Its directed cases and first random
+phase run under static placement, because they pick lines by their static bank. The basic, burst
+and local cases and a random phase with a slow fabric then run under local placement, and after a
+reset in mid-traffic the policy is changed under traffic. Every Allocate and every Read must name
+the fill bank of the policy in force when the request reached the locator, or of either policy for
+a request that arrived before the last change, and the Read of a miss must come no later than its
+Allocate. In the local case every core misses on a line of one set while the victim reports of as
+many cores as the write-back share allows are held. Each miss must fill its own core's yard bank
+and none may wait for another core's report, while a second miss of core 0 to the set must wait
+for the first one's report.
+
 The testbench of the locator's maintenance slots (``slots``) starts and ends commands at random,
 in phases that fill and drain the eight slots, and keeps its own copy of them. A free slot must be
 offered whenever one is idle and only an idle one, each completion must raise the end event of its
@@ -247,6 +258,22 @@ elaborates all five. The runs of the three-bankset build and of the build with f
 four miss registers are listed in ``dv/regress.list``, which has the same format, together with the
 longer runs. CI runs every test of those two builds in the small build (section Continuous
 integration).
+
+Placement policy
+~~~~~~~~~~~~~~~~
+
+Every test runs with the PLACEMENT register at its reset value (local placement) unless the run
+option ``+placement=static`` is given, in which case the testbench writes PLACEMENT.STATIC after
+every reset, once the tag sweep has ended and before the test sends any request. The scoreboard
+expects a miss to be served by the fill bank of the policy in force when the request was accepted,
+and accepts either policy's fill bank for a request accepted before the last change of the
+policy. A directed test that places a line in a chosen bank through that line's static bank
+writes the static policy around the placement and writes the run's own policy back afterwards
+(``make_resident_static``), so its measured accesses run under the run's own policy. The targets
+are measured with local placement. The runs ``random_default_placement``,
+``random_small_placement`` and ``regress_random_small_placement`` use the static policy, and
+``random_small_placement_switch`` and ``regress_random_small_placement_switch`` change the policy
+under traffic (``+placement_switch``).
 
 Directed tests
 --------------
@@ -780,6 +807,9 @@ parity error in its set.
      - resets at random cycles in the middle half of the run
    * - ``+migration=0``
      - migration disabled
+   * - ``+placement_switch=N``
+     - the placement policy written to the other value about every N cycles, under traffic. The run
+       fails if it never changed.
    * - ``+cover_require=G,...``
      - the run fails unless every cover point of the named groups was hit
 

@@ -12,6 +12,9 @@ class tb_env;
   virtual tb_ctrl_if ctrl;
   bit in_reset;
 
+  // placement policy written after every reset, from +placement= or from the test
+  bit placement_static;
+
   function new(tb_config cfg, virtual tb_apb_if apb_vif, virtual tb_ctrl_if ctrl);
     this.cfg = cfg;
     this.ctrl = ctrl;
@@ -25,6 +28,15 @@ class tb_env;
     monitor = new(cfg, apb_vif, ctrl);
     ctrl.rst_n = 1'b0;
     in_reset = 1'b1;
+    placement_static = placement_arg();
+  endfunction
+
+  static function bit placement_arg();
+    string policy;
+    if (!$value$plusargs("placement=%s", policy)) return 0;
+    if (policy == "static") return 1;
+    if (policy != "local") tb_fail($sformatf("+placement=%s is neither local nor static", policy));
+    return 0;
   endfunction
 
   // ports are attached in order, cores first
@@ -101,6 +113,16 @@ class tb_env;
       waited++;
       if (waited > limit) tb_fail("init_done_o never rises");
     end
+    geometry.set_placement(1'b0);
+    if (placement_static) set_placement(1'b1);
+  endtask
+
+  task set_placement(bit static_policy);
+    bit [APB_DATA_W-1:0] value;
+    value = '0;
+    value[cm_reg_pkg::PLACEMENT_STATIC] = static_policy;
+    apb.write(cm_reg_pkg::REG_PLACEMENT, value);
+    geometry.set_placement(static_policy);
   endtask
 
   task start(int unsigned reset_cycles = 5);

@@ -119,7 +119,8 @@ class tb_lifetime;
   endfunction
 
   // first missing condition of an allocated register that has not issued: write-back credit,
-  // fill buffer, command credit, victim choice pending in its set, none (lost arbitration)
+  // fill buffer (read not yet sent), command credit, victim choice pending in its set, none (lost
+  // arbitration), with the read checked first
   static function void unissued(int unsigned reason);
     if (!enabled || tb_cycle < window_start || tb_cycle >= window_end) return;
     unissued_for[reason]++;
@@ -168,7 +169,7 @@ class tb_lifetime;
     $display("miss register lifetime over %0d misses allocated in the window, %0d with a victim:",
              closed.size(), victims);
     $display("  allocation to Allocate issue      %6.1f cycles", mean(STAMP_ALLOC, STAMP_ISSUE));
-    $display("  locator to memory interface       %6.1f cycles", mean(STAMP_ISSUE, STAMP_INTAKE));
+    $display("  allocation to memory interface    %6.1f cycles", mean(STAMP_ALLOC, STAMP_INTAKE));
     $display("  AR issue                          %6.1f cycles", mean(STAMP_INTAKE, STAMP_AR));
     $display("  memory, AR to last R beat         %6.1f cycles", mean(STAMP_AR, STAMP_R_LAST));
     $display("  last R beat to FillSent           %6.1f cycles", mean(STAMP_R_LAST, STAMP_FILL_SENT
@@ -181,7 +182,7 @@ class tb_lifetime;
     $display("  miss registers in use             %6.2f", per_locator(registers_in_use));
     $display("    of which not yet issued         %6.2f", per_locator(registers_unissued));
     $display("      waiting for a write-back credit %4.2f", per_locator(unissued_for[0]));
-    $display("      waiting for a fill buffer     %6.2f", per_locator(unissued_for[1]));
+    $display("      read waiting for a fill buffer %5.2f", per_locator(unissued_for[1]));
     $display("      waiting for a command credit  %6.2f", per_locator(unissued_for[2]));
     $display("      behind a victim choice in set %6.2f", per_locator(unissued_for[3]));
     $display("      ready, not yet sent           %6.2f", per_locator(unissued_for[4]));

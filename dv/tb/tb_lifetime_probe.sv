@@ -47,11 +47,10 @@ module tb_lifetime_probe
       for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
         if (tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.valid_q[entry] &&
             !tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.issued_q[entry]) begin
-          if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.wb_available_i) begin
-            tb_lifetime::unissued(0);
-          end else if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.fill_available_i[
-              tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.target_q[entry]]) begin
+          if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.read_q[entry]) begin
             tb_lifetime::unissued(1);
+          end else if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.wb_available_i) begin
+            tb_lifetime::unissued(0);
           end else if (!tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.cmd_available_i[
               tb_top.dut.g_bankset[bankset].g_present.u_locator.u_mshr.target_q[entry]]) begin
             tb_lifetime::unissued(2);

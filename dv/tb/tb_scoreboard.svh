@@ -70,9 +70,16 @@ class tb_scoreboard;
         end
         if (!request.is_read() && node == geometry.ep_locator(set)) good = 1;
       end
+      // a miss accepted before the policy changed may fill under either policy
       default: begin
-        good = request.is_read() &&
-            node == geometry.ep_bank(geometry.static_bank(request.addr), set);
+        good = request.is_read() && node == geometry.ep_bank(
+            geometry.fill_bank(request.addr, request.core, geometry.placement_static), set);
+        if (request.is_read() && request.accept_cycle <= geometry.placement_cycle &&
+            node == geometry.ep_bank(
+                geometry.fill_bank(request.addr, request.core, !geometry.placement_static), set
+            )) begin
+          good = 1;
+        end
       end
     endcase
     if (!good) begin

@@ -136,6 +136,10 @@ class tb_geometry;
   int unsigned set_bits;
   int unsigned field_bits;
 
+  // placement policy of new misses, and the cycle of its last change
+  bit placement_static;
+  longint unsigned placement_cycle;
+
   function new(int unsigned num_cores, int unsigned num_banksets, int unsigned bank_kb);
     this.num_cores = num_cores;
     this.num_banksets = num_banksets;
@@ -167,6 +171,16 @@ class tb_geometry;
     index = set_index(addr);
     for (high = tag(addr); high != 0; high >>= 6) index ^= int'(high & 63);
     return (index & 63) % (num_cores + 1);
+  endfunction
+
+  // bank that a miss of the core fills under either policy
+  function int unsigned fill_bank(tb_addr_t addr, int unsigned core, bit static_policy);
+    return static_policy ? static_bank(addr) : core;
+  endfunction
+
+  function void set_placement(bit static_policy);
+    if (static_policy != placement_static) placement_cycle = tb_cycle;
+    placement_static = static_policy;
   endfunction
 
   function int unsigned mem_port(tb_addr_t addr);

@@ -3,6 +3,10 @@ virtual class tb_test;
   tb_config cfg;
   tb_geometry geometry;
 
+  // Directed tests pick their lines by static bank and expect misses to fill it, so they run with
+  // the static policy. A test without that assumption clears this and runs with the run's policy.
+  bit lines_by_static_bank = 1;
+
   function new(tb_env env);
     this.env = env;
     cfg = env.cfg;
@@ -19,6 +23,7 @@ virtual class tb_test;
     cfg.trace = $test$plusargs("trace");
     tb_copy::start(geometry, env.ref_model);
     configure();
+    if (lines_by_static_bank) env.placement_static = 1'b1;
     env.start();
     body();
     tb_copy::report();
@@ -220,6 +225,15 @@ virtual class tb_test;
     do_evict(core, addr, op);
   endtask
 
+  // A line is put into its static bank (fresh_line) through the static policy, and the run's own
+  // policy is written back afterwards.
+  task make_resident_static(tb_addr_t addr, int unsigned core);
+    env.set_placement(1'b1);
+    make_resident(addr, core);
+    env.set_placement(env.placement_static);
+  endtask
+
+
   // clean fills of other lines to one set of one bank, so that its lines become victims
   task fill_set(int unsigned set, int unsigned set_index, int unsigned bank, int unsigned start,
                 int unsigned count, int unsigned core);
@@ -280,6 +294,7 @@ endclass
 class tb_test_smoke extends tb_test;
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   task body();

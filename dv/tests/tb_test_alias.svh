@@ -2,6 +2,7 @@
 class tb_test_alias extends tb_test;
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   task body();

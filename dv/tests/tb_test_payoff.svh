@@ -146,6 +146,7 @@ class tb_test_payoff extends tb_test;
 
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();
@@ -333,13 +334,19 @@ class tb_test_payoff extends tb_test;
     end
   endfunction
 
+  // the placement policy is the run's own, local placement unless +placement=static
   task expect_defaults();
     bit [APB_DATA_W-1:0] migration;
     bit [APB_DATA_W-1:0] rate;
+    bit [APB_DATA_W-1:0] placement;
     reg_read(REG_MIGRATION, migration);
     reg_read(REG_RATE, rate);
+    reg_read(REG_PLACEMENT, placement);
     expect_true(migration == MIGRATION_DEFAULT && rate == RATE_DEFAULT, $sformatf(
                 "MIGRATION %h and RATE %h are not at their reset values", migration, rate));
+    expect_true(placement[PLACEMENT_STATIC] == env.placement_static, $sformatf(
+                "PLACEMENT %h is not the run's policy", placement));
+    $display("payoff %s: %s placement", workload.name, env.placement_static ? "static" : "local");
   endtask
 
   // warm-up, then a window whose reads are measured after they complete
@@ -403,7 +410,7 @@ class tb_test_payoff extends tb_test;
     rng = new(cfg.seed, 64'h700);
     build_pools();
 
-    // static placement
+    // migration disabled
     expect_defaults();
     reg_write(REG_MIGRATION, MIGRATION_DEFAULT & ~(32'h1 << MIGRATION_ENABLE));
     without = new("migration disabled");

@@ -12,6 +12,7 @@ class tb_test_random extends tb_test;
   int unsigned inject_period = 0;
   int unsigned stall_parity_period = 0;
   int unsigned resets = 0;
+  int unsigned placement_period = 0;
   bit stalls = 0;
 
   // bank of the conflict set of each bankset
@@ -19,6 +20,7 @@ class tb_test_random extends tb_test;
 
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();
@@ -40,6 +42,7 @@ class tb_test_random extends tb_test;
     if ($value$plusargs("inject=%d", value)) inject_period = value;
     if ($value$plusargs("stall_parity=%d", value)) stall_parity_period = value;
     if ($value$plusargs("resets=%d", value)) resets = value;
+    if ($value$plusargs("placement_switch=%d", value)) placement_period = value;
     if ($test$plusargs("stalls")) stalls = 1;
     if ($test$plusargs("backpressure")) cfg.backpressure();
   endfunction
@@ -144,8 +147,12 @@ class tb_test_random extends tb_test;
     tb_addr_t conflict[$];
     tb_rng rng;
     tb_rng parity_rng;
+    tb_rng placement_rng;
+    int unsigned placement_switches;
     rng = new(cfg.seed, 64'h301);
     parity_rng = new(cfg.seed, 64'h302);
+    placement_rng = new(cfg.seed, 64'h303);
+    placement_switches = 0;
     if (!migration) disable_migration();
     foreach (env.memories[port]) begin
       env.memories[port].write_stalls.max_cycles = write_stall_max;
@@ -178,6 +185,10 @@ class tb_test_random extends tb_test;
           stall_parity(parity_rng);
         end
         if (stalls && rng.chance(5)) stall(rng);
+        if (placement_period != 0 && placement_rng.range(0, placement_period / 100) == 0) begin
+          env.set_placement(!geometry.placement_static);
+          placement_switches++;
+        end
         if (reset_at.size() != 0 && tb_cycle >= reset_at[0]) begin
           void'(reset_at.pop_front());
           tb_note($sformatf("reset with %0d requests outstanding", env.scoreboard.total_pending()));
@@ -188,6 +199,10 @@ class tb_test_random extends tb_test;
           env.random_traffic(1);
         end
       end
+    end
+    if (placement_period != 0) begin
+      tb_note($sformatf("placement policy changed %0d times under traffic", placement_switches));
+      expect_true(placement_switches != 0, "the placement policy never changed");
     end
     foreach (env.memories[port]) begin
       env.memories[port].write_stalls.max_cycles = 0;

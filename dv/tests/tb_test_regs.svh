@@ -2,6 +2,7 @@
 class tb_test_regs extends tb_test;
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   task expect_read(bit [APB_ADDR_W-1:0] addr, bit [APB_DATA_W-1:0] expected, string name);
@@ -42,6 +43,18 @@ class tb_test_regs extends tb_test;
       expect_true(!slverr, "strobed write to RATE answers pslverr");
     end
     expect_read(REG_RATE, 32'h0034_0008, "RATE after a write with strobes 0101");
+    expect_read(REG_PLACEMENT, {31'h0, env.placement_static}, "PLACEMENT");
+    reg_write(REG_PLACEMENT, 32'hffff_ffff);
+    expect_read(REG_PLACEMENT, 32'h0000_0001, "PLACEMENT after writing ones");
+    begin
+      bit [APB_DATA_W-1:0] unused;
+      bit slverr;
+      env.apb.transfer(1'b1, REG_PLACEMENT, 32'h0, 4'b1110, unused, slverr);
+      expect_true(!slverr, "strobed write to PLACEMENT answers pslverr");
+    end
+    expect_read(REG_PLACEMENT, 32'h0000_0001, "PLACEMENT after a write with strobes 1110");
+    env.set_placement(env.placement_static);
+    expect_read(REG_PLACEMENT, {31'h0, env.placement_static}, "PLACEMENT written back");
     reg_write(REG_MAINT_ADDR_LO, 32'hffff_ffff);
     expect_read(REG_MAINT_ADDR_LO, 32'hffff_ffc0, "MAINT_ADDR_LO");
     reg_write(REG_MAINT_ADDR_LO, 32'h0);
@@ -76,6 +89,7 @@ endclass
 class tb_test_counters extends tb_test;
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();
@@ -241,6 +255,7 @@ endclass
 class tb_test_migration_config extends tb_test;
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();

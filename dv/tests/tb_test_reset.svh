@@ -2,6 +2,7 @@
 class tb_test_reset_traffic extends tb_test;
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();
@@ -38,6 +39,7 @@ endclass
 class tb_test_reset_first_cycle extends tb_test;
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   task body();

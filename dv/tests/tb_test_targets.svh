@@ -5,12 +5,16 @@ class tb_test_latency extends tb_test;
 
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
+  // The hub line is placed through the static policy, and every hit is timed with the run's own
+  // policy, local placement unless +placement=static.
   task measure(int unsigned core, tb_addr_t addr, cm_served_e served, output int unsigned latency);
     tb_op op;
     tb_request request;
-    make_resident(addr, core);
+    if (served == SERVED_HUB) make_resident_static(addr, core);
+    else make_resident(addr, core);
     env.wait_cycles(50);
     do_load(core, addr, op);
     request = op.last_request();
@@ -54,6 +58,7 @@ class tb_test_bandwidth extends tb_test;
 
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();
@@ -128,6 +133,7 @@ class tb_test_bounded_wait extends tb_test;
 
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();
@@ -143,9 +149,13 @@ class tb_test_bounded_wait extends tb_test;
       tb_addr_t addr;
       tb_op ops[$];
       tb_op op;
-      addr = fresh_line((round * 4) % (cfg.num_cores + 1));
+      // an absent line, a line in the yard of core 0 and a modified line in the hub
+      addr = fresh_line((round == 2) ? cfg.num_cores : 0);
       if (round == 1) make_resident(addr, 0);
-      if (round == 2) do_store(3, addr, op);
+      if (round == 2) begin
+        make_resident_static(addr, 3);
+        do_store(3, addr, op);
+      end
       for (int core = 0; core < cfg.num_cores; core++) begin
         ops.push_back(agent(core).store(addr, TB_PREFER_READ_UNIQUE));
       end
@@ -182,6 +192,7 @@ class tb_test_hub_throughput extends tb_test;
 
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();
@@ -206,6 +217,8 @@ class tb_test_hub_throughput extends tb_test;
     real evict_rate;
     real load_rate;
     disable_migration();
+    // the lines are filled into the hub through the static policy
+    env.set_placement(1'b1);
     for (int core = 0; core < cfg.num_cores; core++) begin
       while (lines[core].size() < LINES_PER_CORE) begin
         tb_addr_t addr;
@@ -217,6 +230,7 @@ class tb_test_hub_throughput extends tb_test;
       end
     end
     env.wait_idle();
+    env.set_placement(env.placement_static);
     env.wait_cycles(100);
     for (int core = 0; core < cfg.num_cores; core++) begin
       foreach (lines[core][index])

@@ -68,6 +68,7 @@ module tb_locator_env
   cm_miss_read_t                    miss_read;
   loc_config                        cfg;
   loc_env                           env;
+  logic                             placement_static;
   bit                               running;
   longint                           cycle;
 
@@ -88,6 +89,7 @@ module tb_locator_env
       .ep_rx_ready_o       (rx_ready),
       .miss_read_o         (miss_read),
       .migration_enable_i  (1'b1),
+      .placement_static_i  (placement_static),
       .mig_start_valid_i   (mig_start_valid),
       .mig_start_i         (mig_start),
       .mig_start_ready_o   (mig_start_ready),
@@ -373,6 +375,7 @@ module tb_locator_env
     running = 1'b0;
     wait_cycles(3);
     cfg = new(NAME, NUM_CORES, NUM_BANKSETS, BANK_KB, NUM_MSHRS, BANKSET);
+    cfg.placement_static = placement_static;
     env = new(cfg);
     env.seed(seed + resets * 7919 + (NUM_CORES * 131 + NUM_BANKSETS * 17 + BANK_KB) * 104729);
     resets++;
@@ -482,6 +485,15 @@ module tb_locator_env
     return line;
   endfunction
 
+  // the policy input changes just after a falling edge, as a register write would
+  task automatic set_placement(input bit static_policy);
+    @(negedge clk_i);
+    #1;
+    if (static_policy != placement_static) cfg.placement_changed_at = cycle;
+    placement_static = static_policy;
+    cfg.placement_static = static_policy;
+  endtask
+
   function automatic void expect_outcome(input loc_request request, input string outcome);
     if (request.outcome != outcome || !request.done) begin
       fail($sformatf(
@@ -519,6 +531,49 @@ module tb_locator_env
     expect_outcome(requests[0], "ack");
     expect_outcome(requests[1], "ack");
     expect_outcome(requests[2], "allocate");
+  endtask
+
+  // Under local placement the misses of every core to one set fill their own yard banks, so
+  // none waits for another core's victim report, while a second miss of one core to the set
+  // waits for the first. Every read leaves no later than its Allocate. Each held report keeps a
+  // write-back credit, one credit of the share is kept for parity evictions and one is left for
+  // the second miss, so the reports of only that many cores are held.
+  task automatic directed_local();
+    cm_laddr_t  lines [$];
+    loc_request misses[$];
+    loc_request second;
+    loc_alloc   alloc;
+    int         set;
+    int         held;
+    set  = 9 % int'(cfg.sets);
+    held = int'(cfg.wb_share) - PARITY_WB_RESERVE - 1;
+    if (held > int'(NUM_CORES)) held = NUM_CORES;
+    while (lines.size() < NUM_CORES + 1) begin
+      cm_laddr_t line;
+      line = fresh_line(set);
+      if (!(line inside {lines})) lines.push_back(line);
+    end
+    for (int core = 0; core < held; core++) env.hold_report_for[lines[core]] = 1'b1;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      misses.push_back(env.send(core, (core % 2 == 0) ? REQ_READ_SHARED : REQ_READ_UNIQUE,
+                                lines[core]));
+    end
+    // the scoreboard checks the bank of every Allocate, and an unheld miss may already be over
+    for (int core = 0; core < held; core++) begin
+      wait_alloc(lines[core], alloc);
+      if (alloc.bank != core) fail($sformatf("miss of core %0d fills bank %0d", core, alloc.bank));
+    end
+    second = env.send(0, REQ_READ_SHARED, lines[NUM_CORES]);
+    wait_cycles(80);
+    if (second.outcome != "") fail("second miss of a core to a set left before its victim report");
+    for (int core = 0; core < held; core++) begin
+      alloc = alloc_of(lines[core]);
+      alloc.hold_report = 1'b0;
+      env.hold_report_for.delete(lines[core]);
+    end
+    wait_quiet(3000);
+    foreach (misses[index]) expect_outcome(misses[index], "allocate");
+    expect_outcome(second, "allocate");
   endtask
 
   // the second miss to one bank and set waits for the first victim report
@@ -1390,6 +1445,8 @@ module tb_locator_env
     fill_sent = '0;
     wb_credit = '0;
 
+    // the directed cases choose lines by their static bank
+    placement_static = 1'b1;
     start(1'b0);
     directed_basic();
     directed_burst();
@@ -1405,17 +1462,27 @@ module tb_locator_env
     report();
 
     random_phase(int'(RANDOM_CYCLES));
+
+    // local placement, the reset value of the register
+    set_placement(1'b0);
+    directed_basic();
+    directed_burst();
+    directed_local();
     env.ready_percent   = 30;
     env.process_percent = 30;
     env.max_outstanding = 8;
     random_phase(int'(RANDOM_CYCLES) / 2);
     report();
 
-    // reset in the middle of traffic, then traffic again from a clean locator
+    // reset in the middle of traffic, then traffic again from a clean locator, with the policy
+    // changed under traffic
     env.generate_on = 1'b1;
     wait_cycles(int'(RANDOM_CYCLES) / 4 + env.random(0, 50));
     start(1'b1);
-    random_phase(int'(RANDOM_CYCLES) / 2);
+    env.generate_on = 1'b1;
+    wait_cycles(int'(RANDOM_CYCLES) / 4);
+    set_placement(1'b1);
+    random_phase(int'(RANDOM_CYCLES) / 4);
     directed_copy_parity();
     report();
 

@@ -357,8 +357,8 @@ class loc_env;
         if (!alloc.got_read) allocs.push_back(alloc);
       end
       OP_MEM_READ: begin
-        scoreboard.mem_read(hdr);
         alloc = scoreboard.miss_message(hdr);
+        scoreboard.mem_read(hdr, alloc);
         alloc.read_at = now;
         apply_knobs(alloc);
         if (!alloc.got_allocate) allocs.push_back(alloc);

@@ -16,6 +16,10 @@ package tb_locator_pkg;
     int unsigned sets;
     int unsigned wb_share;
 
+    // placement policy of the locator's input, and the cycle of its last change
+    bit          placement_static;
+    longint      placement_changed_at;
+
     function new(string name, int unsigned num_cores, int unsigned num_banksets,
                  int unsigned bank_kb, int unsigned num_mshrs, int unsigned bankset);
       int unsigned sharing;
@@ -38,6 +42,7 @@ package tb_locator_pkg;
         end
       end
       wb_share = WB_BUFFER_DEPTH / sharing;
+      placement_changed_at = -1;
     endfunction
 
     function int set_of(cm_laddr_t line);
@@ -46,6 +51,19 @@ package tb_locator_pkg;
 
     function int static_bank_of(cm_laddr_t line);
       return int'(static_bank(line, num_cores, num_banksets, bank_kb));
+    endfunction
+
+    // the requester's yard bank, or the static bank under the static policy
+    function int fill_bank_of(cm_laddr_t line, int core, bit static_policy);
+      return static_policy ? static_bank_of(line) : core;
+    endfunction
+
+    // a request delivered before the last policy change may fill under either policy
+    function bit fill_bank_allowed(cm_laddr_t line, int core, longint delivered_at, int bank);
+      if (bank == fill_bank_of(line, core, placement_static)) return 1'b1;
+      return delivered_at <= placement_changed_at && bank == fill_bank_of(
+          line, core, !placement_static
+      );
     endfunction
 
     // command queue of a bank: the yard bank, or the hub sub-bank of the line
@@ -126,6 +144,7 @@ package tb_locator_pkg;
     loc_request owner;
     bit         got_allocate;
     bit         got_read;
+    longint     allocate_at;
     bit         processed;
     bit         victim_valid;
     cm_laddr_t  victim_line;
@@ -150,6 +169,7 @@ package tb_locator_pkg;
       victim_delivered_at = -1;
       done_delivered_at = -1;
       read_at = -1;
+      allocate_at = -1;
     endfunction
 
     function bit victim_gone();

@@ -154,16 +154,18 @@ class loc_scoreboard;
       fail($sformatf("Allocate for %s of line %h", request.req.name(), hdr.addr));
     end
     if (!env.absent(hdr.addr)) fail($sformatf("Allocate for line %h that is resident", hdr.addr));
-    if (int'(hdr.bank) != cfg.static_bank_of(hdr.addr)) begin
+    if (!cfg.fill_bank_allowed(hdr.addr, request.core, request.delivered_at, int'(hdr.bank))) begin
       fail($sformatf(
-           "Allocate for line %h to bank %0d, static bank %0d",
+           "Allocate for line %h of core %0d to bank %0d, expected bank %0d",
            hdr.addr,
+           request.core,
            hdr.bank,
-           cfg.static_bank_of(
-               hdr.addr
+           cfg.fill_bank_of(
+               hdr.addr, request.core, cfg.placement_static
            )
            ));
     end
+    alloc.allocate_at = env.now;
     outcome(request, 1'b1, "allocate");
     allocations++;
     wb_outstanding++;
@@ -227,18 +229,25 @@ class loc_scoreboard;
     return alloc;
   endfunction
 
-  function void mem_read(cm_hdr_t hdr);
+  // The read leaves no later than the Allocate of its miss, so the miss's request is still the
+  // oldest of its line, or the Allocate came in the same cycle.
+  function void mem_read(cm_hdr_t hdr, loc_alloc alloc);
+    loc_request request;
     if (hdr.dst != ep_mem(bankset_mem_port(cm_bankset_t'(cfg.bankset)))) begin
       fail($sformatf("MEM_READ to endpoint %0d", hdr.dst));
     end
-    if (int'(hdr.bank) != cfg.static_bank_of(hdr.addr)) fail("MEM_READ names the wrong bank");
-    begin
-      loc_request request;
-      request = line_order.exists(hdr.addr) && line_order[hdr.addr].size() != 0 ?
-          line_order[hdr.addr][0] : null;
-      if (request != null && (read_latency < 0 || env.now - request.delivered_at < read_latency)) begin
-        read_latency = env.now - request.delivered_at;
-      end
+    if (alloc.got_allocate && alloc.allocate_at != env.now) begin
+      fail($sformatf("MEM_READ for line %h after its Allocate", hdr.addr));
+    end
+    request = alloc.got_allocate ?
+        alloc.owner : (line_order.exists(hdr.addr) && line_order[hdr.addr].size() != 0 ?
+                       line_order[hdr.addr][0] : null);
+    if (request == null) fail($sformatf("MEM_READ for line %h with no request", hdr.addr));
+    if (!cfg.fill_bank_allowed(hdr.addr, request.core, request.delivered_at, int'(hdr.bank))) begin
+      fail($sformatf("MEM_READ for line %h names bank %0d", hdr.addr, hdr.bank));
+    end
+    if (read_latency < 0 || env.now - request.delivered_at < read_latency) begin
+      read_latency = env.now - request.delivered_at;
     end
   endfunction
 

@@ -30,6 +30,8 @@ locators, so every hub bank is one mesh hop from every core.
 
 - Near probe of the requester's yard bank and the bankset's hub bank in the same cycle, then the
   bankset locator, which forwards to the holding bank or starts a fill.
+- A miss fills the requester's own yard bank, and its memory read leaves in the cycle that its
+  miss-status register is allocated. A register selects the line's static bank instead.
 - MESI directory in every tag with Invalidate and Downgrade snoops, in-order responses per core
   from a 32-entry reorder buffer, and the snoop/response ordering table of the core port.
 - Per-line FIFO conflict queue and 4 to 16 miss-status registers per locator.
