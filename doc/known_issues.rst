@@ -405,6 +405,23 @@ run before the change is made.
 Weaknesses
 ----------
 
+- Most directed top-level tests pick their lines by static bank and run with the static policy.
+  At the top level, local placement, the reset value, is exercised by the random tests, the target
+  tests, ``smoke``, ``alias``, ``regs``, ``counters``, ``migration_config`` and the reset tests,
+  and the locator's unit test checks both policies. The directed tests were not run under local
+  placement.
+- The protocol models fill each line into a fixed bank and were not run again after local
+  placement and the read at allocation. A fill bank that depends on the requester is not
+  modelled. Fill data ahead of its Allocate is the model case of design review row R4.
+- Design review row R15 asks for the bandwidth stream with every yard set full of valid lines, so
+  that every fill has a valid victim. No test does this yet, because the stream of
+  ``bandwidth`` fills fewer lines than a yard holds.
+- Under local placement the misses of one core to one bankset share the four fill buffers of its
+  yard bank. Misses whose read waits for a fill buffer keep their miss-status registers, so one
+  core can hold most registers of a locator while other cores' misses wait for one. They progress
+  as installs return fill buffers, but no test measures the wait.
+- The timing of the read at allocation (the lookup's allocation, the fill bank and the fill
+  buffer choice in one cycle) was not measured, because ``make synth`` was not run after it.
 - Design review row P11 (held parity reports whose wait has ended, with every hold taken) is
   reproduced only by a directed case of the locator's unit test. No top-level test is known to
   hold a parity report. A bank sends the victim report of a fill, and its OP_VICTIM_DONE for a

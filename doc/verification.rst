@@ -262,8 +262,11 @@ integration).
 Placement policy
 ~~~~~~~~~~~~~~~~
 
-Every test runs with the PLACEMENT register at its reset value (local placement) unless the run
-option ``+placement=static`` is given, in which case the testbench writes PLACEMENT.STATIC after
+The random tests, the target tests and the tests ``smoke``, ``alias``, ``regs``, ``counters``,
+``migration_config``, ``reset_traffic`` and ``reset_first_cycle`` run with the PLACEMENT register
+at its reset value (local placement) unless the run option ``+placement=static`` is given. Every
+other directed test picks its lines by their static bank and expects a miss to fill that bank, so
+it runs with the static policy. With the static policy the testbench writes PLACEMENT.STATIC after
 every reset, once the tag sweep has ended and before the test sends any request. The scoreboard
 expects a miss to be served by the fill bank of the policy in force when the request was accepted,
 and accepts either policy's fill bank for a request accepted before the last change of the

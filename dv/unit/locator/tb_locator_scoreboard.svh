@@ -230,7 +230,8 @@ class loc_scoreboard;
   endfunction
 
   // The read leaves no later than the Allocate of its miss, so the miss's request is still the
-  // oldest of its line, or the Allocate came in the same cycle.
+  // oldest read of its line, or the Allocate came in the same cycle. An older WriteBack or Evict
+  // of the line may still wait for its acknowledgment.
   function void mem_read(cm_hdr_t hdr, loc_alloc alloc);
     loc_request request;
     if (hdr.dst != ep_mem(bankset_mem_port(cm_bankset_t'(cfg.bankset)))) begin
@@ -239,12 +240,24 @@ class loc_scoreboard;
     if (alloc.got_allocate && alloc.allocate_at != env.now) begin
       fail($sformatf("MEM_READ for line %h after its Allocate", hdr.addr));
     end
-    request = alloc.got_allocate ?
-        alloc.owner : (line_order.exists(hdr.addr) && line_order[hdr.addr].size() != 0 ?
-                       line_order[hdr.addr][0] : null);
+    request = alloc.got_allocate ? alloc.owner : null;
+    if (request == null && line_order.exists(hdr.addr)) begin
+      foreach (line_order[hdr.addr][index]) begin
+        if (request == null && line_order[hdr.addr][index].req != REQ_WRITEBACK &&
+            line_order[hdr.addr][index].req != REQ_EVICT) begin
+          request = line_order[hdr.addr][index];
+        end
+      end
+    end
     if (request == null) fail($sformatf("MEM_READ for line %h with no request", hdr.addr));
     if (!cfg.fill_bank_allowed(hdr.addr, request.core, request.delivered_at, int'(hdr.bank))) begin
-      fail($sformatf("MEM_READ for line %h names bank %0d", hdr.addr, hdr.bank));
+      fail($sformatf(
+           "MEM_READ for line %h names bank %0d for %s of core %0d",
+           hdr.addr,
+           hdr.bank,
+           request.req.name(),
+           request.core
+           ));
     end
     if (read_latency < 0 || env.now - request.delivered_at < read_latency) begin
       read_latency = env.now - request.delivered_at;
