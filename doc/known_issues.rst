@@ -85,7 +85,11 @@ Features not complete
        ``regress_random_quad`` seed 13 and the conflict runs pass, four runs stop on the memory
        check after a tag parity fault, and the rest pass every check but miss
        ``full.miss_registers`` (builds with 16 miss registers) or ``full.axi_writes``. The
-       directed runs of ``dv/regress.list`` were not made.
+       directed runs of ``dv/regress.list`` were not made. The runs added for the placement
+       policy (``regress_random_small_placement``, ``regress_random_small_placement_switch``,
+       ``payoff_apache_static``, ``payoff_ocean_static`` and ``bandwidth_static``) were not made
+       either, and every long run above was made before local placement and the read at
+       allocation.
 
 Targets not met
 ---------------
