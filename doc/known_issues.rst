@@ -105,15 +105,32 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
        (default build)
      - at least 85%
-     - 55.8% (port 0), 55.7% (port 1)
+     - 78.6% (port 0), 78.6% (port 1)
+     - ``make run.bandwidth.1``
+   * - Step ``allocation to AR handshake`` of that run, against its budget in design review row
+       R18
+     - 3 cycles
+     - 3.3 mean, 4 at the 90th percentile
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
      - ``router_center`` -22
      - ``make synth``
 
-The best figure comes from the integrated RTL, with two local ports at every edge router and the
-hub switch's turn registers and choice per class (``make run.bandwidth.1``). There a locator has
+The best figure comes from local placement with the read at allocation (``make run.bandwidth.1``,
+seed 1), without the other fixes of design review rows R16 to R19. A locator then has 13.0 of its
+16 miss registers in use, 0.86 misses wait for one, a register is held 81.9 cycles from allocation
+to reuse, and a load takes 159.9 cycles from acceptance to release (199 at the 90th percentile).
+The steps that queue most are the fill flit from the first R beat to the bank (27.5 cycles), the
+in-order release at the adapter (22.7), the hub answer (24.8 after acceptance) and the last R
+beat to FillSent (9.4). The read reaches the memory interface 1.2 cycles after allocation on
+average, against 1 at the least, because a read that follows another in the next cycle waits for
+the read wire's rate of one every other cycle and a few wait for a fill buffer. The memory
+interface adds 2.1 cycles to the AR handshake against 2 at the least. The paragraphs below give
+the figures measured before local placement.
+
+Before local placement the best figure came from the integrated RTL, with two local ports at every
+edge router and the hub switch's turn registers and choice per class. There a locator had
 9.8 of its 16 miss registers in use, a load takes 216.9 cycles from acceptance to completion, and
 the steps that queue most are the fill flit from the first R beat to the bank (27.7 cycles), the
 install at the bank (21.5), the yard and hub answers (20.0 and 30.0 after acceptance) and the

@@ -1199,33 +1199,33 @@ Targets
      - Measured
    * - yard hit latency
      - at most 10 cycles from request accepted to first data beat, for every core in its own yard
-     - ``make test``
-     - not yet measured
+     - ``make test``, test ``latency``
+     - 6 cycles for every core (seed 1)
    * - hub hit latency
      - at most 14 cycles from request accepted to first data beat, for every core
-     - ``make test``
-     - not yet measured
+     - ``make test``, test ``latency``
+     - 13 cycles for every core (seed 1)
    * - bounded wait
      - all eight cores send ReadUnique to one line, and every request completes within 600 cycles
      - ``make test``, tests ``bounded_wait`` (migration disabled) and ``bounded_wait_migration``
        (migration registers at their reset values)
-     - 292 cycles, also with migration enabled (seed 1)
+     - 297 cycles, and 298 with migration enabled (seed 1)
    * - memory bandwidth
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
      - ``make run.bandwidth.1``
-     - 55.8% and 55.7%, missed
+     - 78.6% and 78.6%, missed
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 54.0 cycles disabled and 24.8 enabled, 54.0% lower (seed 1)
+     - 45.3 cycles disabled and 24.9 enabled, 45.1% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
-     - 59.7 cycles disabled and 19.3 enabled, 67.7% lower (seed 1)
+     - 27.3 cycles disabled and 17.9 enabled, 34.4% lower (seed 1)
 
 The bandwidth test also prints where a miss register spends its life, from the locators, the
 memory interfaces and the AXI ports, and how full the locators are. The figures below are from
@@ -1237,24 +1237,23 @@ memory interfaces and the AXI ports, and how full the locators are. The figures 
 
    * - Part of the miss register lifetime
      - Cycles
-   * - allocation to Allocate issue
-     - 5.1
-   * - issue to the memory interface (miss read sideband)
-     - 1.0
+   * - allocation to the memory interface (miss read sideband)
+     - 1.2
    * - read queue and AR issue
      - 2.1
    * - memory, AR to last R beat
-     - 51.4
+     - 53.7
    * - last R beat to FillSent
-     - 1.1
+     - 9.4
    * - FillSent to free (victim report still on its way)
-     - 2.4
+     - 0.0
    * - free to reuse by the next miss
-     - 53.5
+     - 15.4
    * - allocation to reuse
-     - 116.7
+     - 81.9
 
-A locator holds 7.9 of its 16 registers on average, and no miss waits for a register. The test
+The Allocate leaves 3.4 cycles after allocation on average and no longer delays the read. A
+locator holds 13.0 of its 16 registers on average, and 0.86 misses wait for one. The test
 also follows every load from its acceptance at the adapter to its release from the reorder buffer,
 through the near answers, the far request, the lookup, the AXI read, the fill, the install and the
 response, and prints the mean and the 90th percentile of each step. It samples the queues on that
@@ -1330,9 +1329,19 @@ earlier responses of the same core, which are returned in order, nor the trip to
 every far hit takes, so it lies below the measured mean. One simulation of either test runs about
 22,000 cycles.
 
+Both runs use local placement, the reset value of PLACEMENT, so a line starts in the yard of the
+core that first missed on it, and every other core reaches it as a far hit until migration moves
+it. With local placement and seed 1, 52.1% of the apache reads without migration were hits in the
+own yard and 47.9% far hits, and with migration 35.0% own yard and 65.0% hub hits. Before local
+placement, when a miss filled the line's static bank, the same tests measured 54.0 and 24.8
+cycles (apache, 54.0% lower) and 59.7 and 19.3 cycles (ocean), so the payoff shrinks with local
+placement because the run without migration already finds private lines in their user's yard.
+The runs ``payoff_apache_static`` and ``payoff_ocean_static`` of ``dv/regress.list`` repeat the
+comparison with the static policy.
+
 The test fails when the access fractions drawn in a run differ from the row by more than four
 standard deviations plus half a point, when MIGRATION or RATE does not read back its reset value
-before a run, when a window has no read, and, for the apache row only,
+or PLACEMENT does not read back the run's policy before a run, when a window has no read, and, for the apache row only,
 when the mean latency with migration is not at least 20% below the mean without it. The ocean row
 is reported without a threshold. The migration commits and cancellations that the report prints
 are counted by the testbench from the migration engines' outputs and are not part of any check.

@@ -123,7 +123,7 @@ class tb_env;
     value[cm_reg_pkg::PLACEMENT_STATIC] = static_policy;
     apb.write(cm_reg_pkg::REG_PLACEMENT, value);
     geometry.set_placement(static_policy);
-    tb_note($sformatf("placement policy %s", static_policy ? "static" : "local"));
+    tb_note(static_policy ? "static placement written" : "local placement written");
   endtask
 
   task start(int unsigned reset_cycles = 5);

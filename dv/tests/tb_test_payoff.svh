@@ -346,7 +346,8 @@ class tb_test_payoff extends tb_test;
                 "MIGRATION %h and RATE %h are not at their reset values", migration, rate));
     expect_true(placement[PLACEMENT_STATIC] == env.placement_static, $sformatf(
                 "PLACEMENT %h is not the run's policy", placement));
-    $display("payoff %s: %s placement", workload.name, env.placement_static ? "static" : "local");
+    if (env.placement_static) $display("payoff %s: static placement", workload.name);
+    else $display("payoff %s: local placement", workload.name);
   endtask
 
   // warm-up, then a window whose reads are measured after they complete

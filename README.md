@@ -128,16 +128,17 @@ Results are listed with the target that measured them.
 |---|---|---|---|
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
-| eight cores sending ReadUnique to one line, worst completion (default build) | 285 cycles | at most 600 | `make test`, test `bounded_wait` |
-| the same with the migration registers at their reset values (default build) | 299 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
-| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, seed 1) | 54.0 and 24.8 cycles, 54.0% lower | at least 20% lower | `make test`, test `payoff_apache` |
-| Equation 1 of the reference document for the same two runs | 25.8 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
-| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 59.7 and 19.3 cycles, 67.7% lower | reported without a threshold | `make test`, test `payoff_ocean` |
-| Equation 1 for the ocean-shaped runs | 26.6 and 8.4 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
-| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 55.8% and 55.7% | at least 85% (missed) | `make run.bandwidth.1` |
-| miss register lifetime from allocation to reuse in that run | 112.6 cycles, of which 69.9 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
-| miss registers in use per locator in that run, and misses waiting for one | 9.8 of 16, 0.09 | | `make run.bandwidth.1` |
-| load latency from request accepted to done in that run | 216.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| eight cores sending ReadUnique to one line, worst completion (default build) | 297 cycles | at most 600 | `make test`, test `bounded_wait` |
+| the same with the migration registers at their reset values (default build) | 298 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 45.3 and 24.9 cycles, 45.1% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 18.5 and 11.9 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 27.3 and 17.9 cycles, 34.4% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 10.7 and 8.1 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build, local placement) | 78.6% and 78.6% | at least 85% (missed) | `make run.bandwidth.1` |
+| miss register lifetime from allocation to reuse in that run | 81.9 cycles | about 75 for 85% | `make run.bandwidth.1` |
+| miss registers in use per locator in that run, and misses waiting for one | 13.0 of 16, 0.86 | | `make run.bandwidth.1` |
+| miss register allocation to AR handshake in that run | 3.3 cycles (4 at the 90th percentile) | 3 (missed) | `make run.bandwidth.1` |
+| load latency from request accepted to release in that run | 159.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
