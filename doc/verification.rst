@@ -275,8 +275,9 @@ writes the static policy around the placement and writes the run's own policy ba
 (``make_resident_static``), so its measured accesses run under the run's own policy. The targets
 are measured with local placement. The runs ``random_default_placement``,
 ``random_small_placement`` and ``regress_random_small_placement`` use the static policy, and
-``random_small_placement_switch`` and ``regress_random_small_placement_switch`` change the policy
-under traffic (``+placement_switch``).
+``random_default_placement_switch``, ``random_small_placement_switch`` and
+``regress_random_small_placement_switch`` change the policy under traffic
+(``+placement_switch``).
 
 Directed tests
 --------------
