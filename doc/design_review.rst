@@ -144,10 +144,11 @@ Architecture
      - Local placement: a miss fills the requester's own yard bank, where the bank picks the victim
        as for any fill. The static bank stays as a second policy, selected by PLACEMENT.STATIC,
        whose reset value selects local placement.
-     - top-level test ``bandwidth`` in the default build, ``payoff_apache`` and ``payoff_ocean``
-       with local placement and their ``_static`` runs under ``make regress``, random runs with
-       either policy, and the locator unit test with both policies and a change under traffic;
-       no stream with every yard set full of valid lines yet (see Known Issues)
+     - top-level test ``bandwidth`` in the default build (target still missed, see Known Issues),
+       ``payoff_apache`` and ``payoff_ocean`` with local placement and their ``_static`` runs
+       under ``make regress``, random runs with either policy and with a change under traffic,
+       and the locator unit test with both policies. No stream with every yard set full of valid
+       lines yet.
    * - R18
      - At the bandwidth target the locator shares one switch source with two hub sub-banks, 0.97
        flits per cycle. The miss read waits until the Allocate has left the command port, which
