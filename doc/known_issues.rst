@@ -85,11 +85,11 @@ Features not complete
        ``regress_random_quad`` seed 13 and the conflict runs pass, four runs stop on the memory
        check after a tag parity fault, and the rest pass every check but miss
        ``full.miss_registers`` (builds with 16 miss registers) or ``full.axi_writes``. The
-       directed runs of ``dv/regress.list`` were not made. The runs added for the placement
-       policy (``regress_random_small_placement``, ``regress_random_small_placement_switch``,
-       ``payoff_apache_static``, ``payoff_ocean_static`` and ``bandwidth_static``) were not made
-       either, and every long run above was made before local placement and the read at
-       allocation.
+       directed runs of ``dv/regress.list`` were not made. Of the runs added for the placement
+       policy, ``payoff_apache_static`` and ``payoff_ocean_static`` pass (seed 1),
+       ``bandwidth_static`` fails as expected (see Failing tests) and
+       ``regress_random_small_placement`` and ``regress_random_small_placement_switch`` were not
+       made. Every long run above was made before local placement and the read at allocation.
 
 Targets not met
 ---------------
@@ -107,8 +107,12 @@ Targets not met
      - at least 85%
      - 78.6% (port 0), 78.6% (port 1)
      - ``make run.bandwidth.1``
-   * - Step ``allocation to AR handshake`` of that run, against its budget in design review row
-       R18
+   * - The same stream with the static placement policy (``bandwidth_static``)
+     - at least 85%
+     - 54.5% (port 0), 54.5% (port 1)
+     - ``make LIST=regress run.bandwidth_static.1``
+   * - Step ``allocation to AR handshake`` of ``make run.bandwidth.1``, against its budget in
+       design review row R18
      - 3 cycles
      - 3.3 mean, 4 at the 90th percentile
      - ``make run.bandwidth.1``
@@ -303,6 +307,9 @@ Failing tests
      - Reason
    * - ``bandwidth``
      - The target above is missed.
+   * - ``bandwidth_static``
+     - The target above is missed under the static placement policy, which cannot carry the
+       stream (design review row R15). The run is kept under ``make regress`` for comparison.
    * - ``regress_random_small``
      - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
        for B) since the parity report waits for its bank's earlier locator messages (design review
