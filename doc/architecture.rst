@@ -169,10 +169,11 @@ locator finds a line in any bank of its bankset.
      - the line's static bank, from the line address alone
 
 Local placement is the reset value, and every target of the Verification chapter is measured with
-it. The data of a streaming load then stays inside the edge node on the local path, and the L1's
-later Evict of the line hits its near probe. Under static placement the data of eight misses in
-nine cross the mesh from another bank, and seven Evicts in nine go on to the locator and to a far
-bank. At the bandwidth target of the default build that puts more than one flit per cycle on the
+it. The fill data of a streaming load then crosses the mesh once, from the memory corner to the
+requester's yard bank, reaches the core over the local path, and the L1's later Evict of the line
+hits its near probe. Under static placement the data of eight misses in nine cross the mesh a
+second time, from another bank to the core, and seven Evicts in nine go on to the locator and to
+a far bank. At the bandwidth target of the default build that puts more than one flit per cycle on the
 locator intake and on the busiest edge-to-center links (see the Design review chapter, row R15).
 
 The bank picks the victim in the fill bank as for any fill. Under local placement the new lines
