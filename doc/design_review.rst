@@ -134,6 +134,21 @@ Architecture
        only on install, eviction and move, and the directory fields that change on hits live in
        1R1W register files or flops.
      - top-level test ``hub_throughput`` (target missed, see Known Issues)
+   * - R15
+     - Under static placement the data of a streaming load crosses the mesh from a far yard bank,
+       and seven Evicts in nine go far. At 0.85 lines per cycle the locator intake needs 1.18
+       flits per cycle, the busiest edge-to-center links 1.03 and the adapter intake 0.91, so no
+       buffer or port added elsewhere brings the loaded miss latency near 140 cycles, and the
+       bandwidth test stays at 55.8%.
+     - critical
+     - Local placement: a miss fills the requester's own yard bank, where the bank picks the victim
+       as for any fill. The static bank stays as a second policy, selected by PLACEMENT.STATIC,
+       whose reset value selects local placement.
+     - top-level test ``bandwidth`` in the default build (target still missed, see Known Issues),
+       ``payoff_apache`` and ``payoff_ocean`` with local placement and their ``_static`` runs
+       under ``make regress``, random runs with either policy and with a change under traffic,
+       and the locator unit test with both policies. No stream with every yard set full of valid
+       lines yet.
    * - R17
      - A miss sends four response flits through the locator's one intake: the bank's command
        credit, its victim report, the fill-buffer credit and far-request traffic. At 0.85 lines
@@ -149,6 +164,16 @@ Architecture
        locks, then the commits that release those ways; with the parked credit kept until the
        victim report, no commit finishes and the traffic does not drain), assertions
        ``subbank_credits_held_range`` and ``subbank_victim_report_carries_credit``
+   * - R18
+     - At the bandwidth target the locator shares one switch source with two hub sub-banks, 0.97
+       flits per cycle. The miss read waits until the Allocate has left the command port, which
+       takes 5 of the 8 cycles from allocation to the AR handshake.
+     - major
+     - The locator sends on two hub-switch sources split by class. The Read leaves in the cycle
+       that the miss-status register is allocated, ahead of the Allocate, which the fill buffers
+       allow because fill data may come before its Allocate (R4).
+     - step ``allocation to AR handshake`` of the top-level test ``bandwidth`` against its 3-cycle
+       budget, and the locator unit test, which fails a Read that comes after its Allocate
    * - R19
      - The core's data of a miss waits for the victim to leave and for the install, about 20
        cycles, and the load latency misses its budget.

@@ -87,7 +87,11 @@ Features not complete
        ``regress_random_quad`` seed 13 and the conflict runs pass, four runs stop on the memory
        check after a tag parity fault, and the rest pass every check but miss
        ``full.miss_registers`` (builds with 16 miss registers) or ``full.axi_writes``. The
-       directed runs of ``dv/regress.list`` were not made.
+       directed runs of ``dv/regress.list`` were not made. Of the runs added for the placement
+       policy, ``payoff_apache_static`` and ``payoff_ocean_static`` pass (seed 1),
+       ``bandwidth_static`` fails as expected (see Failing tests) and
+       ``regress_random_small_placement`` and ``regress_random_small_placement_switch`` were not
+       made. Every long run above was made before local placement and the read at allocation.
 
 Targets not met
 ---------------
@@ -103,15 +107,36 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
        (default build)
      - at least 85%
-     - 55.8% (port 0), 55.7% (port 1)
+     - 78.6% (port 0), 78.6% (port 1)
+     - ``make run.bandwidth.1``
+   * - The same stream with the static placement policy (``bandwidth_static``)
+     - at least 85%
+     - 54.5% (port 0), 54.5% (port 1)
+     - ``make LIST=regress run.bandwidth_static.1``
+   * - Step ``allocation to AR handshake`` of ``make run.bandwidth.1``, against its budget in
+       design review row R18
+     - 3 cycles
+     - 3.3 mean, 4 at the 90th percentile
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
      - ``router_center`` -22
      - ``make synth``
 
-The best figure comes from the integrated RTL, with two local ports at every edge router and the
-hub switch's turn registers and choice per class (``make run.bandwidth.1``). There a locator has
+The best figure comes from local placement with the read at allocation (``make run.bandwidth.1``,
+seed 1), without the other fixes of design review rows R16 to R19. A locator then has 13.0 of its
+16 miss registers in use, 0.86 misses wait for one, a register is held 81.9 cycles from allocation
+to reuse, and a load takes 159.9 cycles from acceptance to release (199 at the 90th percentile).
+The steps that queue most are the fill flit from the first R beat to the bank (27.5 cycles), the
+in-order release at the adapter (22.7), the hub answer (24.8 after acceptance) and the last R
+beat to FillSent (9.4). The read reaches the memory interface 1.2 cycles after allocation on
+average, against 1 at the least, because a read that follows another in the next cycle waits for
+the read wire's rate of one every other cycle and a few wait for a fill buffer. The memory
+interface adds 2.1 cycles to the AR handshake against 2 at the least. The paragraphs below give
+the figures measured before local placement.
+
+Before local placement the best figure came from the integrated RTL, with two local ports at every
+edge router and the hub switch's turn registers and choice per class. There a locator had
 9.8 of its 16 miss registers in use, a load takes 216.9 cycles from acceptance to completion, and
 the steps that queue most are the fill flit from the first R beat to the bank (27.7 cycles), the
 install at the bank (21.5), the yard and hub answers (20.0 and 30.0 after acceptance) and the
@@ -294,11 +319,9 @@ Failing tests
      - Reason
    * - ``bandwidth``, ``bandwidth_full``
      - The target above is missed.
-   * - ``random_small_placement_static``, ``random_default_placement_static``,
-       ``regress_random_small_placement_static``, ``regress_random_default_placement_static``
-     - The write of PLACEMENT_STATIC that the environment makes after the tag sweep answers
-       ``pslverr``, because REG_PLACEMENT is not yet in the register map of the RTL, so the runs
-       stop before any traffic (seed 4 of the small build at cycle 45).
+   * - ``bandwidth_static``
+     - The target above is missed under the static placement policy, which cannot carry the
+       stream (design review row R15). The run is kept under ``make regress`` for comparison.
    * - ``regress_random_small``
      - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
        for B) since the parity report waits for its bank's earlier locator messages (design review
@@ -343,11 +366,20 @@ Failing tests
 Weaknesses
 ----------
 
-- The rule that a requester's L1 copy counts as held by its miss until the install (Verification
-  chapter, section Testbench) has only run where it excuses nothing. The current bank installs a
-  line before it sends the data response, so every run so far reports no check of an L1 copy held
-  by its miss. The strict half of the check, an L1 copy with no miss in flight and no L2 copy, is
-  unchanged.
+- Most directed top-level tests pick their lines by static bank and run with the static policy.
+  At the top level, local placement, the reset value, is exercised by the random tests, the target
+  tests, ``smoke``, ``alias``, ``regs``, ``counters``, ``migration_config`` and the reset tests,
+  and the locator's unit test checks both policies. The directed tests were not run under local
+  placement.
+- The protocol models fill each line into a fixed bank and were not run again after local
+  placement and the read at allocation. A fill bank that depends on the requester is not
+  modelled. Fill data ahead of its Allocate is the model case of design review row R4.
+- Under local placement the misses of one core to one bankset share the four fill buffers of its
+  yard bank. Misses whose read waits for a fill buffer keep their miss-status registers, so one
+  core can hold most registers of a locator while other cores' misses wait for one. They progress
+  as installs return fill buffers, but no test measures the wait.
+- The timing of the read at allocation (the lookup's allocation, the fill bank and the fill
+  buffer choice in one cycle) was not measured, because ``make synth`` was not run after it.
 - The adapter intake of the fabric load is read at the edge node's one port toward the adapter
   (``core_rx_valid_o``, ``core_rx_flit_o`` and ``core_rx_ready_i`` of ``cm_edge_node``), and the
   local-path part of it is told by the flit's source. An adapter with a second intake needs its

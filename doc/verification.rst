@@ -141,6 +141,17 @@ cycles before the victim report is let go to six cycles after it, and the queued
 while the report writes the set. The testbench counts the cycles in which the report's write meets
 the compare stage of a lookup of the victim line and fails when no delay reaches one.
 
+The locator's testbench drives the placement input itself. Its directed cases and first random
+phase run under static placement, because they pick lines by their static bank. The basic, burst
+and local cases and a random phase with a slow fabric then run under local placement, and after a
+reset in mid-traffic the policy is changed under traffic. Every Allocate and every Read must name
+the fill bank of the policy in force when the request reached the locator, or of either policy for
+a request that arrived before the last change, and the Read of a miss must come no later than its
+Allocate. In the local case every core misses on a line of one set while the victim reports of as
+many cores as the write-back share allows are held. Each miss must fill its own core's yard bank
+and none may wait for another core's report, while a second miss of core 0 to the set must wait
+for the first one's report.
+
 The testbench of the locator's maintenance slots (``slots``) starts and ends commands at random,
 in phases that fill and drain the eight slots, and keeps its own copy of them. A free slot must be
 offered whenever one is idle and only an idle one, each completion must raise the end event of its
@@ -267,6 +278,26 @@ elaborates all five. The runs of the three-bankset build and of the build with f
 four miss registers are listed in ``dv/regress.list``, which has the same format, together with the
 longer runs. CI runs every test of those two builds in the small build (section Continuous
 integration).
+
+Placement policy
+~~~~~~~~~~~~~~~~
+
+The random tests, the target tests and the tests ``smoke``, ``alias``, ``regs``, ``counters``,
+``migration_config``, ``reset_traffic`` and ``reset_first_cycle`` run with the PLACEMENT register
+at its reset value (local placement) unless the run option ``+placement=static`` is given. Every
+other directed test picks its lines by their static bank and expects a miss to fill that bank, so
+it runs with the static policy. With the static policy the testbench writes PLACEMENT.STATIC after
+every reset, once the tag sweep has ended and before the test sends any request. The scoreboard
+expects a miss to be served by the fill bank of the policy in force when the request was accepted,
+and accepts either policy's fill bank for a request accepted before the last change of the
+policy. A directed test that places a line in a chosen bank through that line's static bank
+writes the static policy around the placement and writes the run's own policy back afterwards
+(``make_resident_static``), so its measured accesses run under the run's own policy. The targets
+are measured with local placement. The runs ``random_default_placement``,
+``random_small_placement`` and ``regress_random_small_placement`` use the static policy, and
+``random_default_placement_switch``, ``random_small_placement_switch`` and
+``regress_random_small_placement_switch`` change the policy under traffic
+(``+placement_switch``).
 
 Directed tests
 --------------
@@ -862,6 +893,9 @@ parity error in its set.
    * - ``+placement=static``
      - after every reset the environment writes PLACEMENT_STATIC into REG_PLACEMENT and reads it
        back, and the run fails unless the bit reads 1, so that misses fill the line's static bank
+   * - ``+placement_switch=N``
+     - the placement policy written to the other value about every N cycles, under traffic. The run
+       fails if it never changed.
    * - ``+cover_require=G,...``
      - the run fails unless every cover point of the named groups was hit
 
@@ -1253,33 +1287,33 @@ Targets
      - Measured
    * - yard hit latency
      - at most 10 cycles from request accepted to first data beat, for every core in its own yard
-     - ``make test``
-     - not yet measured
+     - ``make test``, test ``latency``
+     - 6 cycles for every core (seed 1)
    * - hub hit latency
      - at most 14 cycles from request accepted to first data beat, for every core
-     - ``make test``
-     - not yet measured
+     - ``make test``, test ``latency``
+     - 13 cycles for every core (seed 1)
    * - bounded wait
      - all eight cores send ReadUnique to one line, and every request completes within 600 cycles
      - ``make test``, tests ``bounded_wait`` (migration disabled) and ``bounded_wait_migration``
        (migration registers at their reset values)
-     - 292 cycles, also with migration enabled (seed 1)
+     - 297 cycles, and 298 with migration enabled (seed 1)
    * - memory bandwidth
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
      - ``make run.bandwidth.1``
-     - 55.8% and 55.7%, missed
+     - 78.6% and 78.6%, missed
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 54.0 cycles disabled and 24.8 enabled, 54.0% lower (seed 1)
+     - 45.3 cycles disabled and 24.9 enabled, 45.1% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
-     - 59.7 cycles disabled and 19.3 enabled, 67.7% lower (seed 1)
+     - 27.3 cycles disabled and 17.9 enabled, 34.4% lower (seed 1)
 
 The bandwidth test also prints where a miss register spends its life, from the locators, the
 memory interfaces and the AXI ports, and how full the locators are. The figures below are from
@@ -1291,24 +1325,23 @@ memory interfaces and the AXI ports, and how full the locators are. The figures 
 
    * - Part of the miss register lifetime
      - Cycles
-   * - allocation to Allocate issue
-     - 5.1
-   * - issue to the memory interface (miss read sideband)
-     - 1.0
+   * - allocation to the memory interface (miss read sideband)
+     - 1.2
    * - read queue and AR issue
      - 2.1
    * - memory, AR to last R beat
-     - 51.4
+     - 53.7
    * - last R beat to FillSent
-     - 1.1
+     - 9.4
    * - FillSent to free (victim report still on its way)
-     - 2.4
+     - 0.0
    * - free to reuse by the next miss
-     - 53.5
+     - 15.4
    * - allocation to reuse
-     - 116.7
+     - 81.9
 
-A locator holds 7.9 of its 16 registers on average, and no miss waits for a register. The test
+The Allocate leaves 3.4 cycles after allocation on average and no longer delays the read. A
+locator holds 13.0 of its 16 registers on average, and 0.86 misses wait for one. The test
 also follows every load from its acceptance at the adapter to its release from the reorder buffer,
 through the near answers, the far request, the lookup, the AXI read, the fill, the install and the
 response, and prints the mean and the 90th percentile of each step. It samples the queues on that
@@ -1518,9 +1551,21 @@ earlier responses of the same core, which are returned in order, nor the trip to
 every far hit takes, so it lies below the measured mean. One simulation of either test runs about
 22,000 cycles.
 
+Both runs use local placement, the reset value of PLACEMENT, so a line starts in the yard of the
+core that first missed on it, and every other core reaches it as a far hit until migration moves
+it. With local placement and seed 1, 52.1% of the apache reads without migration were hits in the
+own yard and 47.9% far hits, and with migration 35.0% own yard and 65.0% hub hits. Before local
+placement, when a miss filled the line's static bank, the same tests measured 54.0 and 24.8
+cycles (apache, 54.0% lower) and 59.7 and 19.3 cycles (ocean), so the payoff shrinks with local
+placement because the run without migration already finds private lines in their user's yard.
+The runs ``payoff_apache_static`` and ``payoff_ocean_static`` of ``dv/regress.list`` repeat the
+comparison with the static policy on the current RTL: 53.4 and 25.2 cycles (apache, 52.9% lower)
+and 58.6 and 17.8 cycles (ocean, 69.5% lower), seed 1 (``make LIST=regress
+run.payoff_apache_static.1``).
+
 The test fails when the access fractions drawn in a run differ from the row by more than four
 standard deviations plus half a point, when MIGRATION or RATE does not read back its reset value
-before a run, when a window has no read, and, for the apache row only,
+or PLACEMENT does not read back the run's policy before a run, when a window has no read, and, for the apache row only,
 when the mean latency with migration is not at least 20% below the mean without it. The ocean row
 is reported without a threshold. The migration commits and cancellations that the report prints
 are counted by the testbench from the migration engines' outputs and are not part of any check.
