@@ -401,9 +401,10 @@ classes through the second. A class never changes port, so the flits of one clas
 in the order in which the node sent them, exactly as through a single port, and the ordering rule
 of the section Mesh fabric holds. The near-probe copies and the far requests of the adapter never
 wait behind the yard banks' data responses, credits and victim reports. The request queue of the
-second router input and the snoop and response queues of the first are never written. The router delivers to the node through the local port chosen by the source's
-parity (``local_port``), as at the other routers with two local ports, and the node keeps an
-ejection buffer for each port. The adapter and every yard bank take flits from both ejection
+second router input and the snoop and response queues of the first are never written. The router
+delivers to the node through the local port that the side table gives the source (see Local port
+sides), as at the other routers with two local ports, and the node keeps an ejection buffer for
+each port. The adapter and every yard bank take flits from both ejection
 buffers and from the local path under one round-robin arbiter each.
 
 A near probe leaves the adapter as one flit addressed to the yard bank. The edge node delivers it
@@ -420,20 +421,106 @@ no register stage on the hub-hit path. It decodes in the cycle between the cente
 register and the sub-bank's tag macro, which registers the address. Without the switch, a core
 would be up to three hops from the hub bank of its line and the hub-hit target could not be met.
 
-A flit that turns inside a hub group waits one cycle in a register of the switch, one for each
-source and class. The register can be written in the cycle in which its flit leaves, so a stream
-of one source and class keeps one flit per cycle. Traffic between the locator and the sub-banks of
-its bankset therefore spends one cycle in the switch, while the hub-hit path from a center router
-to a sub-bank and back passes the switch without a register.
+Every source of the switch moves at most one flit per cycle. The sources are the eight center
+ports, each sub-bank, each migration engine and two for each locator: the locator's request class
+uses one source and its snoop and response classes the other, so a locator can send a command and
+a credit or snoop in the same cycle. The locator's transmit channels keep one valid and one flit
+per class, and the switch splits them. Each source chooses one of its classes by round robin in
+every cycle, and the choice moves on only when the chosen flit leaves. A class takes part in the
+choice only if it can leave at once:
 
-Each hub endpoint takes one flit per cycle. For each class it chooses among the center ports and
-the turn registers of its group by round robin, without looking at its ready input, and the ready
-input then chooses among the classes. Each center port chooses the same way among the endpoints on
-its side, with the credits of its own center router, and then takes one class. The classes of a
-center port or of a hub endpoint are therefore served on their own. A center port can deliver a
-request and a response to two endpoints in the same cycle, and an endpoint can hand over flits of
-several classes in one cycle. Every class of a source passes one queue or register to each
-destination, so delivery stays in order for each source, destination and class.
+* a flit of a center port, when its hub endpoint was ready for the class in the previous cycle;
+* a flit of a hub endpoint for another hub group or outside the hub region, when the center port
+  it leaves through has a credit for the class;
+* a flit of a hub endpoint for its own group, when the source's turn register is empty and the
+  target was ready for the class in the previous cycle.
+
+The chosen flit therefore waits at most for the round robin of the one center port or hub endpoint
+that it competes for, and a class that is held by its credits or by its target never delays the
+other classes of its source. In particular a response never waits behind a request that cannot
+move, as Flow control and credits requires. The ready inputs are registered before the choice so
+that they do not pass the class choice and the intake arbiter in one cycle. The hub endpoint still
+checks its ready input of the present cycle, and a flit whose class is no longer ready stays where
+it is, so a ready input that falls costs one idle cycle of that endpoint and never a flit.
+
+Each hub endpoint takes one flit per cycle, chosen by round robin among the center ports and the
+turn registers of its group that offer it a flit. Each center port sends one flit per cycle into
+its center router, chosen by round robin among the hub sources of its side that offer it a flit,
+and takes the credit of that flit's class. The snoop class keeps only the fields of a router's
+snoop entry through the class choice and the turn registers (see Router buffers), and an assertion
+checks every snoop that a hub source sends.
+
+A flit that turns inside a hub group waits one cycle in the turn register of its source, one
+register for each source, which the source fills only when it is empty at the start of a cycle. A
+stream of one source to its own group therefore moves at most one flit every other cycle. Traffic
+between the locator and the sub-banks of its bankset spends one cycle in the switch, while the
+hub-hit path from a center router to a sub-bank and back passes the switch without a register.
+
+Every class of a source reaches a given destination through one center port or through its one
+turn register, and every center port and router buffer is a FIFO, so delivery stays in order for
+each source, destination and class. The switch carries assertions on every source channel
+(handshake, class and source fields), on the single class moved by a source per cycle, on the
+turn registers (no overwrite, no pop when empty, one target), on the credits of every center port
+and on every flit it delivers (destination, sub-bank, ready input).
+
+Local port sides
+~~~~~~~~~~~~~~~~
+
+A router with two local ports delivers a flit through the port that a constant table gives its
+source (``side_table``), so every flow keeps one path. The table spreads the cores over the eight
+ports of the hub switch, so that the traffic of two cores never shares a center-router port. With
+eight cores the two cores of a center router take different ports, and each core's adapter and
+yard banks share one. With four cores each center router has one core, and its adapter and its
+yard banks take different ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 32 32
+
+   * - Center router
+     - Local port
+     - Eight cores
+     - Four cores
+   * - (1,1)
+     - 0
+     - core 0
+     - adapter of core 0
+   * - (1,1)
+     - 1
+     - core 7
+     - yard banks of core 0
+   * - (2,1)
+     - 0
+     - core 2
+     - yard banks of core 1
+   * - (2,1)
+     - 1
+     - core 1
+     - adapter of core 1
+   * - (1,2)
+     - 0
+     - core 6
+     - yard banks of core 3
+   * - (1,2)
+     - 1
+     - core 5
+     - adapter of core 3
+   * - (2,2)
+     - 0
+     - core 4
+     - adapter of core 2
+   * - (2,2)
+     - 1
+     - core 3
+     - yard banks of core 2
+
+The other endpoints use port 1, except the hub endpoints of banksets 0 and 1 and memory
+interface 0, which use port 0. At a memory corner the yard banks of half the cores arrive on each
+port (cores 0, 2, 4 and 6 on port 0 with eight cores, cores 1 and 3 with four), and with four
+banksets the two banksets of a memory port arrive on different ports. In the other direction a hub
+source enters its center router on a fixed port: sub-banks 0 and 2 and the locator's request
+source on port 0, sub-banks 1 and 3, the locator's snoop and response source and the migration
+engine on port 1.
 
 Memory corners
 ~~~~~~~~~~~~~~

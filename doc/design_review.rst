@@ -134,6 +134,28 @@ Architecture
        only on install, eviction and move, and the directory fields that change on hits live in
        1R1W register files or flops.
      - top-level test ``hub_throughput`` (target missed, see Known Issues)
+   * - R16
+     - The center-router port that a source uses is chosen by the parity of its endpoint number.
+       That puts cores 1 and 2 on one port of one center router and cores 5 and 6 on one port of
+       another, about 1.17 flits per cycle through each at the bandwidth target, while the other
+       port of those routers carries no core.
+     - major
+     - A constant table gives every switch port one core, with the core's adapter and yard banks
+       on one port in the eight-core build and on the two ports of their center router in the
+       four-core build. The yard banks of half the cores reach each port of a memory corner.
+     - mesh unit tests ``mesh`` and ``mesh_small``, which record the cores seen on every switch
+       port and the yard banks seen on every memory corner port, and top-level test
+       ``bandwidth``
+   * - R18
+     - Every class of the locator enters the center routers on the same side of the switch as
+       two sub-banks of its group, about 0.97 flits per cycle at the bandwidth target on the
+       center port that carries most of its traffic, so its credits queue behind its commands.
+     - major
+     - The switch takes the locator's request class on one source and its snoop and response
+       classes on a second source on the other port of the center router, so the locator can
+       send two flits per cycle. The locator's transmit channels are unchanged.
+     - mesh unit tests ``mesh`` and ``mesh_small`` (order and delivery of every locator class),
+       and the locator output figures of top-level test ``bandwidth``
 
 Unit protocol
 -------------

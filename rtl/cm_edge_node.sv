@@ -32,6 +32,7 @@ module cm_edge_node
 
   localparam cm_router_table_t ROUTER_OF = router_table(NUM_CORES);
   localparam cm_endpoint_mask_t PRESENT = present_table(NUM_CORES, NUM_BANKSETS);
+  localparam cm_endpoint_mask_t SIDE_OF = side_table(NUM_CORES);
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
 
   // sources: the adapter, then the yard banks
@@ -186,8 +187,8 @@ module cm_edge_node
     end
 
     // the router picks the local port from the source alone
-    `CM_ASSERT_NEVER(eject_port_source, router_valid_i[port] && 32'(local_port(
-                     router_flit_i[port].hdr.src)) != port)
+    `CM_ASSERT_NEVER(eject_port_source,
+                     router_valid_i[port] && 32'(SIDE_OF[router_flit_i[port].hdr.src]) != port)
 
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
       `CM_ASSERT_NEVER(

@@ -46,14 +46,72 @@ module cm_hub_switch
   localparam cm_endpoint_mask_t PRESENT = present_table(NUM_CORES, NUM_BANKSETS);
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
 
-  // hub intake of one class: the center ports, then the turn registers of the own group
-  localparam int unsigned INTAKE_REQUESTERS = CENTER_PORTS + GROUP_SIZE;
+  // The locator sends on two sources, its request class on one and its snoop and response
+  // classes on the other, so that it can move two flits in a cycle.
+  localparam int unsigned SOURCE_REQUESTS = HUB_SUBBANKS;
+  localparam int unsigned SOURCE_ANSWERS = HUB_SUBBANKS + 1;
+  localparam int unsigned SOURCE_MIGRATION = HUB_SUBBANKS + 2;
+  localparam int unsigned GROUP_SOURCES = HUB_SUBBANKS + 3;
+  localparam int unsigned HUB_SOURCES = MAX_BANKSETS * GROUP_SOURCES;
 
-  // center injection of one class: the endpoints on the same side, which alternates through
-  // every group
-  localparam int unsigned SIDE_SOURCES = HUB_PORTS / MAX_LOCAL;
+  // hub intake: the center ports, then the turn registers of the own group
+  localparam int unsigned INTAKE_REQUESTERS = CENTER_PORTS + GROUP_SOURCES;
 
+  typedef logic [NUM_CLASSES-1:0] class_mask_t;
+  typedef logic [GROUP_SIZE-1:0] slot_mask_t;
+  typedef logic [HUB_PORTS-1:0] target_mask_t;
   typedef cm_endpoint_mask_t [CENTERS-1:0] cm_center_masks_t;
+
+  // classes and center-port side of each source of a group
+  function automatic class_mask_t source_classes(input int unsigned slot);
+    class_mask_t classes;
+    classes = '1;
+    if (slot == SOURCE_REQUESTS) begin
+      classes = class_mask_t'(1) << CLASS_REQ;
+    end else if (slot == SOURCE_ANSWERS) begin
+      classes = ~(class_mask_t'(1) << CLASS_REQ);
+    end
+    return classes;
+  endfunction
+
+  function automatic int unsigned source_side(input int unsigned slot);
+    int unsigned side;
+    side = slot % MAX_LOCAL;
+    if (slot == SOURCE_REQUESTS) begin
+      side = 0;
+    end else if (slot >= SOURCE_ANSWERS) begin
+      side = 1;
+    end
+    return side;
+  endfunction
+
+  function automatic int unsigned side_count(input int unsigned side);
+    int unsigned count;
+    count = 0;
+    for (int unsigned slot = 0; slot < GROUP_SOURCES; slot++) begin
+      if (source_side(slot) == side) begin
+        count++;
+      end
+    end
+    return count * MAX_BANKSETS;
+  endfunction
+
+  // the k-th source on a side, group by group
+  function automatic int unsigned side_member(input int unsigned side, input int unsigned member);
+    int unsigned seen;
+    int unsigned source;
+    seen = 0;
+    source = 0;
+    for (int unsigned index = 0; index < HUB_SOURCES; index++) begin
+      if (source_side(index % GROUP_SOURCES) == side) begin
+        if (seen == member) begin
+          source = index;
+        end
+        seen++;
+      end
+    end
+    return source;
+  endfunction
 
   // The destinations that a source reaches through each center router, and those of its own
   // group, are constant masks, so that a destination selects one bit instead of passing a table
@@ -83,50 +141,57 @@ module cm_hub_switch
     return mask;
   endfunction
 
+  function automatic slot_mask_t slot_decode(input cm_ep_t dst, input cm_subbank_t subbank);
+    return slot_mask_t'(1) << group_slot(dst, subbank);
+  endfunction
+
+  // A snoop keeps only the fields that a router buffer stores, so the other fields of the class
+  // choice and the turn register fold to zero.
+  function automatic cm_flit_t class_flit(input cm_flit_t flit, input int unsigned vc);
+    return (vc == 32'(CLASS_SNP)) ? snoop_unpack(snoop_pack(flit)) : flit;
+  endfunction
+
   logic live_q;
 
-  // the hub endpoints, flattened by group
-  logic [NUM_CLASSES-1:0] source_valid[HUB_PORTS];
-  cm_flit_t source_flit[HUB_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] source_ready[HUB_PORTS];
-  logic [NUM_CLASSES-1:0] intake_ready[HUB_PORTS];
+  // the hub sources and targets, flattened by group
+  class_mask_t source_valid[HUB_SOURCES];
+  cm_flit_t source_flit[HUB_SOURCES][NUM_CLASSES];
+  class_mask_t source_ready[HUB_SOURCES];
+  class_mask_t intake_ready[HUB_PORTS];
+  class_mask_t intake_ready_q[HUB_PORTS];
+  target_mask_t ready_by_class_q[NUM_CLASSES];
   logic intake_valid[HUB_PORTS];
   cm_flit_t intake_flit[HUB_PORTS];
 
-  // center ports into the hub
-  logic [NUM_CLASSES-1:0] center_head_valid[CENTER_PORTS];
+  // center ports into the hub, one class each per cycle
+  class_mask_t center_head_valid[CENTER_PORTS];
   cm_flit_t center_head_flit[CENTER_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] center_pop[CENTER_PORTS];
+  class_mask_t center_pop[CENTER_PORTS];
+  class_mask_t center_class[CENTER_PORTS];
+  target_mask_t center_target[CENTER_PORTS];
+  cm_flit_t center_chosen_flit[CENTER_PORTS];
+  logic center_taken[CENTER_PORTS];
 
-  // hub endpoints out
-  logic [NUM_CLASSES-1:0] source_direct[HUB_PORTS];
-  cm_group_slot_t source_slot[HUB_PORTS][NUM_CLASSES];
-  logic [CENTERS-1:0] source_via[HUB_PORTS][NUM_CLASSES];
-  cm_flit_t source_routed_flit[HUB_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] source_injected[HUB_PORTS];
+  // hub sources out, one class each per cycle
+  class_mask_t source_class[HUB_SOURCES];
+  logic source_direct[HUB_SOURCES];
+  slot_mask_t source_slot[HUB_SOURCES];
+  logic [CENTERS-1:0] source_via[HUB_SOURCES];
+  cm_flit_t source_chosen_flit[HUB_SOURCES];
+  logic source_injected[HUB_SOURCES];
 
-  // traffic that turns inside a hub group, one register per endpoint and class
-  logic [NUM_CLASSES-1:0] turn_valid_q[HUB_PORTS];
-  logic [NUM_CLASSES-1:0] turn_valid_d[HUB_PORTS];
-  cm_flit_t turn_flit_q[HUB_PORTS][NUM_CLASSES];
-  cm_group_slot_t turn_slot_q[HUB_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] turn_load[HUB_PORTS];
-  logic [NUM_CLASSES-1:0] turn_pop[HUB_PORTS];
+  // traffic that turns inside a hub group, one register per source
+  logic turn_valid_q[HUB_SOURCES];
+  cm_flit_t turn_flit_q[HUB_SOURCES];
+  slot_mask_t turn_slot_q[HUB_SOURCES];
+  class_mask_t turn_class_q[HUB_SOURCES];
+  logic turn_load[HUB_SOURCES];
+  logic turn_pop[HUB_SOURCES];
 
-  // intake: one choice per class, then one class
-  logic [INTAKE_REQUESTERS-1:0] intake_request[HUB_PORTS][NUM_CLASSES];
-  logic [INTAKE_REQUESTERS-1:0] intake_grant[HUB_PORTS][NUM_CLASSES];
-  cm_flit_t intake_class_flit[HUB_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] intake_class_request[HUB_PORTS];
-  logic [NUM_CLASSES-1:0] intake_class_grant[HUB_PORTS];
-
-  // injection: one choice per class, then one class
-  logic [SIDE_SOURCES-1:0] inject_request[CENTER_PORTS][NUM_CLASSES];
-  logic [SIDE_SOURCES-1:0] inject_grant[CENTER_PORTS][NUM_CLASSES];
-  cm_flit_t inject_class_flit[CENTER_PORTS][NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] inject_class_request[CENTER_PORTS];
-  logic [NUM_CLASSES-1:0] inject_class_grant[CENTER_PORTS];
-  logic [NUM_CLASSES-1:0] credit_available[CENTER_PORTS];
+  logic [INTAKE_REQUESTERS-1:0] intake_grant[HUB_PORTS];
+  logic intake_deliver[HUB_PORTS];
+  class_mask_t credit_available[CENTER_PORTS];
+  logic [HUB_SOURCES-1:0] inject_grant[CENTER_PORTS];
 
   // nothing is taken from an endpoint until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,22 +207,31 @@ module cm_hub_switch
     for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
       for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
         intake_ready[bankset*GROUP_SIZE+slot] = '0;
-        source_valid[bankset*GROUP_SIZE+slot] = '0;
+      end
+      for (int unsigned slot = 0; slot < GROUP_SOURCES; slot++) begin
+        source_valid[bankset*GROUP_SOURCES+slot] = '0;
       end
       for (int unsigned slot = 0; slot < HUB_SUBBANKS; slot++) begin
-        source_flit[bankset*GROUP_SIZE+slot] = hub_tx_flit_i[bankset][slot];
+        source_flit[bankset*GROUP_SOURCES+slot] = hub_tx_flit_i[bankset][slot];
       end
-      source_flit[bankset*GROUP_SIZE+GROUP_LOCATOR]   = locator_tx_flit_i[bankset];
-      source_flit[bankset*GROUP_SIZE+GROUP_MIGRATION] = migration_tx_flit_i[bankset];
+      source_flit[bankset*GROUP_SOURCES+SOURCE_REQUESTS] = locator_tx_flit_i[bankset];
+      source_flit[bankset*GROUP_SOURCES+SOURCE_ANSWERS] = locator_tx_flit_i[bankset];
+      source_flit[bankset*GROUP_SOURCES+SOURCE_MIGRATION] = migration_tx_flit_i[bankset];
+      if (bankset < NUM_BANKSETS && live_q) begin
+        for (int unsigned slot = 0; slot < HUB_SUBBANKS; slot++) begin
+          source_valid[bankset*GROUP_SOURCES+slot] = hub_tx_valid_i[bankset][slot];
+        end
+        source_valid[bankset*GROUP_SOURCES+SOURCE_REQUESTS] =
+            locator_tx_valid_i[bankset] & source_classes(SOURCE_REQUESTS);
+        source_valid[bankset*GROUP_SOURCES+SOURCE_ANSWERS] =
+            locator_tx_valid_i[bankset] & source_classes(SOURCE_ANSWERS);
+        source_valid[bankset*GROUP_SOURCES+SOURCE_MIGRATION] = migration_tx_valid_i[bankset];
+      end
       if (bankset < NUM_BANKSETS) begin
         for (int unsigned slot = 0; slot < HUB_SUBBANKS; slot++) begin
-          source_valid[bankset*GROUP_SIZE+slot] = live_q ? hub_tx_valid_i[bankset][slot] : '0;
           intake_ready[bankset*GROUP_SIZE+slot] = hub_rx_ready_i[bankset][slot];
         end
-        source_valid[bankset*GROUP_SIZE+GROUP_LOCATOR] = live_q ? locator_tx_valid_i[bankset] : '0;
-        intake_ready[bankset*GROUP_SIZE+GROUP_LOCATOR] = locator_rx_ready_i[bankset];
-        source_valid[bankset*GROUP_SIZE+GROUP_MIGRATION] = live_q ? migration_tx_valid_i[bankset] :
-            '0;
+        intake_ready[bankset*GROUP_SIZE+GROUP_LOCATOR]   = locator_rx_ready_i[bankset];
         intake_ready[bankset*GROUP_SIZE+GROUP_MIGRATION] = migration_rx_ready_i[bankset];
       end
     end
@@ -166,21 +240,49 @@ module cm_hub_switch
   always_comb begin
     for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
       for (int unsigned slot = 0; slot < HUB_SUBBANKS; slot++) begin
-        hub_tx_ready_o[bankset][slot] = source_ready[bankset*GROUP_SIZE+slot];
+        hub_tx_ready_o[bankset][slot] = source_ready[bankset*GROUP_SOURCES+slot];
         hub_rx_valid_o[bankset][slot] = intake_valid[bankset*GROUP_SIZE+slot];
         hub_rx_flit_o[bankset][slot]  = intake_flit[bankset*GROUP_SIZE+slot];
       end
-      locator_tx_ready_o[bankset] = source_ready[bankset*GROUP_SIZE+GROUP_LOCATOR];
+      locator_tx_ready_o[bankset] = source_ready[bankset*GROUP_SOURCES+SOURCE_REQUESTS] |
+          source_ready[bankset*GROUP_SOURCES+SOURCE_ANSWERS];
       locator_rx_valid_o[bankset] = intake_valid[bankset*GROUP_SIZE+GROUP_LOCATOR];
       locator_rx_flit_o[bankset] = intake_flit[bankset*GROUP_SIZE+GROUP_LOCATOR];
-      migration_tx_ready_o[bankset] = source_ready[bankset*GROUP_SIZE+GROUP_MIGRATION];
+      migration_tx_ready_o[bankset] = source_ready[bankset*GROUP_SOURCES+SOURCE_MIGRATION];
       migration_rx_valid_o[bankset] = intake_valid[bankset*GROUP_SIZE+GROUP_MIGRATION];
       migration_rx_flit_o[bankset] = intake_flit[bankset*GROUP_SIZE+GROUP_MIGRATION];
     end
   end
 
+  // A source picks its class from the ready inputs of the previous cycle, which keeps the ready
+  // inputs off the class choice and the intake arbiters. The intake still checks the present
+  // ready input, so a class that stops being ready costs one idle cycle and never a lost flit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned target = 0; target < HUB_PORTS; target++) begin
+        intake_ready_q[target] <= '0;
+      end
+    end else begin
+      for (int unsigned target = 0; target < HUB_PORTS; target++) begin
+        intake_ready_q[target] <= intake_ready[target];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      for (int unsigned target = 0; target < HUB_PORTS; target++) begin
+        ready_by_class_q[vc][target] = intake_ready_q[target][vc];
+      end
+    end
+  end
+
   // center ports in, decoded in the same cycle
   for (genvar port = 0; port < CENTER_PORTS; port++) begin : g_center_in
+    target_mask_t head_target[NUM_CLASSES];
+    class_mask_t eligible;
+    cm_flit_t class_flits[NUM_CLASSES];
+
     cm_mesh_vc_buffer #(
         .BYPASS(1'b1)
     ) u_buffer (
@@ -194,34 +296,81 @@ module cm_hub_switch
         .head_pop_i(center_pop[port])
     );
 
-    // Every class is offered to its target on its own, so a port can lose one class to another
-    // port and send a second class in the same cycle. Each class head names one target.
+    // a class is offered only while its target was ready in the previous cycle
     always_comb begin
-      center_pop[port] = '0;
-      for (int unsigned target = 0; target < HUB_PORTS; target++) begin
-        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-          center_pop[port][vc] = center_pop[port][vc] |
-              (intake_grant[target][vc][port] && intake_class_grant[target][vc]);
+      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+        cm_ep_t dst;
+        slot_mask_t slot;
+        dst  = center_head_flit[port][vc].hdr.dst;
+        slot = slot_decode(dst, center_head_flit[port][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]);
+        for (int unsigned target = 0; target < HUB_PORTS; target++) begin
+          head_target[vc][target] = ep_in_hub(dst) &&
+              hub_bankset(dst) == cm_bankset_t'(target / GROUP_SIZE) && slot[target%GROUP_SIZE];
         end
+        eligible[vc] = center_head_valid[port][vc] &&
+            (head_target[vc] & ready_by_class_q[vc]) != '0;
+        class_flits[vc] = class_flit(center_head_flit[port][vc], vc);
       end
     end
+
+    cm_rr_arbiter #(
+        .N(NUM_CLASSES)
+    ) u_class_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(eligible),
+        .grant_o(center_class[port]),
+        .advance_i(center_taken[port])
+    );
+
+    cm_flit_select #(
+        .N(NUM_CLASSES)
+    ) u_class_select (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .select_i(center_class[port]),
+        .flit_i(class_flits),
+        .flit_o(center_chosen_flit[port])
+    );
+
+    always_comb begin
+      center_target[port] = '0;
+      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+        if (center_class[port][vc]) begin
+          center_target[port] = center_target[port] | head_target[vc];
+        end
+      end
+      center_taken[port] = 1'b0;
+      for (int unsigned target = 0; target < HUB_PORTS; target++) begin
+        center_taken[port] = center_taken[port] |
+            (intake_grant[target][port] && intake_deliver[target]);
+      end
+    end
+
+    assign center_pop[port] = center_taken[port] ? center_class[port] : '0;
 
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
       `CM_ASSERT_NEVER(center_in_not_hub, center_head_valid[port][vc] && !(ep_in_hub(
                        center_head_flit[port][vc].hdr.dst
                        ) && PRESENT[center_head_flit[port][vc].hdr.dst]))
+      `CM_ASSERT(center_in_one_target,
+                 center_head_valid[port][vc] |-> $onehot(head_target[vc]))
     end
+
+    `CM_ASSERT_ONEHOT0(center_in_chosen_target, center_target[port])
+    `CM_ASSERT(center_in_taken_chosen, center_taken[port] |-> center_class[port] != '0)
   end
 
-  // hub endpoints out, every class on its own
-  for (genvar source = 0; source < HUB_PORTS; source++) begin : g_source
-    localparam int unsigned BANKSET = source / GROUP_SIZE;
-    localparam int unsigned SIDE = (source % GROUP_SIZE) % MAX_LOCAL;
-    localparam cm_ep_t SOURCE_EP = (source % GROUP_SIZE) < HUB_SUBBANKS ? ep_hub(
+  // hub sources out
+  for (genvar source = 0; source < HUB_SOURCES; source++) begin : g_source
+    localparam int unsigned BANKSET = source / GROUP_SOURCES;
+    localparam int unsigned SLOT = source % GROUP_SOURCES;
+    localparam int unsigned SIDE = source_side(SLOT);
+    localparam cm_ep_t SOURCE_EP = SLOT < HUB_SUBBANKS ? ep_hub(
         cm_bankset_t'(BANKSET)
-    ) : (source % GROUP_SIZE) == GROUP_LOCATOR ? ep_locator(
+    ) : SLOT == SOURCE_MIGRATION ? ep_migration(
         cm_bankset_t'(BANKSET)
-    ) : ep_migration(
+    ) : ep_locator(
         cm_bankset_t'(BANKSET)
     );
 
@@ -230,91 +379,140 @@ module cm_hub_switch
     localparam cm_endpoint_mask_t OWN_GROUP = group_mask(cm_bankset_t'(BANKSET));
     localparam cm_center_masks_t VIA_CENTER = center_masks(CENTER_OF, cm_bankset_t'(BANKSET));
 
+    logic [NUM_CLASSES-1:0] direct;
+    slot_mask_t slot[NUM_CLASSES];
+    logic [CENTERS-1:0] via[NUM_CLASSES];
+    cm_flit_t routed_flit[NUM_CLASSES];
+    class_mask_t eligible;
+    slot_mask_t own_ready[NUM_CLASSES];
+
+    // A class is offered only when it can move at once: a credit at its center port, or an empty
+    // turn register and a target that was ready. So the class that is chosen waits at most for
+    // the round-robin of its port or target, and never behind a class that is held.
     always_comb begin
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         cm_ep_t dst;
         dst = source_flit[source][vc].hdr.dst;
-        source_direct[source][vc] = OWN_GROUP[dst];
+        direct[vc] = OWN_GROUP[dst];
+        slot[vc] = slot_decode(dst, source_flit[source][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]);
         for (int unsigned center = 0; center < CENTERS; center++) begin
-          source_via[source][vc][center] = VIA_CENTER[center][dst];
+          via[vc][center] = VIA_CENTER[center][dst];
         end
-        source_slot[source][vc] =
-            group_slot(dst, source_flit[source][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]);
-        source_routed_flit[source][vc] = source_flit[source][vc];
-        source_routed_flit[source][vc].hdr.route = ep_in_hub(dst) ? HUB_ROUTER[hub_bankset(dst)] :
-            ROUTER_OF[dst];
+        routed_flit[vc] = source_flit[source][vc];
+        routed_flit[vc].hdr.route = ep_in_hub(dst) ? HUB_ROUTER[hub_bankset(dst)] : ROUTER_OF[dst];
+        routed_flit[vc] = class_flit(routed_flit[vc], vc);
+        for (int unsigned target = 0; target < GROUP_SIZE; target++) begin
+          own_ready[vc][target] = intake_ready_q[BANKSET*GROUP_SIZE+target][vc];
+        end
+        if (direct[vc]) begin
+          eligible[vc] = !turn_valid_q[source] && (slot[vc] & own_ready[vc]) != '0;
+        end else begin
+          eligible[vc] = 1'b0;
+          for (int unsigned center = 0; center < CENTERS; center++) begin
+            eligible[vc] = eligible[vc] |
+                (via[vc][center] && credit_available[center*MAX_LOCAL+SIDE][vc]);
+          end
+        end
+        eligible[vc] = eligible[vc] && source_valid[source][vc];
       end
     end
 
-    // the turn register is written when it empties in the same cycle, so a stream keeps its rate
+    cm_rr_arbiter #(
+        .N(NUM_CLASSES)
+    ) u_class_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(eligible),
+        .grant_o(source_class[source]),
+        .advance_i(source_ready[source] != '0)
+    );
+
+    cm_flit_select #(
+        .N(NUM_CLASSES)
+    ) u_class_select (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .select_i(source_class[source]),
+        .flit_i(routed_flit),
+        .flit_o(source_chosen_flit[source])
+    );
+
     always_comb begin
-      source_injected[source] = '0;
-      for (int unsigned center = 0; center < CENTERS; center++) begin
-        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-          source_injected[source][vc] = source_injected[source][vc] |
-              (inject_grant[center*MAX_LOCAL+SIDE][vc][source/MAX_LOCAL] &&
-               inject_class_grant[center*MAX_LOCAL+SIDE][vc]);
-        end
-      end
+      source_direct[source] = 1'b0;
+      source_slot[source] = '0;
+      source_via[source] = '0;
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        turn_pop[source][vc] = 1'b0;
-        for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
-          turn_pop[source][vc] = turn_pop[source][vc] |
-              (intake_grant[BANKSET*GROUP_SIZE+slot][vc][CENTER_PORTS+source%GROUP_SIZE] &&
-               intake_class_grant[BANKSET*GROUP_SIZE+slot][vc]);
+        if (source_class[source][vc]) begin
+          source_direct[source] = source_direct[source] | direct[vc];
+          source_slot[source] = source_slot[source] | slot[vc];
+          source_via[source] = source_via[source] | via[vc];
         end
       end
-      turn_load[source] = source_valid[source] & source_direct[source] &
-          (~turn_valid_q[source] | turn_pop[source]);
-      turn_valid_d[source] = (turn_valid_q[source] & ~turn_pop[source]) | turn_load[source];
+      source_injected[source] = 1'b0;
+      for (int unsigned center = 0; center < CENTERS; center++) begin
+        source_injected[source] = source_injected[source] |
+            inject_grant[center*MAX_LOCAL+SIDE][source];
+      end
+      turn_load[source] = source_class[source] != '0 && source_direct[source];
+      turn_pop[source] = 1'b0;
+      for (int unsigned target = 0; target < GROUP_SIZE; target++) begin
+        turn_pop[source] = turn_pop[source] |
+            (intake_grant[BANKSET*GROUP_SIZE+target][CENTER_PORTS+SLOT] &&
+             intake_deliver[BANKSET*GROUP_SIZE+target]);
+      end
     end
 
-    assign source_ready[source] = turn_load[source] | source_injected[source];
+    assign source_ready[source] = (turn_load[source] || source_injected[source]) ?
+        source_class[source] : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        turn_valid_q[source] <= '0;
-      end else begin
-        turn_valid_q[source] <= turn_valid_d[source];
+        turn_valid_q[source] <= 1'b0;
+      end else if (turn_load[source] || turn_pop[source]) begin
+        turn_valid_q[source] <= turn_load[source];
       end
     end
 
-    // A snoop keeps only the fields that a router buffer stores, as in the mesh.
-    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_turn
-      cm_flit_t stored_flit;
+    always_ff @(posedge clk_i) begin
+      if (turn_load[source]) begin
+        turn_flit_q[source]  <= source_chosen_flit[source];
+        turn_slot_q[source]  <= source_slot[source];
+        turn_class_q[source] <= source_class[source];
+      end
+    end
+
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
+      if (source_classes(SLOT)[vc]) begin : g_check
+        cm_mesh_tx_check #(
+            .PRESENT(PRESENT)
+        ) u_tx_check (
+            .clk_i(clk_i),
+            .rst_ni(rst_ni),
+            .class_i(cm_class_e'(vc)),
+            .source_i(SOURCE_EP),
+            .valid_i(source_valid[source][vc]),
+            .ready_i(source_ready[source][vc]),
+            .flit_i(source_flit[source][vc])
+        );
+      end
 
       if (vc == int'(CLASS_SNP)) begin : g_snoop
-        assign stored_flit = snoop_unpack(snoop_pack(source_routed_flit[source][vc]));
-
-        `CM_ASSERT(turn_snoop_fields,
-                   turn_load[source][vc] |-> stored_flit == source_routed_flit[source][vc])
-      end else begin : g_full
-        assign stored_flit = source_routed_flit[source][vc];
+        `CM_ASSERT(source_snoop_fields,
+                   source_valid[source][vc] |-> class_flit(source_flit[source][vc], vc) ==
+                   source_flit[source][vc])
       end
 
-      always_ff @(posedge clk_i) begin
-        if (turn_load[source][vc]) begin
-          turn_flit_q[source][vc] <= stored_flit;
-          turn_slot_q[source][vc] <= source_slot[source][vc];
-        end
-      end
-
-      cm_mesh_tx_check #(
-          .PRESENT(PRESENT)
-      ) u_tx_check (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .class_i(cm_class_e'(vc)),
-          .source_i(SOURCE_EP),
-          .valid_i(source_valid[source][vc]),
-          .ready_i(source_ready[source][vc]),
-          .flit_i(source_flit[source][vc])
-      );
+      // a destination outside the group names exactly one center router
+      `CM_ASSERT(source_one_center,
+                 source_valid[source][vc] && !direct[vc] |-> $onehot(via[vc]))
     end
 
-    `CM_ASSERT_NEVER(turn_pop_empty, (turn_pop[source] & ~turn_valid_q[source]) != '0)
-    `CM_ASSERT_NEVER(source_twice, (turn_load[source] & source_injected[source]) != '0)
+    `CM_ASSERT_ONEHOT0(source_one_class, source_ready[source])
     `CM_ASSERT_NEVER(source_ready_idle, (source_ready[source] & ~source_valid[source]) != '0)
+    `CM_ASSERT_NEVER(source_twice, turn_load[source] && source_injected[source])
+    `CM_ASSERT_NEVER(turn_overwrite, turn_load[source] && turn_valid_q[source])
+    `CM_ASSERT_NEVER(turn_pop_empty, turn_pop[source] && !turn_valid_q[source])
+    `CM_ASSERT(turn_one_target, turn_valid_q[source] |-> $onehot(turn_slot_q[source]))
   end
 
   // hub endpoint intake, one flit per cycle
@@ -329,70 +527,49 @@ module cm_hub_switch
         cm_bankset_t'(BANKSET)
     );
 
-    // The choice within a class does not wait for the ready input, which only picks the class.
-    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
-      cm_flit_t requester_flit[INTAKE_REQUESTERS];
+    logic [INTAKE_REQUESTERS-1:0] request;
+    logic [INTAKE_REQUESTERS-1:0] ready_now;
+    cm_flit_t requester_flit[INTAKE_REQUESTERS];
 
-      always_comb begin
-        for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
-          intake_request[target][vc][port] = center_head_valid[port][vc] &&
-              center_head_flit[port][vc].hdr.dst == TARGET_EP && (SLOT >= HUB_SUBBANKS ||
-               center_head_flit[port][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W] == cm_subbank_t'(SLOT));
-          requester_flit[port] = center_head_flit[port][vc];
-        end
-        for (int unsigned slot = 0; slot < GROUP_SIZE; slot++) begin
-          intake_request[target][vc][CENTER_PORTS+slot] =
-              turn_valid_q[BANKSET*GROUP_SIZE+slot][vc] &&
-              turn_slot_q[BANKSET*GROUP_SIZE+slot][vc] == cm_group_slot_t'(SLOT);
-          requester_flit[CENTER_PORTS+slot] = turn_flit_q[BANKSET*GROUP_SIZE+slot][vc];
-        end
+    // The choice does not wait for the ready input, which only lets the chosen flit through.
+    always_comb begin
+      for (int unsigned port = 0; port < CENTER_PORTS; port++) begin
+        request[port] = center_target[port][target];
+        ready_now[port] = (center_class[port] & intake_ready[target]) != '0;
+        requester_flit[port] = center_chosen_flit[port];
       end
-
-      cm_rr_arbiter #(
-          .N(INTAKE_REQUESTERS)
-      ) u_arbiter (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .request_i(intake_request[target][vc]),
-          .grant_o(intake_grant[target][vc]),
-          .advance_i(intake_class_grant[target][vc])
-      );
-
-      cm_flit_select #(
-          .N(INTAKE_REQUESTERS)
-      ) u_select (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .select_i(intake_grant[target][vc]),
-          .flit_i(requester_flit),
-          .flit_o(intake_class_flit[target][vc])
-      );
-
-      assign intake_class_request[target][vc] = intake_request[target][vc] != '0 &&
-          intake_ready[target][vc];
+      for (int unsigned slot = 0; slot < GROUP_SOURCES; slot++) begin
+        request[CENTER_PORTS+slot] = turn_valid_q[BANKSET*GROUP_SOURCES+slot] &&
+            turn_slot_q[BANKSET*GROUP_SOURCES+slot][SLOT] &&
+            (turn_class_q[BANKSET*GROUP_SOURCES+slot] & intake_ready_q[target]) != '0;
+        ready_now[CENTER_PORTS+slot] =
+            (turn_class_q[BANKSET*GROUP_SOURCES+slot] & intake_ready[target]) != '0;
+        requester_flit[CENTER_PORTS+slot] = turn_flit_q[BANKSET*GROUP_SOURCES+slot];
+      end
     end
 
     cm_rr_arbiter #(
-        .N(NUM_CLASSES)
-    ) u_class_arbiter (
+        .N(INTAKE_REQUESTERS)
+    ) u_arbiter (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .request_i(intake_class_request[target]),
-        .grant_o(intake_class_grant[target]),
-        .advance_i(1'b1)
+        .request_i(request),
+        .grant_o(intake_grant[target]),
+        .advance_i(intake_deliver[target])
     );
 
     cm_flit_select #(
-        .N(NUM_CLASSES)
-    ) u_class_select (
+        .N(INTAKE_REQUESTERS)
+    ) u_select (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .select_i(intake_class_grant[target]),
-        .flit_i(intake_class_flit[target]),
+        .select_i(intake_grant[target]),
+        .flit_i(requester_flit),
         .flit_o(intake_flit[target])
     );
 
-    assign intake_valid[target] = intake_class_grant[target] != '0;
+    assign intake_deliver[target] = (intake_grant[target] & ready_now) != '0;
+    assign intake_valid[target] = intake_deliver[target];
 
     if (BANKSET < NUM_BANKSETS) begin : g_check
       `CM_ASSERT(hub_response_ready, live_q |-> intake_ready[target][CLASS_RSP])
@@ -411,42 +588,53 @@ module cm_hub_switch
   for (genvar port = 0; port < CENTER_PORTS; port++) begin : g_center_out
     localparam int unsigned CENTER = port / MAX_LOCAL;
     localparam int unsigned SIDE = port % MAX_LOCAL;
+    localparam int unsigned MEMBERS = side_count(SIDE);
 
-    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
-      cm_flit_t requester_flit[SIDE_SOURCES];
-      logic [COUNT_W-1:0] credit_count;
+    logic [MEMBERS-1:0] request;
+    logic [MEMBERS-1:0] grant;
+    cm_flit_t requester_flit[MEMBERS];
+    class_mask_t take;
 
-      // the credits are registered, so the choice waits only for the source flits
-      always_comb begin
-        for (int unsigned side_source = 0; side_source < SIDE_SOURCES; side_source++) begin
-          inject_request[port][vc][side_source] =
-              source_valid[side_source*MAX_LOCAL+SIDE][vc] &&
-              source_via[side_source*MAX_LOCAL+SIDE][vc][CENTER] && credit_available[port][vc];
-          requester_flit[side_source] = source_routed_flit[side_source*MAX_LOCAL+SIDE][vc];
+    // the credits are registered and already checked by the class choice of every source
+    always_comb begin
+      for (int unsigned member = 0; member < MEMBERS; member++) begin
+        request[member] = source_via[side_member(SIDE, member)][CENTER];
+        requester_flit[member] = source_chosen_flit[side_member(SIDE, member)];
+      end
+      inject_grant[port] = '0;
+      take = '0;
+      for (int unsigned member = 0; member < MEMBERS; member++) begin
+        inject_grant[port][side_member(SIDE, member)] = grant[member];
+        if (grant[member]) begin
+          take = take | source_class[side_member(SIDE, member)];
         end
       end
+    end
 
-      cm_rr_arbiter #(
-          .N(SIDE_SOURCES)
-      ) u_arbiter (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .request_i(inject_request[port][vc]),
-          .grant_o(inject_grant[port][vc]),
-          .advance_i(inject_class_grant[port][vc])
-      );
+    cm_rr_arbiter #(
+        .N(MEMBERS)
+    ) u_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(request),
+        .grant_o(grant),
+        .advance_i(1'b1)
+    );
 
-      cm_flit_select #(
-          .N(SIDE_SOURCES)
-      ) u_select (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .select_i(inject_grant[port][vc]),
-          .flit_i(requester_flit),
-          .flit_o(inject_class_flit[port][vc])
-      );
+    cm_flit_select #(
+        .N(MEMBERS)
+    ) u_select (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .select_i(grant),
+        .flit_i(requester_flit),
+        .flit_o(center_flit_o[port])
+    );
 
-      assign inject_class_request[port][vc] = inject_request[port][vc] != '0;
+    assign center_valid_o[port] = grant != '0;
+
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
+      logic [COUNT_W-1:0] credit_count;
 
       cm_credit_counter #(
           .CREDITS(VC_DEPTH),
@@ -454,38 +642,18 @@ module cm_hub_switch
       ) u_credit (
           .clk_i(clk_i),
           .rst_ni(rst_ni),
-          .take_i(inject_class_grant[port][vc]),
+          .take_i(take[vc]),
           .return_i(center_credit_i[port][vc]),
           .available_o(credit_available[port][vc]),
           .count_o(credit_count)
       );
 
       `CM_ASSERT(switch_credit_range, 32'(credit_count) <= VC_DEPTH)
+      `CM_ASSERT_NEVER(switch_credit_taken_empty, take[vc] && !credit_available[port][vc])
     end
 
-    cm_rr_arbiter #(
-        .N(NUM_CLASSES)
-    ) u_class_arbiter (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .request_i(inject_class_request[port]),
-        .grant_o(inject_class_grant[port]),
-        .advance_i(1'b1)
-    );
-
-    cm_flit_select #(
-        .N(NUM_CLASSES)
-    ) u_class_select (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .select_i(inject_class_grant[port]),
-        .flit_i(inject_class_flit[port]),
-        .flit_o(center_flit_o[port])
-    );
-
-    assign center_valid_o[port] = inject_class_grant[port] != '0;
+    `CM_ASSERT(center_out_class_matches,
+               center_valid_o[port] |-> take == class_mask_t'(1) << center_flit_o[port].hdr.cls)
   end
-
-  `CM_ASSERT_INIT(switch_group_pairs, GROUP_SIZE % MAX_LOCAL == 0)
 
 endmodule

@@ -153,6 +153,7 @@ module cm_mesh
     end
 
     cm_router #(
+        .NUM_CORES(NUM_CORES),
         .NUM_LOCAL(LOCALS),
         .LOCAL_BYPASS(is_center(cm_router_t'(router)))
     ) u_router (

@@ -46,11 +46,44 @@ package cm_mesh_pkg;
     return router == 4'd5 || router == 4'd6 || router == 4'd9 || router == 4'd10;
   endfunction
 
+  // hub, locator and migration bases are multiples of four
+  function automatic cm_bankset_t hub_bankset(input cm_ep_t ep);
+    return BANKSET_W'(ep - EP_HUB_BASE);
+  endfunction
+
   // A router with two local ports picks one from the source alone, so that every flow keeps one
-  // path and stays in order. Parity spreads both cores of a center router and both halves of a
-  // memory port's banksets.
-  function automatic logic local_port(input cm_ep_t src);
-    return ^src;
+  // path and stays in order. The side of a core's adapter and yard banks comes from these
+  // tables. With eight cores the two cores of a center router take different sides. With four
+  // cores a center router has one core, whose adapter and yard banks take different sides, and
+  // the yard sides alternate by core so that each memory corner port carries two cores' yards.
+  localparam logic [MAX_CORES-1:0] CORE_SIDE = 8'b1010_1010;
+  localparam logic [3:0] ADAPTER_SIDE_FOUR = 4'b1010;
+  localparam logic [3:0] YARD_SIDE_FOUR = 4'b0101;
+
+  // hub endpoints by the upper bankset bit, so that the two banksets of a memory port differ
+  function automatic logic endpoint_side(input cm_ep_t ep, input int unsigned num_cores);
+    cm_core_t core;
+    logic side;
+    core = ep_owner_core(ep);
+    side = 1'b1;
+    if (ep_is_core(ep)) begin
+      side = (num_cores == 4) ? ADAPTER_SIDE_FOUR[core[1:0]] : CORE_SIDE[core];
+    end else if (ep_is_yard(ep)) begin
+      side = (num_cores == 4) ? YARD_SIDE_FOUR[core[1:0]] : CORE_SIDE[core];
+    end else if (ep_in_hub(ep)) begin
+      side = hub_bankset(ep) >= cm_bankset_t'(2);
+    end else if (ep_is_mem(ep)) begin
+      side = ep[0];
+    end
+    return side;
+  endfunction
+
+  function automatic cm_endpoint_mask_t side_table(input int unsigned num_cores);
+    cm_endpoint_mask_t table_out;
+    for (int unsigned ep = 0; ep < ENDPOINTS; ep++) begin
+      table_out[ep] = endpoint_side(cm_ep_t'(ep), num_cores);
+    end
+    return table_out;
   endfunction
 
   // node map as constant tables indexed by endpoint
@@ -68,11 +101,6 @@ package cm_mesh_pkg;
       table_out[ep] = ep_center(cm_ep_t'(ep), num_cores);
     end
     return table_out;
-  endfunction
-
-  // hub, locator and migration bases are multiples of four
-  function automatic cm_bankset_t hub_bankset(input cm_ep_t ep);
-    return BANKSET_W'(ep - EP_HUB_BASE);
   endfunction
 
   // position of a hub endpoint inside its group, the sub-bank taken from the line address

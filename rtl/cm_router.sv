@@ -4,6 +4,7 @@ module cm_router
   import cm_pkg::*;
   import cm_mesh_pkg::*;
 #(
+    parameter int unsigned NUM_CORES = 8,
     parameter int unsigned NUM_LOCAL = 1,
     parameter bit LOCAL_BYPASS = 1'b0,
     localparam int unsigned PORTS = DIRECTIONS + NUM_LOCAL
@@ -21,6 +22,7 @@ module cm_router
 
   localparam int unsigned COORDS = 1 << COORD_W;
   localparam int unsigned COUNT_W = $clog2(VC_DEPTH + 1);
+  localparam cm_endpoint_mask_t SIDE_OF = side_table(NUM_CORES);
 
   typedef logic [COORD_W-1:0] coord_t;
   typedef logic [PORTS-1:0] port_mask_t;
@@ -75,7 +77,7 @@ module cm_router
     route_y = route[ROUTER_W-1:COORD_W];
     x_same = !x_lower[route_x] && !x_higher[route_x];
     here = x_same && !y_lower[route_y] && !y_higher[route_y];
-    second_local = NUM_LOCAL > 1 && local_port(src);
+    second_local = NUM_LOCAL > 1 && SIDE_OF[src];
     target = '0;
     target[PORT_WEST] = x_lower[route_x];
     target[PORT_EAST] = x_higher[route_x];

@@ -751,6 +751,80 @@ module tb_mesh_harness
   assign credits_full = &router_credits_full && &node_credits_full && &switch_credits_full &&
       &endpoint_credits_full;
 
+  // cores whose adapter or yard banks reach each switch port, and yard banks at each corner port
+  logic [MAX_CORES-1:0] switch_adapters[cm_mesh_pkg::CENTER_PORTS];
+  logic [MAX_CORES-1:0] switch_yards[cm_mesh_pkg::CENTER_PORTS];
+  logic [MAX_CORES-1:0] corner_yards[MEM_PORTS][MEM_SIDES];
+
+  initial begin
+    for (int unsigned port = 0; port < cm_mesh_pkg::CENTER_PORTS; port++) begin
+      switch_adapters[port] = '0;
+      switch_yards[port] = '0;
+    end
+    for (int unsigned mem = 0; mem < MEM_PORTS; mem++) begin
+      for (int unsigned side = 0; side < MEM_SIDES; side++) begin
+        corner_yards[mem][side] = '0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      for (int unsigned port = 0; port < cm_mesh_pkg::CENTER_PORTS; port++) begin
+        if (u_mesh.center_in_valid[port]) begin
+          cm_ep_t src;
+          src = u_mesh.center_in_flit[port].hdr.src;
+          if (ep_is_core(src)) begin
+            switch_adapters[port][ep_owner_core(src)] = 1'b1;
+          end else if (ep_is_yard(src)) begin
+            switch_yards[port][ep_owner_core(src)] = 1'b1;
+          end
+        end
+      end
+      for (int unsigned mem = 0; mem < MEM_PORTS; mem++) begin
+        for (int unsigned side = 0; side < MEM_SIDES; side++) begin
+          if (mem_rx_valid[mem][side] && ep_is_yard(mem_rx_flit[mem][side].hdr.src)) begin
+            corner_yards[mem][side][ep_owner_core(mem_rx_flit[mem][side].hdr.src)] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // With eight cores every switch port carries one core, its adapter and its yard banks. With
+  // four cores every switch port carries either one core's adapter or its yard banks. The two
+  // ports of a memory corner take the yard banks of half the cores each.
+  task automatic check_sides();
+    for (int unsigned port = 0; port < cm_mesh_pkg::CENTER_PORTS; port++) begin
+      int unsigned cores;
+      cores = $countones(switch_adapters[port] | switch_yards[port]);
+      $display("[%s] switch port %0d: adapters %b, yard banks %b", LABEL, port,
+               switch_adapters[port], switch_yards[port]);
+      if (cores != 1) begin
+        $fatal(1, "[%s] switch port %0d carries %0d cores", LABEL, port, cores);
+      end
+      if (NUM_CORES == MAX_CORES && switch_adapters[port] != switch_yards[port]) begin
+        $fatal(1, "[%s] switch port %0d splits a core from its yard banks", LABEL, port);
+      end
+      if (NUM_CORES < MAX_CORES && switch_adapters[port] != '0 && switch_yards[port] != '0) begin
+        $fatal(1, "[%s] switch port %0d carries both an adapter and yard banks", LABEL, port);
+      end
+    end
+    for (int unsigned mem = 0; mem < MEM_PORTS; mem++) begin
+      for (int unsigned side = 0; side < MEM_SIDES; side++) begin
+        $display("[%s] memory port %0d side %0d: yard banks of cores %b", LABEL, mem, side,
+                 corner_yards[mem][side]);
+        if ($countones(corner_yards[mem][side]) != NUM_CORES / MEM_SIDES) begin
+          $fatal(1, "[%s] memory port %0d side %0d takes the yard banks of %0d cores", LABEL, mem,
+                 side, $countones(corner_yards[mem][side]));
+        end
+      end
+      if ((corner_yards[mem][0] & corner_yards[mem][1]) != '0) begin
+        $fatal(1, "[%s] memory port %0d takes one core's yard banks on both sides", LABEL, mem);
+      end
+    end
+  endtask
+
   task automatic random_phase(input int unsigned cycles, input int unsigned inject,
                               input int unsigned ready);
     inject_percent = inject;
@@ -791,6 +865,7 @@ module tb_mesh_harness
       $fatal(1, "[%s] credits missing after drain", LABEL);
     end
     $display("[%s] random traffic: %0d flits delivered", LABEL, delivered);
+    check_sides();
 
     // reset under saturation, then traffic from the first cycle after it
     random_phase(300 + $urandom % 200, 100, 50);
