@@ -100,7 +100,7 @@ module cm_hub_switch
   function automatic int unsigned side_member(input int unsigned side, input int unsigned member);
     int unsigned seen;
     int unsigned source;
-    seen = 0;
+    seen   = 0;
     source = 0;
     for (int unsigned index = 0; index < HUB_SOURCES; index++) begin
       if (source_side(index % GROUP_SOURCES) == side) begin
@@ -214,8 +214,8 @@ module cm_hub_switch
       for (int unsigned slot = 0; slot < HUB_SUBBANKS; slot++) begin
         source_flit[bankset*GROUP_SOURCES+slot] = hub_tx_flit_i[bankset][slot];
       end
-      source_flit[bankset*GROUP_SOURCES+SOURCE_REQUESTS] = locator_tx_flit_i[bankset];
-      source_flit[bankset*GROUP_SOURCES+SOURCE_ANSWERS] = locator_tx_flit_i[bankset];
+      source_flit[bankset*GROUP_SOURCES+SOURCE_REQUESTS]  = locator_tx_flit_i[bankset];
+      source_flit[bankset*GROUP_SOURCES+SOURCE_ANSWERS]   = locator_tx_flit_i[bankset];
       source_flit[bankset*GROUP_SOURCES+SOURCE_MIGRATION] = migration_tx_flit_i[bankset];
       if (bankset < NUM_BANKSETS && live_q) begin
         for (int unsigned slot = 0; slot < HUB_SUBBANKS; slot++) begin
@@ -353,8 +353,7 @@ module cm_hub_switch
       `CM_ASSERT_NEVER(center_in_not_hub, center_head_valid[port][vc] && !(ep_in_hub(
                        center_head_flit[port][vc].hdr.dst
                        ) && PRESENT[center_head_flit[port][vc].hdr.dst]))
-      `CM_ASSERT(center_in_one_target,
-                 center_head_valid[port][vc] |-> $onehot(head_target[vc]))
+      `CM_ASSERT(center_in_one_target, center_head_valid[port][vc] |-> $onehot(head_target[vc]))
     end
 
     `CM_ASSERT_ONEHOT0(center_in_chosen_target, center_target[port])
@@ -366,6 +365,7 @@ module cm_hub_switch
     localparam int unsigned BANKSET = source / GROUP_SOURCES;
     localparam int unsigned SLOT = source % GROUP_SOURCES;
     localparam int unsigned SIDE = source_side(SLOT);
+    localparam class_mask_t CLASSES = source_classes(SLOT);
     localparam cm_ep_t SOURCE_EP = SLOT < HUB_SUBBANKS ? ep_hub(
         cm_bankset_t'(BANKSET)
     ) : SLOT == SOURCE_MIGRATION ? ep_migration(
@@ -454,7 +454,7 @@ module cm_hub_switch
             inject_grant[center*MAX_LOCAL+SIDE][source];
       end
       turn_load[source] = source_class[source] != '0 && source_direct[source];
-      turn_pop[source] = 1'b0;
+      turn_pop[source]  = 1'b0;
       for (int unsigned target = 0; target < GROUP_SIZE; target++) begin
         turn_pop[source] = turn_pop[source] |
             (intake_grant[BANKSET*GROUP_SIZE+target][CENTER_PORTS+SLOT] &&
@@ -482,7 +482,7 @@ module cm_hub_switch
     end
 
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_class
-      if (source_classes(SLOT)[vc]) begin : g_check
+      if (CLASSES[vc]) begin : g_check
         cm_mesh_tx_check #(
             .PRESENT(PRESENT)
         ) u_tx_check (
@@ -498,13 +498,13 @@ module cm_hub_switch
 
       if (vc == int'(CLASS_SNP)) begin : g_snoop
         `CM_ASSERT(source_snoop_fields,
-                   source_valid[source][vc] |-> class_flit(source_flit[source][vc], vc) ==
-                   source_flit[source][vc])
+                   source_valid[source][vc] |-> class_flit(
+                       source_flit[source][vc], vc
+                   ) == source_flit[source][vc])
       end
 
       // a destination outside the group names exactly one center router
-      `CM_ASSERT(source_one_center,
-                 source_valid[source][vc] && !direct[vc] |-> $onehot(via[vc]))
+      `CM_ASSERT(source_one_center, source_valid[source][vc] && !direct[vc] |-> $onehot(via[vc]))
     end
 
     `CM_ASSERT_ONEHOT0(source_one_class, source_ready[source])
@@ -569,7 +569,7 @@ module cm_hub_switch
     );
 
     assign intake_deliver[target] = (intake_grant[target] & ready_now) != '0;
-    assign intake_valid[target] = intake_deliver[target];
+    assign intake_valid[target]   = intake_deliver[target];
 
     if (BANKSET < NUM_BANKSETS) begin : g_check
       `CM_ASSERT(hub_response_ready, live_q |-> intake_ready[target][CLASS_RSP])

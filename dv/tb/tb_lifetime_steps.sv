@@ -254,6 +254,16 @@ module tb_lifetime_steps
     end
   end
 
+  // hub switch ports, both directions
+  for (genvar port = 0; port < cm_mesh_pkg::CENTER_PORTS; port++) begin : g_switch_port
+    always @(posedge clk_i) begin
+      tb_steps::add($sformatf("switch port %0d flits into the hub", port),
+                    real'(tb_top.dut.u_mesh.center_in_valid[port]));
+      tb_steps::add($sformatf("switch port %0d flits out of the hub", port),
+                    real'(tb_top.dut.u_mesh.center_out_valid[port]));
+    end
+  end
+
   // memory ports and their corner routers
   for (genvar port = 0; port < MEM_PORTS; port++) begin : g_port
     always @(posedge clk_i) begin
@@ -265,6 +275,10 @@ module tb_lifetime_steps
         tb_steps::read_beat(port, int'(tb_top.m_axi_rid[port]), tb_top.m_axi_rlast[port]);
       end
       for (int unsigned local_port = 0; local_port < cm_mesh_pkg::MAX_LOCAL; local_port++) begin
+        tb_steps::add($sformatf("corner local port %0d flits received", local_port),
+                      real'(tb_top.dut.mem_rx_valid[port][local_port] &&
+                            tb_top.dut.mem_rx_ready[port][local_port][
+                            tb_top.dut.mem_rx_flit[port][local_port].hdr.cls]) / real'(MEM_PORTS));
         tb_steps::add($sformatf("corner local port %0d busy", local_port),
                       real'(
                       |(tb_top.dut.mem_tx_valid[port][local_port] &
