@@ -98,6 +98,20 @@ or between the beats, and the request must retire. An answer one cycle after the
 adapter in the cycle in which the snoop is ordered, and the adapter's cover point
 ``snoop_meets_answer`` must count that window in each of the four cases.
 
+The mesh testbench (``mesh`` in the default build and ``mesh_small`` in the small build) drives
+every endpoint of ``cm_mesh`` with random flits of every class and keeps a queue of expected flits
+for each source port, destination and class. A delivered flit must be the head of its queue, at
+the endpoint it names and while that endpoint is ready for its class, and every flit must arrive
+within 2,000 cycles. The receivers lower the ready inputs of the request and snoop classes at
+random and keep the response class ready, as a hub endpoint does. The testbench first measures
+every path on an idle fabric against its budget (no cycle over the local path, 4 cycles from an
+adapter to a hub sub-bank, 3 back and 2 per mesh hop), then runs random phases, drains, checks
+that every credit is back, resets the mesh under saturation and sends again from the first cycle
+after the reset. It also records which cores' adapters and yard banks reach each port of the hub
+switch and which cores' yard banks reach each port of a memory corner. Each switch port must carry
+exactly one core (its adapter and yard banks with eight cores, one of the two with four), and each
+memory corner port the yard banks of half the cores (design review row R16).
+
 The migration engine's testbench plays the locator and the banks. It checks drops with the engine
 disabled, with an empty token bucket and with a full candidate queue, counts starts against a
 token-bucket model under a steady stream of candidates (within one token, because the refill phase

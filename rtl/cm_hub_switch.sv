@@ -62,14 +62,17 @@ module cm_hub_switch
   typedef logic [HUB_PORTS-1:0] target_mask_t;
   typedef cm_endpoint_mask_t [CENTERS-1:0] cm_center_masks_t;
 
+  localparam class_mask_t REQUEST_CLASSES = class_mask_t'(1) << CLASS_REQ;
+  localparam class_mask_t ANSWER_CLASSES = ~REQUEST_CLASSES;
+
   // classes and center-port side of each source of a group
   function automatic class_mask_t source_classes(input int unsigned slot);
     class_mask_t classes;
     classes = '1;
     if (slot == SOURCE_REQUESTS) begin
-      classes = class_mask_t'(1) << CLASS_REQ;
+      classes = REQUEST_CLASSES;
     end else if (slot == SOURCE_ANSWERS) begin
-      classes = ~(class_mask_t'(1) << CLASS_REQ);
+      classes = ANSWER_CLASSES;
     end
     return classes;
   endfunction
@@ -96,21 +99,16 @@ module cm_hub_switch
     return count * MAX_BANKSETS;
   endfunction
 
-  // the k-th source on a side, group by group
-  function automatic int unsigned side_member(input int unsigned side, input int unsigned member);
-    int unsigned seen;
-    int unsigned source;
-    seen   = 0;
-    source = 0;
-    for (int unsigned index = 0; index < HUB_SOURCES; index++) begin
-      if (source_side(index % GROUP_SOURCES) == side) begin
-        if (seen == member) begin
-          source = index;
-        end
-        seen++;
+  // position of a source among the sources of its side, group by group
+  function automatic int unsigned side_position(input int unsigned source);
+    int unsigned position;
+    position = 0;
+    for (int unsigned index = 0; index < source; index++) begin
+      if (source_side(index % GROUP_SOURCES) == source_side(source % GROUP_SOURCES)) begin
+        position++;
       end
     end
-    return source;
+    return position;
   endfunction
 
   // The destinations that a source reaches through each center router, and those of its own
@@ -222,9 +220,9 @@ module cm_hub_switch
           source_valid[bankset*GROUP_SOURCES+slot] = hub_tx_valid_i[bankset][slot];
         end
         source_valid[bankset*GROUP_SOURCES+SOURCE_REQUESTS] =
-            locator_tx_valid_i[bankset] & source_classes(SOURCE_REQUESTS);
+            locator_tx_valid_i[bankset] & REQUEST_CLASSES;
         source_valid[bankset*GROUP_SOURCES+SOURCE_ANSWERS] =
-            locator_tx_valid_i[bankset] & source_classes(SOURCE_ANSWERS);
+            locator_tx_valid_i[bankset] & ANSWER_CLASSES;
         source_valid[bankset*GROUP_SOURCES+SOURCE_MIGRATION] = migration_tx_valid_i[bankset];
       end
       if (bankset < NUM_BANKSETS) begin
@@ -593,20 +591,28 @@ module cm_hub_switch
     logic [MEMBERS-1:0] request;
     logic [MEMBERS-1:0] grant;
     cm_flit_t requester_flit[MEMBERS];
+    class_mask_t requester_class[MEMBERS];
     class_mask_t take;
 
     // the credits are registered and already checked by the class choice of every source
-    always_comb begin
-      for (int unsigned member = 0; member < MEMBERS; member++) begin
-        request[member] = source_via[side_member(SIDE, member)][CENTER];
-        requester_flit[member] = source_chosen_flit[side_member(SIDE, member)];
+    for (genvar source = 0; source < HUB_SOURCES; source++) begin : g_member
+      localparam int unsigned MEMBER = side_position(source);
+
+      if (source_side(source % GROUP_SOURCES) == SIDE) begin : g_side
+        assign request[MEMBER] = source_via[source][CENTER];
+        assign requester_flit[MEMBER] = source_chosen_flit[source];
+        assign requester_class[MEMBER] = source_class[source];
+        assign inject_grant[port][source] = grant[MEMBER];
+      end else begin : g_other
+        assign inject_grant[port][source] = 1'b0;
       end
-      inject_grant[port] = '0;
+    end
+
+    always_comb begin
       take = '0;
       for (int unsigned member = 0; member < MEMBERS; member++) begin
-        inject_grant[port][side_member(SIDE, member)] = grant[member];
         if (grant[member]) begin
-          take = take | source_class[side_member(SIDE, member)];
+          take = take | requester_class[member];
         end
       end
     end
