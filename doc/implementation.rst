@@ -177,6 +177,25 @@ a center router to a sub-bank and back has no register of the switch, so the hub
 cycles (test ``latency``). Traffic between the locator and the sub-banks of its bankset takes one
 cycle more (see Hub switch in the Architecture chapter).
 
+Every hub endpoint then still offered a whole flit for each class, and every target and center
+port selected among its requesters once for each class, which took 607,339 cells (75,733 um2).
+Each source of the switch now chooses one class per cycle and offers one flit, each target
+selects among 15 requesters (the eight center ports and the seven turn registers of its group)
+and each center port among the 12 or 16 hub sources of its side, and a source keeps one turn
+register instead of one per class (Architecture chapter, section Hub switch). The switch takes
+354,085 cells and 45,351 um2 (``make synth.hub_switch``). Of those cells 35,404 are flops, about
+25,000 of them in the center input buffers, 72,625 are the fanout buffers of the grants and flop
+outputs, and most of the rest select flits. The switch misses the clock by 210 ps from the
+destination of a hub source's flit to a center port's output. About 480 ps pass from the input
+to the end of the source's eligibility check (the center masks of the destination, the credits
+of its center port, the slot of its own group and the ready of that slot), and the class choice,
+the request to the center port, its arbiter, the grant fanout and the flit selection follow it in
+the same cycle. Two changes would take the class choice off that path, and neither was made: a
+class choice registered in the cycle before, held until its flit leaves and checked again only
+against the registered credit, which adds a cycle to every flit of a hub source including the
+hub-hit answer, or an arbiter per class at each center port with the class chosen there, which
+brings back part of the flit selection per class.
+
 A hub sub-bank counts a response that leaves its output queues in the same cycle as free room
 when it issues the next pass. That check depends on the endpoint's ready input, which arrives late.
 The pass is now chosen from the ready table entry and the queue heads alone, and the room check
@@ -251,7 +270,9 @@ registers and the parity report fix of the bank and the locator. Those changes t
 files that these units read, apart from the file list, which gained a module that they do not
 instantiate, so these units were synthesized from the same RTL as the current revision.
 ``edge_node`` and ``migration`` were run again after the first two changes, ``hub_switch`` after
-the third, and ``locator``, ``bank_yard`` and ``hub_subbank`` after the fourth. The runs shared the 8-core
+the third, and ``locator``, ``bank_yard`` and ``hub_subbank`` after the fourth. ``hub_switch`` was run
+again after the choice of one flit per source (see Timing changes), on a form of the switch whose
+later changes only turned the constant tables of its sources into generate constants. The runs shared the 8-core
 machine with test builds at a load average of 10 to 25. Synthesis and timing of one unit took
 from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
 
@@ -351,14 +372,14 @@ from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
      - ``response_q[55]_reg/Q`` to ``u_lookup.s2_wait_q[0]_reg/D``
      - ``make synth.locator``
    * - ``hub_switch``
-     - 607,339
+     - 354,085
      - 0
-     - 75,733
-     - +94
-     - ``hub_tx_flit_i[17317]`` to ``center_flit_o[509]``
+     - 45,351
+     - -210
+     - ``hub_tx_flit_i[15153]`` to ``center_flit_o[1443]``
      - ``make synth.hub_switch``
 
-Only ``router_center`` misses the clock, by 22 ps. In the default build the 16 routers take
+``router_center`` misses the clock by 22 ps and ``hub_switch`` by 210 ps. In the default build the 16 routers take
 about 1.69 million cells: four center routers, the two memory corners and the eight edge routers
 with two local ports each (``router_corner``), and the maintenance and spare corners with one
 (``router_edge``). Before the second edge port the total was about 1.54 million.

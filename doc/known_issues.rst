@@ -54,7 +54,7 @@ Features not complete
        the harness. The refusal of a start on a way that a slot still waits on fails the proof
        only from step 17 on, so only the depth-18 run checks it.
    * - ``make synth``
-     - Thirteen of the thirteen units are measured (Implementation chapter), and one of them misses
+     - Thirteen of the thirteen units are measured (Implementation chapter), and two of them miss
        333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
@@ -105,7 +105,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``router_center`` -22
+     - ``hub_switch`` -210, ``router_center`` -22
      - ``make synth``
 
 The best figure comes from the integrated RTL, with two local ports at every edge router and the
@@ -261,9 +261,11 @@ given two stages of its own and its hit and wait encodes were written as OR redu
 buffers one cycle ahead and the engine registers the word (``make synth.migration``
 and ``make synth.locator``).
 
-The ``hub_switch`` meets 333 MHz with +94.5 ps on the current RTL, after turn registers were added
-for the traffic inside a hub group and every target and center port was given a choice of flit
-per class that no ready input reaches. It missed by -816 ps before.
+The ``hub_switch`` misses 333 MHz by 210 ps (``make synth.hub_switch``) since every source chooses
+one class per cycle, which cut it from 607,339 to 354,085 cells. The path runs from the destination
+of a hub source's flit through the source's eligibility check and class choice to the arbiter and
+flit selection of a center port (Implementation chapter, section Timing changes). The form with a
+flit selection per class met the clock with +94.5 ps.
 
 ``router_center`` misses on the local bypass, from a local flit (``in_flit_i[356]``) to the
 count of the south input buffer (``g_input[2].u_buffer.count_q[8]_reg/D``) and by 20 ps to the
@@ -546,6 +548,19 @@ Weaknesses
 - With random initial values, a flop whose asynchronous reset is already asserted at time zero
   sees no reset edge in simulation and keeps its random value until the first clock edge. The
   port monitors therefore start checking at the second clock edge.
+- A source of the hub switch fills its turn register only when the register is empty at the
+  start of a cycle, so a stream from one hub endpoint to its own group moves at most one flit
+  every other cycle. The lock data of a sub-bank to its migration engine and the commands of a
+  locator to its own sub-banks are such streams. No test measures them.
+- A hub switch source holds its chosen class while that flit waits for the round robin of its
+  center port, and moves on when the credit of the class runs out. The response class can
+  therefore wait behind the round robin of another class, never behind a class without credit.
+  No assertion bounds that wait, and the mesh testbench checks it only through its 2,000-cycle
+  delivery bound.
+- The coverage exclusions of ``cm_hub_switch.sv`` were taken from a coverage build of the switch
+  alone on an earlier form of the file, which showed that the constant functions of the switch
+  have line points and no hits outside elaboration. ``make coverage`` was not run on the present
+  RTL.
 
 Mutants
 -------

@@ -1814,8 +1814,8 @@ Lines left out of the count are listed in ``dv/coverage_exclusions.txt``, each w
      - Reason
    * - ``cm_mesh.sv`` 73 to 109
      - constant functions of the router grid, evaluated only when the mesh is elaborated
-   * - ``cm_hub_switch.sv`` 61 to 83
-     - constant functions of the switch masks, evaluated only when the switch is elaborated
+   * - ``cm_hub_switch.sv`` 69 to 139
+     - constant functions of the switch tables and masks, evaluated only when the switch is elaborated
    * - ``cm_locator_parity.sv`` 86 to 90
      - the line rebuilt for three banksets, which the two-bankset build never runs
 
