@@ -422,17 +422,17 @@ register and the sub-bank's tag macro, which registers the address. Without the 
 would be up to three hops from the hub bank of its line and the hub-hit target could not be met.
 
 Every source of the switch moves at most one flit per cycle. The sources are the eight center
-ports, each sub-bank, each migration engine and two for each locator: the locator's request class
+ports, each sub-bank, each migration engine and two for each locator. The locator's request class
 uses one source and its snoop and response classes the other, so a locator can send a command and
 a credit or snoop in the same cycle. The locator's transmit channels keep one valid and one flit
 per class, and the switch splits them. Each source chooses one of its classes by round robin in
 every cycle, and the choice moves on only when the chosen flit leaves. A class takes part in the
 choice only if it can leave at once:
 
-* a flit of a center port, when its hub endpoint was ready for the class in the previous cycle;
-* a flit of a hub endpoint for another hub group or outside the hub region, when the center port
-  it leaves through has a credit for the class;
-* a flit of a hub endpoint for its own group, when the source's turn register is empty and the
+* A flit of a center port, when its hub endpoint was ready for the class in the previous cycle.
+* A flit of a hub endpoint for another hub group or outside the hub region, when the center port
+  it leaves through has a credit for the class.
+* A flit of a hub endpoint for its own group, when the source's turn register is empty and the
   target was ready for the class in the previous cycle.
 
 The chosen flit therefore waits at most for the round robin of the one center port or hub endpoint

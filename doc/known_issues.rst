@@ -239,10 +239,10 @@ cycle) nor the few request-class flits of the yard banks explain that wait, whic
 request credits of the router's local input, so the request flits wait beyond the edge router, on
 their way through the center router and the hub switch to the hub sub-banks and the locators.
 This is inferred from the figures and was not traced, because the refusals were not counted per
-port and cause. A locator still sends its bank commands and its far request credits through one
-source of the hub switch. Its response output is held 57% of cycles and its request output 35%. A
-second hub switch source for the locator is the change that the figures point to next. It belongs
-to the hub switch and was not made. Two steps grew with the second port. The fill flit now takes
+port and cause. A locator then sent its bank commands and its far request credits through one
+source of the hub switch. Its response output was held 57% of cycles and its request output 35%.
+The locator now sends its request class and its snoop and response classes on two sources of the
+hub switch (Architecture chapter, section Hub switch). Two steps grew with the second port. The fill flit now takes
 21.7 cycles from the first R beat to the bank instead of 14.0, and a yard bank's response output is
 held 26% of cycles instead of 22%. Their cause was not traced. A router's output arbiter is
 round robin over its inputs, so an edge node with two local inputs now takes a larger share of the

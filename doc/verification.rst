@@ -1209,7 +1209,9 @@ Targets
      - 59.7 cycles disabled and 19.3 enabled, 67.7% lower (seed 1)
 
 The bandwidth test also prints where a miss register spends its life, from the locators, the
-memory interfaces and the AXI ports, and how full the locators are. The figures below are from
+memory interfaces and the AXI ports, and how full the locators are. It prints the flits per cycle
+through each port of the hub switch in both directions and the flits received by each local port
+of the memory corners, which give the port loads of design review row R16. The figures below are from
 ``make run.bandwidth.1`` in the default build, over the misses allocated in its 6,000-cycle window.
 
 .. list-table::
