@@ -446,8 +446,9 @@ Weaknesses
   the copy check at the end of a migration commit of another line of the same set: way 15 of yard
   bank 2 held a line that the locator table did not name. A fill that installs into a way emptied
   by a Release before its victim report reaches the table gave the same message, and the check
-  now accepts it while the table names the line there within the request bound. The change was
-  withdrawn, so that run was not repeated with the present check.
+  now accepts it while the table names the line there within the request bound. That form was
+  withdrawn. With the present turn registers, one for each source, ``migration_random_small``
+  passes on seeds 1 and 2 with the present check.
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The last writes need tag parity evictions while B is held, which ``+stall_parity``
