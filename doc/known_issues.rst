@@ -242,7 +242,17 @@ This is inferred from the figures and was not traced, because the refusals were 
 port and cause. A locator then sent its bank commands and its far request credits through one
 source of the hub switch. Its response output was held 57% of cycles and its request output 35%.
 The locator now sends its request class and its snoop and response classes on two sources of the
-hub switch (Architecture chapter, section Hub switch). Two steps grew with the second port. The fill flit now takes
+hub switch (Architecture chapter, section Hub switch), and every source of the switch moves one
+flit per cycle. On that RTL ``make run.bandwidth.1`` gives 54.3% on both ports against 55.8% and
+55.7% on the RTL just before the change. The locator's request output is held 7.0% of cycles
+instead of 17.2%, its response output 13.2% instead of 61.6%, and the far request credit comes
+back after 26.9 cycles instead of 48.6. The load latency grew from 216.9 to 225.7 cycles, the far
+request from sent to the locator input queue from 11.4 to 17.9 cycles and the allocation to AR
+handshake from 8.0 to 10.0, and misses waiting for a write-back credit or a fill buffer rose from
+0.18 to 0.38 and 0.32 per locator. The cause of the longer far request step was not traced. The
+eight switch ports carry 0.47 to 0.57 flits per cycle into the hub and 0.36 to 0.41 out of it. No
+flit reaches a memory corner over the mesh in this run (no victim is dirty and the miss reads use
+the sideband), so the run does not load the corner ports that the side table balances. Two steps grew with the second port. The fill flit now takes
 21.7 cycles from the first R beat to the bank instead of 14.0, and a yard bank's response output is
 held 26% of cycles instead of 22%. Their cause was not traced. A router's output arbiter is
 round robin over its inputs, so an edge node with two local inputs now takes a larger share of the
