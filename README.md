@@ -132,7 +132,7 @@ Results are listed with the target that measured them.
 | Equation 1 of the reference document for the same two runs | 25.8 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
 | mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 59.7 and 19.3 cycles, 67.7% lower | reported without a threshold | `make test`, test `payoff_ocean` |
 | Equation 1 for the ocean-shaped runs | 26.6 and 8.4 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
-| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 55.8% and 55.7% | at least 85% (missed) | `make run.bandwidth.1` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 54.3% and 54.3% | at least 85% (missed) | `make run.bandwidth.1` |
 | miss register lifetime from allocation to reuse in that run | 112.6 cycles, of which 69.9 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
 | miss registers in use per locator in that run, and misses waiting for one | 9.8 of 16, 0.09 | | `make run.bandwidth.1` |
 | load latency from request accepted to done in that run | 216.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
