@@ -149,6 +149,18 @@ Architecture
        under ``make regress``, random runs with either policy and with a change under traffic,
        and the locator unit test with both policies. No stream with every yard set full of valid
        lines yet.
+   * - R16
+     - The center-router port that a source uses is chosen by the parity of its endpoint number.
+       That puts cores 1 and 2 on one port of one center router and cores 5 and 6 on one port of
+       another, about 1.17 flits per cycle through each at the bandwidth target, while the other
+       port of those routers carries no core.
+     - major
+     - A constant table gives every switch port one core, with the core's adapter and yard banks
+       on one port in the eight-core build and on the two ports of their center router in the
+       four-core build. The yard banks of half the cores reach each port of a memory corner.
+     - mesh unit tests ``mesh`` and ``mesh_small``, which record the cores seen on every switch
+       port and the yard banks seen on every memory corner port, and top-level test
+       ``bandwidth``
    * - R17
      - A miss sends four response flits through the locator's one intake: the bank's command
        credit, its victim report, the fill-buffer credit and far-request traffic. At 0.85 lines
@@ -169,11 +181,15 @@ Architecture
        flits per cycle. The miss read waits until the Allocate has left the command port, which
        takes 5 of the 8 cycles from allocation to the AR handshake.
      - major
-     - The locator sends on two hub-switch sources split by class. The Read leaves in the cycle
-       that the miss-status register is allocated, ahead of the Allocate, which the fill buffers
-       allow because fill data may come before its Allocate (R4).
-     - step ``allocation to AR handshake`` of the top-level test ``bandwidth`` against its 3-cycle
-       budget, and the locator unit test, which fails a Read that comes after its Allocate
+     - The switch takes the locator's request class on one source and its snoop and response
+       classes on a second source on the other port of the center router, so the locator can
+       send two flits per cycle, and its transmit channels are unchanged. The Read leaves in the
+       cycle that the miss-status register is allocated, ahead of the Allocate, which the fill
+       buffers allow because fill data may come before its Allocate (R4).
+     - mesh unit tests ``mesh`` and ``mesh_small`` (order and delivery of every locator class),
+       the locator output figures and step ``allocation to AR handshake`` of the top-level test
+       ``bandwidth`` against its 3-cycle budget, and the locator unit test, which fails a Read
+       that comes after its Allocate
    * - R19
      - The core's data of a miss waits for the victim to leave and for the install, about 20
        cycles, and the load latency misses its budget.

@@ -54,7 +54,7 @@ Features not complete
        the harness. The refusal of a start on a way that a slot still waits on fails the proof
        only from step 17 on, so only the depth-18 run checks it.
    * - ``make synth``
-     - Thirteen of the thirteen units are measured (Implementation chapter), and one of them misses
+     - Thirteen of the thirteen units are measured (Implementation chapter), and two of them miss
        333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
@@ -120,7 +120,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``router_center`` -22
+     - ``hub_switch`` -210, ``router_center`` -22
      - ``make synth``
 
 The best figure comes from local placement with the read at allocation (``make run.bandwidth.1``,
@@ -266,10 +266,20 @@ cycle) nor the few request-class flits of the yard banks explain that wait, whic
 request credits of the router's local input, so the request flits wait beyond the edge router, on
 their way through the center router and the hub switch to the hub sub-banks and the locators.
 This is inferred from the figures and was not traced, because the refusals were not counted per
-port and cause. A locator still sends its bank commands and its far request credits through one
-source of the hub switch. Its response output is held 57% of cycles and its request output 35%. A
-second hub switch source for the locator is the change that the figures point to next. It belongs
-to the hub switch and was not made. Two steps grew with the second port. The fill flit now takes
+port and cause. A locator then sent its bank commands and its far request credits through one
+source of the hub switch. Its response output was held 57% of cycles and its request output 35%.
+The locator now sends its request class and its snoop and response classes on two sources of the
+hub switch (Architecture chapter, section Hub switch), and every source of the switch moves one
+flit per cycle. On that RTL ``make run.bandwidth.1`` gives 54.3% on both ports against 55.8% and
+55.7% on the RTL just before the change. The locator's request output is held 7.0% of cycles
+instead of 17.2%, its response output 13.2% instead of 61.6%, and the far request credit comes
+back after 26.9 cycles instead of 48.6. The load latency grew from 216.9 to 225.7 cycles, the far
+request from sent to the locator input queue from 11.4 to 17.9 cycles and the allocation to AR
+handshake from 8.0 to 10.0, and misses waiting for a write-back credit or a fill buffer rose from
+0.18 to 0.38 and 0.32 per locator. The cause of the longer far request step was not traced. The
+eight switch ports carry 0.47 to 0.57 flits per cycle into the hub and 0.36 to 0.41 out of it. No
+flit reaches a memory corner over the mesh in this run (no victim is dirty and the miss reads use
+the sideband), so the run does not load the corner ports that the side table balances. Two steps grew with the second port. The fill flit now takes
 21.7 cycles from the first R beat to the bank instead of 14.0, and a yard bank's response output is
 held 26% of cycles instead of 22%. Their cause was not traced. A router's output arbiter is
 round robin over its inputs, so an edge node with two local inputs now takes a larger share of the
@@ -298,9 +308,11 @@ given two stages of its own and its hit and wait encodes were written as OR redu
 buffers one cycle ahead and the engine registers the word (``make synth.migration``
 and ``make synth.locator``).
 
-The ``hub_switch`` meets 333 MHz with +94.5 ps on the current RTL, after turn registers were added
-for the traffic inside a hub group and every target and center port was given a choice of flit
-per class that no ready input reaches. It missed by -816 ps before.
+The ``hub_switch`` misses 333 MHz by 210 ps (``make synth.hub_switch``) since every source chooses
+one class per cycle, which cut it from 607,339 to 354,085 cells. The path runs from the destination
+of a hub source's flit through the source's eligibility check and class choice to the arbiter and
+flit selection of a center port (Implementation chapter, section Timing changes). The form with a
+flit selection per class met the clock with +94.5 ps.
 
 ``router_center`` misses on the local bypass, from a local flit (``in_flit_i[356]``) to the
 count of the south input buffer (``g_input[2].u_buffer.count_q[8]_reg/D``) and by 20 ps to the
@@ -430,8 +442,9 @@ Weaknesses
   the copy check at the end of a migration commit of another line of the same set: way 15 of yard
   bank 2 held a line that the locator table did not name. A fill that installs into a way emptied
   by a Release before its victim report reaches the table gave the same message, and the check
-  now accepts it while the table names the line there within the request bound. The change was
-  withdrawn, so that run was not repeated with the present check.
+  now accepts it while the table names the line there within the request bound. That form was
+  withdrawn. With the present turn registers, one for each source, ``migration_random_small``
+  passes on seeds 1 and 2 with the present check.
 - The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The last writes need tag parity evictions while B is held, which ``+stall_parity``
@@ -556,6 +569,19 @@ Weaknesses
 - With random initial values, a flop whose asynchronous reset is already asserted at time zero
   sees no reset edge in simulation and keeps its random value until the first clock edge. The
   port monitors therefore start checking at the second clock edge.
+- A source of the hub switch fills its turn register only when the register is empty at the
+  start of a cycle, so a stream from one hub endpoint to its own group moves at most one flit
+  every other cycle. The lock data of a sub-bank to its migration engine and the commands of a
+  locator to its own sub-banks are such streams. No test measures them.
+- A hub switch source holds its chosen class while that flit waits for the round robin of its
+  center port, and moves on when the credit of the class runs out. The response class can
+  therefore wait behind the round robin of another class, never behind a class without credit.
+  No assertion bounds that wait, and the mesh testbench checks it only through its 2,000-cycle
+  delivery bound.
+- The coverage exclusions of ``cm_hub_switch.sv`` were taken from a coverage build of the switch
+  alone on an earlier form of the file, which showed that the constant functions of the switch
+  have line points and no hits outside elaboration. ``make coverage`` was not run on the present
+  RTL.
 
 Mutants
 -------
