@@ -1010,7 +1010,11 @@ class tb_test_migration_source_nack extends tb_test_migration_top_base;
     env.wait_cycles(200);
     parked_op = agent(1).load(parked);
     env.wait_cycles(200);
-    expect_true(!held.done && !parked_op.done, "the blocked set did not hold its requests");
+    // The parked fill reaches core 1 as a forwarded fill, but its Allocate finds no way, so the
+    // line is installed nowhere and the victim choice of the set stays pending.
+    expect_true(!held.done && bank_of(parked) < 0, $sformatf(
+                "the blocked set did not hold its requests (busy read done %0b, parked line in bank %0d)",
+                held.done, bank_of(parked)));
 
     // Every slot waits for the victim choice in the blocked set. Core 2 keeps the lines, because
     // its Evict would cancel their migrations.
