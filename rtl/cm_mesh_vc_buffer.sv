@@ -4,7 +4,8 @@ module cm_mesh_vc_buffer
   import cm_pkg::*;
   import cm_mesh_pkg::*;
 #(
-    parameter bit BYPASS = 1'b0
+    parameter bit BYPASS = 1'b0,
+    parameter bit ARRIVAL_HEAD = 1'b1
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -40,11 +41,17 @@ module cm_mesh_vc_buffer
     assign stored_valid[vc] = count_q[vc] != '0;
     assign pop[vc] = head_pop_i[vc] && stored_valid[vc];
 
-    // an arriving flit skips the queue when the queue is empty and the flit leaves at once
-    if (BYPASS) begin : g_bypass
+    // An arriving flit skips the queue when the queue is empty and the flit leaves at once.
+    // Without ARRIVAL_HEAD the head shows stored flits only, and the owner takes an arriving flit
+    // from the link itself by popping its empty channel, which keeps the late link off the head.
+    if (BYPASS && ARRIVAL_HEAD) begin : g_bypass
       assign push[vc] = arrive[vc] && !(head_pop_i[vc] && !stored_valid[vc]);
       assign head_valid_o[vc] = stored_valid[vc] || arrive[vc];
       assign head_flit_o[vc] = stored_valid[vc] ? stored_flit[vc] : link_flit_i;
+    end else if (BYPASS) begin : g_bypass_stored
+      assign push[vc] = arrive[vc] && !(head_pop_i[vc] && !stored_valid[vc]);
+      assign head_valid_o[vc] = stored_valid[vc];
+      assign head_flit_o[vc] = stored_flit[vc];
     end else begin : g_registered
       assign push[vc] = arrive[vc];
       assign head_valid_o[vc] = stored_valid[vc];
@@ -106,7 +113,8 @@ module cm_mesh_vc_buffer
     `CM_ASSERT(vc_buffer_count_step,
                count_d[vc] == count_q[vc] + count_t'(push[vc]) - count_t'(pop[vc]))
     `CM_ASSERT_NEVER(vc_buffer_overflow, push[vc] && 32'(count_q[vc]) == VC_DEPTH)
-    `CM_ASSERT_NEVER(vc_buffer_pop_empty, head_pop_i[vc] && !head_valid_o[vc])
+    `CM_ASSERT_NEVER(vc_buffer_pop_empty,
+                     head_pop_i[vc] && !stored_valid[vc] && !(BYPASS && arrive[vc]))
     `CM_ASSERT(vc_buffer_head_known, stored_valid[vc] |-> !$isunknown(stored_flit[vc].hdr))
   end
 

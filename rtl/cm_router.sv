@@ -35,13 +35,19 @@ module cm_router
   logic [NUM_CLASSES-1:0] credit_take[PORTS];
 
   logic [NUM_CLASSES-1:0] vc_request[PORTS];
+  logic [NUM_CLASSES-1:0] late_request[PORTS];
+  logic [NUM_CLASSES-1:0] early_grant[PORTS];
+  logic [NUM_CLASSES-1:0] late_grant[PORTS];
   logic [NUM_CLASSES-1:0] vc_grant[PORTS];
   port_mask_t vc_granted[NUM_CLASSES];
   port_mask_t chosen_target[PORTS];
+  port_mask_t late_target[PORTS];
   cm_flit_t chosen_flit[PORTS];
 
   port_mask_t out_request[PORTS];
+  port_mask_t out_late_request[PORTS];
   port_mask_t out_grant[PORTS];
+  port_mask_t out_priority_q[PORTS];
   logic input_won[PORTS];
 
   logic out_valid_q[PORTS];
@@ -62,6 +68,18 @@ module cm_router
       y_higher[coord] = coord_t'(coord) > router_id_i[ROUTER_W-1:COORD_W];
     end
   end
+
+  // round robin, requesters at or above the pointer first
+  function automatic port_mask_t round_robin(input port_mask_t request, input port_mask_t pointer);
+    port_mask_t masked;
+    masked = request & pointer;
+    return (masked != '0) ? (masked & (~masked + port_mask_t'(1))) :
+        (request & (~request + port_mask_t'(1)));
+  endfunction
+
+  function automatic port_mask_t next_pointer(input port_mask_t grant);
+    return ~(grant | (grant - port_mask_t'(1)));
+  endfunction
 
   // dimension order, x first
   function automatic port_mask_t route_target(input cm_router_t route, input cm_ep_t src);
@@ -97,8 +115,11 @@ module cm_router
 
   // input buffers
   for (genvar port = 0; port < PORTS; port++) begin : g_input
+    localparam bit BYPASS = LOCAL_BYPASS && port >= PORT_LOCAL;
+
     cm_mesh_vc_buffer #(
-        .BYPASS(LOCAL_BYPASS && port >= PORT_LOCAL)
+        .BYPASS(BYPASS),
+        .ARRIVAL_HEAD(1'b0)
     ) u_buffer (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -110,6 +131,13 @@ module cm_router
         .head_pop_i(head_pop[port])
     );
 
+    // A flit that bypasses its buffer is known only late in the cycle. It takes an output only
+    // when no stored head wants it, and a refused flit is stored and competes in turn from the
+    // next cycle. The grants of the stored heads therefore never wait for a bypassing flit.
+    port_mask_t link_target;
+
+    assign link_target = route_target(in_flit_i[port].hdr.route, in_flit_i[port].hdr.src);
+
     // each input offers one virtual channel whose output has a credit
     always_comb begin
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
@@ -117,6 +145,9 @@ module cm_router
             route_target(head_flit[port][vc].hdr.route, head_flit[port][vc].hdr.src);
         vc_request[port][vc] =
             head_valid[port][vc] && ((head_target[port][vc] & credit_ready[vc]) != '0);
+        late_request[port][vc] = BYPASS && in_valid_i[port] &&
+            (in_flit_i[port].hdr.cls == cm_class_e'(vc)) && !head_valid[port][vc] &&
+            ((link_target & credit_ready[vc]) != '0);
       end
     end
 
@@ -126,16 +157,21 @@ module cm_router
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .request_i(vc_request[port]),
-        .grant_o(vc_grant[port]),
+        .grant_o(early_grant[port]),
         .advance_i(input_won[port])
     );
+
+    // a bypassing flit is offered only when no stored head is
+    assign late_grant[port] = (vc_request[port] != '0) ? '0 : late_request[port];
+    assign vc_grant[port] = early_grant[port] | late_grant[port];
+    assign late_target[port] = (late_grant[port] != '0) ? link_target : '0;
 
     // one-hot selects keep the grants off wide multiplexers
     always_comb begin
       chosen_target[port] = '0;
-      chosen_flit[port]   = '0;
+      chosen_flit[port]   = (late_grant[port] != '0) ? in_flit_i[port] : '0;
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-        if (vc_grant[port][vc]) begin
+        if (early_grant[port][vc]) begin
           chosen_target[port] = chosen_target[port] | head_target[port][vc];
           chosen_flit[port]   = chosen_flit[port] | head_flit[port][vc];
         end
@@ -151,8 +187,10 @@ module cm_router
 
     assign head_pop[port] = input_won[port] ? vc_grant[port] : '0;
 
-    `CM_ASSERT_ONEHOT0(router_target_onehot, chosen_target[port])
-    `CM_ASSERT(router_target_known, (vc_grant[port] != '0) |-> $onehot(chosen_target[port]))
+    `CM_ASSERT_ONEHOT0(router_target_onehot, chosen_target[port] | late_target[port])
+    `CM_ASSERT(router_target_known,
+               (vc_grant[port] != '0) |-> $onehot(chosen_target[port] | late_target[port]))
+    `CM_ASSERT_ONEHOT0(router_late_single, late_request[port])
   end
 
   always_comb begin
@@ -168,18 +206,35 @@ module cm_router
     always_comb begin
       for (int unsigned port = 0; port < PORTS; port++) begin
         out_request[out][port] = chosen_target[port][out];
+        out_late_request[out][port] = late_target[port][out];
       end
     end
 
-    cm_rr_arbiter #(
-        .N(PORTS)
-    ) u_output_arbiter (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .request_i(out_request[out]),
-        .grant_o(out_grant[out]),
-        .advance_i(1'b1)
+    // round robin among the stored heads, and a bypassing flit only on an otherwise idle output
+    port_mask_t early_choice;
+    port_mask_t late_choice;
+
+    assign early_choice = round_robin(out_request[out], out_priority_q[out]);
+    assign late_choice = (out_request[out] != '0) ? '0 : round_robin(
+        out_late_request[out], out_priority_q[out]
     );
+    assign out_grant[out] = early_choice | late_choice;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_priority_q[out] <= '1;
+      end else if (out_request[out] != '0) begin
+        out_priority_q[out] <= next_pointer(early_choice);
+      end else if (out_late_request[out] != '0) begin
+        out_priority_q[out] <= next_pointer(late_choice);
+      end
+    end
+
+    `CM_ASSERT_ONEHOT0(router_output_grant_onehot, out_grant[out])
+    `CM_ASSERT(router_output_grant_requested,
+               (out_grant[out] & ~(out_request[out] | out_late_request[out])) == '0)
+    `CM_ASSERT(router_output_grant_any,
+               ((out_request[out] | out_late_request[out]) != '0) |-> (out_grant[out] != '0))
 
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
       logic [COUNT_W-1:0] credit_count;
