@@ -38,13 +38,13 @@ module cm_core_port
     output logic           wdata_ready_o,
     input  cm_core_wdata_t wdata_i,
 
-    // fabric endpoint
+    // fabric endpoint, with a mesh intake and a local intake from the own yard banks
     output logic     [NUM_CLASSES-1:0] ep_tx_valid_o,
-    output cm_flit_t                   ep_tx_flit_o [NUM_CLASSES],
+    output cm_flit_t                   ep_tx_flit_o [ NUM_CLASSES],
     input  logic     [NUM_CLASSES-1:0] ep_tx_ready_i,
-    input  logic                       ep_rx_valid_i,
-    input  cm_flit_t                   ep_rx_flit_i,
-    output logic     [NUM_CLASSES-1:0] ep_rx_ready_o,
+    input  logic                       ep_rx_valid_i[CORE_INTAKES],
+    input  cm_flit_t                   ep_rx_flit_i [CORE_INTAKES],
+    output logic     [NUM_CLASSES-1:0] ep_rx_ready_o[CORE_INTAKES],
 
     // completed requests
     output cm_event_t event_o
@@ -54,6 +54,9 @@ module cm_core_port
   localparam int unsigned SOURCE_WB = 0;
   localparam int unsigned SOURCE_SNOOP = 1;
   localparam int unsigned SOURCE_FENCE = 2;
+  localparam int unsigned RETURN_W = $clog2(CORE_INTAKES + 1);
+
+  typedef logic [RETURN_W-1:0] return_t;
 
   // request acceptance
   logic alloc_ready;
@@ -73,23 +76,39 @@ module cm_core_port
   assign wb_beat = wdata_valid_i && wdata_ready_o && (wdata_i.kind == WDATA_WRITEBACK);
   assign snoop_beat = wdata_valid_i && wdata_ready_o && (wdata_i.kind == WDATA_SNOOP);
 
-  // receive side
-  cm_hdr_t rx_hdr;
-  logic    rx_rsp;
-  logic    rx_snoop;
-  logic    rx_ordered;
-  logic    rx_locator_credit;
-  logic    snoop_ready;
+  // receive side, one flit per intake
+  cm_hdr_t                    rx_hdr            [CORE_INTAKES];
+  logic    [CORE_INTAKES-1:0] rx_rsp;
+  logic    [CORE_INTAKES-1:0] rx_snoop;
+  logic    [CORE_INTAKES-1:0] rx_ordered;
+  logic    [CORE_INTAKES-1:0] rx_locator_credit;
+  logic    [CORE_INTAKES-1:0] snoop_ready;
+  cm_txn_t                    rx_txn            [CORE_INTAKES];
+  cm_ep_t                     rx_src            [CORE_INTAKES];
 
-  assign rx_hdr = ep_rx_flit_i.hdr;
-  assign rx_rsp = ep_rx_valid_i && (rx_hdr.cls == CLASS_RSP);
-  assign rx_snoop = ep_rx_valid_i && (rx_hdr.cls == CLASS_SNP);
-  assign rx_ordered = rx_rsp && (rx_hdr.op == OP_INV_ORDERED);
-  assign rx_locator_credit = rx_rsp && (rx_hdr.op == OP_CREDIT) && (rx_hdr.credit == CREDIT_LOC_REQ);
+  for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_intake
+    assign rx_hdr[intake] = ep_rx_flit_i[intake].hdr;
+    assign rx_txn[intake] = rx_hdr[intake].txn;
+    assign rx_src[intake] = rx_hdr[intake].src;
+    assign rx_rsp[intake] = ep_rx_valid_i[intake] && (rx_hdr[intake].cls == CLASS_RSP);
+    assign rx_snoop[intake] = ep_rx_valid_i[intake] && (rx_hdr[intake].cls == CLASS_SNP);
+    assign rx_ordered[intake] = rx_rsp[intake] && (rx_hdr[intake].op == OP_INV_ORDERED);
+    assign rx_locator_credit[intake] = rx_rsp[intake] && (rx_hdr[intake].op == OP_CREDIT) &&
+        (rx_hdr[intake].credit == CREDIT_LOC_REQ);
 
-  assign ep_rx_ready_o[CLASS_REQ] = 1'b0;
-  assign ep_rx_ready_o[CLASS_SNP] = snoop_ready;
-  assign ep_rx_ready_o[CLASS_RSP] = 1'b1;
+    assign ep_rx_ready_o[intake][CLASS_REQ] = 1'b0;
+    assign ep_rx_ready_o[intake][CLASS_SNP] = snoop_ready[intake];
+    assign ep_rx_ready_o[intake][CLASS_RSP] = 1'b1;
+
+    `CM_ASSERT_NEVER(core_port_request_class_in,
+                     ep_rx_valid_i[intake] && (rx_hdr[intake].cls == CLASS_REQ))
+    `CM_ASSERT(core_port_rx_class_ready,
+               ep_rx_valid_i[intake] |-> ep_rx_ready_o[intake][rx_hdr[intake].cls])
+    `CM_ASSERT(core_port_rsp_op,
+               rx_rsp[intake] |-> (rx_hdr[intake].op inside {OP_RSP_DATA, OP_RSP_ACK, OP_RSP_MISS, OP_RSP_RETRY, OP_RSP_PULL, OP_INV_ORDERED, OP_CREDIT}))
+    `CM_ASSERT(core_port_credit_kind,
+               (rx_rsp[intake] && (rx_hdr[intake].op == OP_CREDIT)) |-> rx_locator_credit[intake])
+  end
 
   // end-to-end credits
   logic         [MAX_BANKSETS-1:0]                   yard_credit;
@@ -101,29 +120,40 @@ module cm_core_port
   cm_core_req_t                                      issue_req;
   cm_bankset_t                                       issue_bankset;
   cm_subbank_t                                       issue_subbank;
-  logic                                              yard_return;
-  logic                                              hub_return;
-  cm_bankset_t                                       return_bankset;
-  cm_subbank_t                                       return_subbank;
+  logic         [CORE_INTAKES-1:0]                   yard_return;
+  logic         [CORE_INTAKES-1:0]                   hub_return;
+  cm_bankset_t                                       return_bankset [CORE_INTAKES];
+  cm_subbank_t                                       return_subbank [CORE_INTAKES];
 
   for (genvar bankset = 0; bankset < MAX_BANKSETS; bankset++) begin : g_bankset
     if (bankset < NUM_BANKSETS) begin : g_present
       logic yard_take;
-      logic yard_give;
+      return_t yard_give;
       logic locator_take;
-      logic locator_give;
+      return_t locator_give;
       logic [$clog2(YARD_REQ_CREDITS+1)-1:0] yard_count;
       logic [$clog2(LOC_REQ_CREDITS+1)-1:0] locator_count;
       logic unused_count;
 
       assign yard_take = issue_valid && !issue_far && (issue_bankset == cm_bankset_t'(bankset));
-      assign yard_give = yard_return && (return_bankset == cm_bankset_t'(bankset));
       assign locator_take = issue_valid && issue_far && (issue_bankset == cm_bankset_t'(bankset));
-      assign locator_give = rx_locator_credit && (rx_hdr.src == ep_locator(cm_bankset_t'(bankset)));
+
+      // both intakes can return a credit of one pool in the same cycle
+      always_comb begin
+        yard_give = '0;
+        locator_give = '0;
+        for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+          yard_give = yard_give + return_t'(yard_return[intake] &&
+                                            (return_bankset[intake] == cm_bankset_t'(bankset)));
+          locator_give = locator_give + return_t'(rx_locator_credit[intake] &&
+                                                  (rx_src[intake] == ep_locator(
+              cm_bankset_t'(bankset))));
+        end
+      end
 
       cm_credit_counter #(
           .CREDITS   (YARD_REQ_CREDITS),
-          .MAX_RETURN(1)
+          .MAX_RETURN(CORE_INTAKES)
       ) u_yard_credits (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -135,7 +165,7 @@ module cm_core_port
 
       cm_credit_counter #(
           .CREDITS   (LOC_REQ_CREDITS),
-          .MAX_RETURN(1)
+          .MAX_RETURN(CORE_INTAKES)
       ) u_locator_credits (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -150,17 +180,23 @@ module cm_core_port
 
       for (genvar subbank = 0; subbank < HUB_SUBBANKS; subbank++) begin : g_subbank
         logic hub_take;
-        logic hub_give;
+        return_t hub_give;
         logic [$clog2(HUB_REQ_CREDITS+1)-1:0] hub_count;
         logic unused_hub_count;
 
         assign hub_take = yard_take && (issue_subbank == cm_subbank_t'(subbank));
-        assign hub_give = hub_return && (return_bankset == cm_bankset_t'(bankset)) &&
-                          (return_subbank == cm_subbank_t'(subbank));
+        always_comb begin
+          hub_give = '0;
+          for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+            hub_give = hub_give + return_t'(hub_return[intake] &&
+                                            (return_bankset[intake] == cm_bankset_t'(bankset)) &&
+                                            (return_subbank[intake] == cm_subbank_t'(subbank)));
+          end
+        end
 
         cm_credit_counter #(
             .CREDITS   (HUB_REQ_CREDITS),
-            .MAX_RETURN(1)
+            .MAX_RETURN(CORE_INTAKES)
         ) u_hub_credits (
             .clk_i      (clk_i),
             .rst_ni     (rst_ni),
@@ -180,18 +216,18 @@ module cm_core_port
   end
 
   // reorder buffer
-  logic            pull_valid;
-  logic            release_valid;
-  cm_laddr_t       snoop_addr;
-  cm_snoop_match_t snoop_match;
-  logic            lower_valid;
-  cm_mesi_e        lower_grant;
-  logic            give_valid;
-  cm_laddr_t       fence_addr;
-  cm_slot_mask_t   fence_match;
-  cm_slot_mask_t   near_wait;
-  logic            issue_enable;
-  cm_txn_t         alloc_slot;
+  logic            [CORE_INTAKES-1:0] pull_valid;
+  logic            [CORE_INTAKES-1:0] release_valid;
+  cm_laddr_t                          snoop_addr;
+  cm_snoop_match_t                    snoop_match;
+  logic                               lower_valid;
+  cm_mesi_e                           lower_grant;
+  logic                               give_valid;
+  cm_laddr_t                          fence_addr    [CORE_INTAKES];
+  cm_slot_mask_t                      fence_match   [CORE_INTAKES];
+  cm_slot_mask_t                      near_wait;
+  logic                               issue_enable;
+  cm_txn_t                            alloc_slot;
 
   cm_core_port_rob #(
       .NUM_BANKSETS(NUM_BANKSETS),
@@ -290,10 +326,10 @@ module cm_core_port
       .beat_valid_i   (wb_beat),
       .beat_i         (wdata_i),
       .pull_valid_i   (pull_valid),
-      .pull_slot_i    (rx_hdr.txn),
-      .pull_dst_i     (rx_hdr.src),
+      .pull_slot_i    (rx_txn),
+      .pull_dst_i     (rx_src),
       .release_valid_i(release_valid),
-      .release_slot_i (rx_hdr.txn),
+      .release_slot_i (rx_txn),
       .tx_valid_o     (wb_tx_valid),
       .tx_flit_o      (wb_tx_flit),
       .tx_take_i      (wb_tx_take)
@@ -415,7 +451,7 @@ module cm_core_port
   assign ep_tx_flit_o[CLASS_RSP]  = rsp_tx_flit_q;
 
   logic unused_rx;
-  assign unused_rx = ^{ep_tx_ready_i[CLASS_SNP], rx_hdr};
+  assign unused_rx = ^{ep_tx_ready_i[CLASS_SNP], rx_hdr[INTAKE_MESH], rx_hdr[INTAKE_LOCAL]};
 
   `CM_ASSERT_INIT(core_port_cores_valid, NUM_CORES <= MAX_CORES)
   `CM_ASSERT_INIT(core_port_banksets_valid, NUM_BANKSETS >= 2 && NUM_BANKSETS <= MAX_BANKSETS)
@@ -426,12 +462,6 @@ module cm_core_port
   `CM_ASSERT(
       core_port_request_op,
       req_valid_i |-> (req_i.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK, REQ_EVICT}))
-  `CM_ASSERT_NEVER(core_port_request_class_in, ep_rx_valid_i && (rx_hdr.cls == CLASS_REQ))
-  `CM_ASSERT(core_port_rx_class_ready, ep_rx_valid_i |-> ep_rx_ready_o[rx_hdr.cls])
-  `CM_ASSERT(
-      core_port_rsp_op,
-      rx_rsp |-> (rx_hdr.op inside {OP_RSP_DATA, OP_RSP_ACK, OP_RSP_MISS, OP_RSP_RETRY, OP_RSP_PULL, OP_INV_ORDERED, OP_CREDIT}))
-  `CM_ASSERT(core_port_credit_kind, (rx_rsp && (rx_hdr.op == OP_CREDIT)) |-> rx_locator_credit)
   `CM_ASSERT_HANDSHAKE(core_port_req_tx, req_tx_valid_q, ep_tx_ready_i[CLASS_REQ], req_tx_flit_q)
   `CM_ASSERT_HANDSHAKE(core_port_rsp_tx, rsp_tx_valid_q, ep_tx_ready_i[CLASS_RSP], rsp_tx_flit_q)
   `CM_ASSERT(

@@ -5,7 +5,6 @@ package cm_core_port_pkg;
   // adapter storage
   localparam int unsigned WB_BUFFERS = 4;
   localparam int unsigned WB_BUFFER_W = 2;
-  localparam int unsigned PULL_QUEUE_DEPTH = WB_BUFFERS;
   localparam int unsigned SNOOP_QUEUE_DEPTH = 4;
   localparam int unsigned ORDERED_QUEUE_DEPTH = 8;
   localparam int unsigned SNOOP_CONTEXTS = 4;

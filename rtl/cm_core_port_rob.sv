@@ -31,15 +31,15 @@ module cm_core_port_rob
     output cm_bankset_t                                       issue_bankset_o,
     output cm_subbank_t                                       issue_subbank_o,
 
-    // answers from banks and locators
-    input  logic        answer_valid_i,
-    input  cm_flit_t    answer_flit_i,
-    output logic        yard_return_o,
-    output logic        hub_return_o,
-    output cm_bankset_t return_bankset_o,
-    output cm_subbank_t return_subbank_o,
-    output logic        pull_valid_o,
-    output logic        release_valid_o,
+    // answers from banks and locators, one per intake
+    input  logic        [CORE_INTAKES-1:0] answer_valid_i,
+    input  cm_flit_t                       answer_flit_i   [CORE_INTAKES],
+    output logic        [CORE_INTAKES-1:0] yard_return_o,
+    output logic        [CORE_INTAKES-1:0] hub_return_o,
+    output cm_bankset_t                    return_bankset_o[CORE_INTAKES],
+    output cm_subbank_t                    return_subbank_o[CORE_INTAKES],
+    output logic        [CORE_INTAKES-1:0] pull_valid_o,
+    output logic        [CORE_INTAKES-1:0] release_valid_o,
 
     // snoop ordering
     input  cm_laddr_t       snoop_addr_i,
@@ -51,9 +51,9 @@ module cm_core_port_rob
     input  cm_laddr_t       snoop_out_addr_i,
     input  logic            snoop_taken_i,
 
-    // probe fence
-    input  cm_laddr_t             fence_addr_i,
-    output logic      [DEPTH-1:0] fence_match_o,
+    // probe fences, one per intake
+    input  cm_laddr_t             fence_addr_i [CORE_INTAKES],
+    output logic      [DEPTH-1:0] fence_match_o[CORE_INTAKES],
     output logic      [DEPTH-1:0] near_wait_o,
 
     // responses to the core
@@ -66,10 +66,13 @@ module cm_core_port_rob
   localparam int unsigned RAM_DEPTH = DEPTH * BEATS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
+  localparam int unsigned INTAKE_W = $clog2(CORE_INTAKES);
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [DEPTH-1:0] slot_mask_t;
   typedef logic [SLOT_W:0] slot_count_t;
+  typedef logic [INTAKE_W-1:0] intake_t;
+  typedef logic [CORE_INTAKES-1:0] intake_mask_t;
 
   typedef struct packed {
     slot_t        slot;
@@ -127,6 +130,7 @@ module cm_core_port_rob
   cm_served_e  served_q      [DEPTH];
   cm_ep_t      node_q        [DEPTH];
   cm_stamp_t   stamp_q       [DEPTH];
+  intake_t     beat_intake_q [DEPTH];
 
   slot_t       alloc_ptr_q;
   slot_t       retire_ptr_q;
@@ -205,38 +209,45 @@ module cm_core_port_rob
   assign issue_bankset_o = issue_new ? alloc_bankset : bankset_q[issue_slot];
   assign issue_subbank_o = issue_new ? alloc_subbank : subbank_q[issue_slot];
 
-  // answer decode
-  cm_hdr_t answer;
-  slot_t answer_slot;
-  logic    from_yard;
-  logic    from_hub;
-  logic    first_answer;
-  logic    answer_data;
-  logic    answer_ack;
-  logic    answer_miss;
-  logic    answer_retry;
-  logic    answer_pull;
+  // answer decode, one answer per intake
+  cm_hdr_t      answer       [CORE_INTAKES];
+  slot_t        answer_slot  [CORE_INTAKES];
+  intake_mask_t from_yard;
+  intake_mask_t from_hub;
+  intake_mask_t first_answer;
+  intake_mask_t answer_data;
+  intake_mask_t answer_ack;
+  intake_mask_t answer_miss;
+  intake_mask_t answer_retry;
+  intake_mask_t answer_pull;
+  intake_mask_t answer_final;
 
-  assign answer = answer_flit_i.hdr;
-  assign answer_slot = answer.txn[SLOT_W-1:0];
-  assign answer_data = answer_valid_i && (answer.op == OP_RSP_DATA);
-  assign answer_ack = answer_valid_i && (answer.op == OP_RSP_ACK);
-  assign answer_miss = answer_valid_i && (answer.op == OP_RSP_MISS);
-  assign answer_retry = answer_valid_i && (answer.op == OP_RSP_RETRY);
-  assign answer_pull = answer_valid_i && (answer.op == OP_RSP_PULL);
-  assign first_answer = (answer_data && !answer.beat) || answer_ack || answer_miss || answer_pull;
+  always_comb begin
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      answer[intake] = answer_flit_i[intake].hdr;
+      answer_slot[intake] = answer[intake].txn[SLOT_W-1:0];
+      answer_data[intake] = answer_valid_i[intake] && (answer[intake].op == OP_RSP_DATA);
+      answer_ack[intake] = answer_valid_i[intake] && (answer[intake].op == OP_RSP_ACK);
+      answer_miss[intake] = answer_valid_i[intake] && (answer[intake].op == OP_RSP_MISS);
+      answer_retry[intake] = answer_valid_i[intake] && (answer[intake].op == OP_RSP_RETRY);
+      answer_pull[intake] = answer_valid_i[intake] && (answer[intake].op == OP_RSP_PULL);
+      first_answer[intake] = (answer_data[intake] && !answer[intake].beat) || answer_ack[intake] ||
+          answer_miss[intake] || answer_pull[intake];
+      answer_final[intake] = (answer_data[intake] && !answer[intake].beat) || answer_ack[intake];
 
-  // the first answer from a near bank returns its probe credit
-  assign from_yard = yard_wait_q[answer_slot] && (answer.src == ep_yard(
-      core_i, bankset_q[answer_slot]
-  ));
-  assign from_hub = hub_wait_q[answer_slot] && (answer.src == ep_hub(bankset_q[answer_slot]));
-  assign yard_return_o = first_answer && from_yard;
-  assign hub_return_o = first_answer && from_hub;
-  assign return_bankset_o = bankset_q[answer_slot];
-  assign return_subbank_o = subbank_q[answer_slot];
-  assign pull_valid_o = answer_pull;
-  assign release_valid_o = answer_ack && (op_q[answer_slot] == REQ_WRITEBACK);
+      // the first answer from a near bank returns its probe credit
+      from_yard[intake] = yard_wait_q[answer_slot[intake]] &&
+          (answer[intake].src == ep_yard(core_i, bankset_q[answer_slot[intake]]));
+      from_hub[intake] = hub_wait_q[answer_slot[intake]] &&
+          (answer[intake].src == ep_hub(bankset_q[answer_slot[intake]]));
+      yard_return_o[intake] = first_answer[intake] && from_yard[intake];
+      hub_return_o[intake] = first_answer[intake] && from_hub[intake];
+      return_bankset_o[intake] = bankset_q[answer_slot[intake]];
+      return_subbank_o[intake] = subbank_q[answer_slot[intake]];
+      pull_valid_o[intake] = answer_pull[intake];
+      release_valid_o[intake] = answer_ack[intake] && (op_q[answer_slot[intake]] == REQ_WRITEBACK);
+    end
+  end
 
   // snoop ordering
   slot_mask_t snoop_hits;
@@ -254,11 +265,19 @@ module cm_core_port_rob
   assign snoop_slot = slot_index(snoop_hits);
   assign snoop_age  = snoop_slot - retire_ptr_q;
 
-  // An answer arriving this cycle can pass straight into the output FIFO, so it counts as
-  // answered. A snoop ordered now then waits for the response instead of meeting its first beat.
-  logic answer_now;
+  // An answer arriving this cycle on either intake can pass straight into the output FIFO, so it
+  // counts as answered. A snoop ordered now then waits for the response instead of meeting its
+  // first beat.
+  intake_mask_t answer_meets;
+  logic         answer_now;
 
-  assign answer_now = ((answer_data && !answer.beat) || answer_ack) && (answer_slot == snoop_slot);
+  always_comb begin
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      answer_meets[intake] = answer_final[intake] && (answer_slot[intake] == snoop_slot);
+    end
+  end
+
+  assign answer_now = (answer_meets != '0);
 
   always_comb begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
@@ -276,44 +295,48 @@ module cm_core_port_rob
   assign snoop_match_o.grant = grant_q[snoop_slot];
   assign snoop_match_o.given = given_q[snoop_slot];
 
-  // probe fence
+  // probe fences
   slot_mask_t near_wait;
-  logic       fence_issue_hit;
 
-  assign near_wait = yard_wait_q | hub_wait_q;
+  assign near_wait   = yard_wait_q | hub_wait_q;
   assign near_wait_o = near_wait;
-  assign fence_issue_hit = issue_valid_o && !issue_far_o && (issue_req_o.addr == fence_addr_i);
 
   always_comb begin
-    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      fence_match_o[slot] = near_wait[slot] && (addr_q[slot] == fence_addr_i);
-    end
-    if (fence_issue_hit) begin
-      fence_match_o[issue_slot] = 1'b1;
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+        fence_match_o[intake][slot] = near_wait[slot] && (addr_q[slot] == fence_addr_i[intake]);
+      end
+      if (issue_valid_o && !issue_far_o && (issue_req_o.addr == fence_addr_i[intake])) begin
+        fence_match_o[intake][issue_slot] = 1'b1;
+      end
     end
   end
 
-  // response beats
+  // response beats, one store per intake
+  // Each intake writes its own store, because two data answers can arrive in one cycle. Both
+  // beats of an answer come from one bank and so on one intake, which the slot records.
   logic                      ram_read;
   logic     [RAM_ADDR_W-1:0] ram_raddr;
-  cm_beat_t                  ram_rdata;
-  cm_beat_t                  answer_beat;
+  cm_beat_t                  ram_rdata  [CORE_INTAKES];
+  cm_beat_t                  answer_beat[CORE_INTAKES];
 
-  assign answer_beat.poison = answer.poison;
-  assign answer_beat.data   = answer_flit_i.data;
+  for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_beats
+    assign answer_beat[intake].poison = answer[intake].poison;
+    assign answer_beat[intake].data   = answer_flit_i[intake].data;
 
-  cm_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH($bits(cm_beat_t))
-  ) u_beats (
-      .clk_i  (clk_i),
-      .read_i (ram_read),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata),
-      .write_i(answer_data),
-      .waddr_i({answer_slot, answer.beat}),
-      .wdata_i(answer_beat)
-  );
+    cm_ram_1r1w #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH($bits(cm_beat_t))
+    ) u_beats (
+        .clk_i  (clk_i),
+        .read_i (ram_read),
+        .raddr_i(ram_raddr),
+        .rdata_o(ram_rdata[intake]),
+        .write_i(answer_data[intake]),
+        .waddr_i({answer_slot[intake], answer[intake].beat}),
+        .wdata_i(answer_beat[intake])
+    );
+  end
 
   // fetch toward the core in request order
   logic                            fetch_ready;
@@ -325,6 +348,10 @@ module cm_core_port_rob
   logic                            stage_valid_q;
   cm_core_rsp_t                    stage_rsp_q;
   slot_t                           stage_slot_q;
+  intake_t                         stage_intake_q;
+  intake_mask_t                    bypass_hit;
+  intake_t                         bypass_intake;
+  logic                            bypass_beat;
   out_entry_t                      push_entry;
   logic                            push;
   logic                            push_ready;
@@ -351,31 +378,43 @@ module cm_core_port_rob
   assign fetch = room && fetch_ready && !snoop_ahead;
 
   // an answer for the next beat in order skips the beat store
-  assign bypass = room && !stage_valid_q && !snoop_ahead && (answer_slot == fetch_slot_q) &&
-                  ((answer_data && (answer.beat == fetch_beat_q)) || (answer_ack && !fetch_beat_q));
+  always_comb begin
+    bypass_intake = '0;
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      bypass_hit[intake] = (answer_slot[intake] == fetch_slot_q) &&
+          ((answer_data[intake] && (answer[intake].beat == fetch_beat_q)) ||
+           (answer_ack[intake] && !fetch_beat_q));
+      if (bypass_hit[intake]) begin
+        bypass_intake = intake_t'(intake);
+      end
+    end
+  end
+
+  assign bypass_beat = answer[bypass_intake].beat;
+  assign bypass = room && !stage_valid_q && !snoop_ahead && (bypass_hit != '0);
 
   assign ram_read = fetch && has_data_q[fetch_slot_q];
   assign ram_raddr = {fetch_slot_q, fetch_beat_q};
   assign advance = fetch || bypass;
   assign advance_beat = fetch ? (has_data_q[fetch_slot_q] && !fetch_beat_q) :
-                                (answer_data && !fetch_beat_q);
+                                (answer_data[bypass_intake] && !fetch_beat_q);
 
   always_comb begin
     push_entry.slot = fetch_slot_q;
-    push_entry.rsp.data = answer_flit_i.data;
-    push_entry.rsp.poison = answer.poison;
-    push_entry.rsp.has_data = answer_data;
-    push_entry.rsp.last = answer_ack || answer.beat;
-    push_entry.rsp.grant = answer.beat ? grant_q[fetch_slot_q] : answer.state;
-    push_entry.rsp.served = answer.beat ? served_q[fetch_slot_q] :
-        served_by(answer.src, core_i, answer.miss);
-    push_entry.rsp.node = answer.src;
+    push_entry.rsp.data = answer_flit_i[bypass_intake].data;
+    push_entry.rsp.poison = answer[bypass_intake].poison;
+    push_entry.rsp.has_data = answer_data[bypass_intake];
+    push_entry.rsp.last = answer_ack[bypass_intake] || bypass_beat;
+    push_entry.rsp.grant = bypass_beat ? grant_q[fetch_slot_q] : answer[bypass_intake].state;
+    push_entry.rsp.served = bypass_beat ? served_q[fetch_slot_q] :
+        served_by(answer[bypass_intake].src, core_i, answer[bypass_intake].miss);
+    push_entry.rsp.node = answer[bypass_intake].src;
     if (stage_valid_q) begin
       push_entry.slot = stage_slot_q;
       push_entry.rsp  = stage_rsp_q;
       if (stage_rsp_q.has_data) begin
-        push_entry.rsp.data   = ram_rdata.data;
-        push_entry.rsp.poison = ram_rdata.poison;
+        push_entry.rsp.data   = ram_rdata[stage_intake_q].data;
+        push_entry.rsp.poison = ram_rdata[stage_intake_q].poison;
       end
     end
   end
@@ -393,6 +432,7 @@ module cm_core_port_rob
   always_ff @(posedge clk_i) begin
     if (fetch) begin
       stage_slot_q <= fetch_slot_q;
+      stage_intake_q <= beat_intake_q[fetch_slot_q];
       stage_rsp_q.data <= '0;
       stage_rsp_q.poison <= 1'b0;
       stage_rsp_q.has_data <= has_data_q[fetch_slot_q];
@@ -491,38 +531,45 @@ module cm_core_port_rob
     end
 
     // answers
-    if (first_answer && from_yard) begin
-      yard_wait_d[answer_slot] = 1'b0;
-    end
-    if (first_answer && from_hub) begin
-      hub_wait_d[answer_slot] = 1'b0;
-    end
-    if (first_answer && !answer_miss) begin
-      if (from_yard || from_hub) begin
-        hit_d[answer_slot] = 1'b1;
-      end else begin
-        far_out_d[answer_slot] = 1'b0;
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      if (first_answer[intake] && from_yard[intake]) begin
+        yard_wait_d[answer_slot[intake]] = 1'b0;
+      end
+      if (first_answer[intake] && from_hub[intake]) begin
+        hub_wait_d[answer_slot[intake]] = 1'b0;
+      end
+      if (first_answer[intake] && !answer_miss[intake]) begin
+        if (from_yard[intake] || from_hub[intake]) begin
+          hit_d[answer_slot[intake]] = 1'b1;
+        end else begin
+          far_out_d[answer_slot[intake]] = 1'b0;
+        end
+      end
+      if (answer_retry[intake]) begin
+        far_d[answer_slot[intake]] = 1'b1;
+        far_out_d[answer_slot[intake]] = 1'b0;
+      end
+      if (answer_final[intake]) begin
+        answered_d[answer_slot[intake]] = 1'b1;
+        has_data_d[answer_slot[intake]] = answer_data[intake];
+      end
+      if ((answer_data[intake] && answer[intake].beat) || answer_ack[intake]) begin
+        present_d[answer_slot[intake]] = 1'b1;
+      end
+
+      // WriteBack data leaves the adapter once, by Pull or by one snoop answer
+      if (answer_pull[intake]) begin
+        given_d[answer_slot[intake]] = 1'b1;
       end
     end
-    if (answer_miss && !hit_q[answer_slot] &&
-        !(from_yard ? hub_wait_q[answer_slot] : yard_wait_q[answer_slot])) begin
-      far_d[answer_slot] = 1'b1;
-    end
-    if (answer_retry) begin
-      far_d[answer_slot] = 1'b1;
-      far_out_d[answer_slot] = 1'b0;
-    end
-    if ((answer_data && !answer.beat) || answer_ack) begin
-      answered_d[answer_slot] = 1'b1;
-      has_data_d[answer_slot] = answer_data;
-    end
-    if ((answer_data && answer.beat) || answer_ack) begin
-      present_d[answer_slot] = 1'b1;
-    end
 
-    // WriteBack data leaves the adapter once, by Pull or by one snoop answer
-    if (answer_pull) begin
-      given_d[answer_slot] = 1'b1;
+    // The yard and the hub can answer one probe in the same cycle on the two intakes, so a miss
+    // goes far once neither near answer is owed and neither bank hit, this cycle included.
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      if (answer_miss[intake] && !hit_d[answer_slot[intake]] &&
+          !yard_wait_d[answer_slot[intake]] && !hub_wait_d[answer_slot[intake]]) begin
+        far_d[answer_slot[intake]] = 1'b1;
+      end
     end
     if (give_valid_i) begin
       given_d[snoop_slot] = 1'b1;
@@ -624,10 +671,13 @@ module cm_core_port_rob
       dep_q[alloc_ptr_q] <= line_slot;
       stamp_q[alloc_ptr_q] <= cycle_q;
     end
-    if ((answer_data && !answer.beat) || answer_ack) begin
-      grant_q[answer_slot]  <= answer.state;
-      served_q[answer_slot] <= served_by(answer.src, core_i, answer.miss);
-      node_q[answer_slot]   <= answer.src;
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      if (answer_final[intake]) begin
+        grant_q[answer_slot[intake]] <= answer[intake].state;
+        served_q[answer_slot[intake]] <= served_by(answer[intake].src, core_i, answer[intake].miss);
+        node_q[answer_slot[intake]] <= answer[intake].src;
+        beat_intake_q[answer_slot[intake]] <= intake_t'(intake);
+      end
     end
     if (lower_valid_i && (lower_grant_i < grant_q[snoop_slot])) begin
       grant_q[snoop_slot] <= lower_grant_i;
@@ -635,23 +685,53 @@ module cm_core_port_rob
   end
 
   // unused header fields of the answers
-  logic unused_answer;
-  assign unused_answer = ^{answer.cls, answer.route, answer.dst, answer.addr, answer.req,
-                           answer.core, answer.mshr, answer.fill, answer.way, answer.bank,
-                           answer.sharers, answer.credit, answer.maint, answer.owner, answer.keep,
-                           answer.dirty, answer.valid_line, answer.last};
+  logic [CORE_INTAKES-1:0] unused_answer;
+
+  always_comb begin
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      unused_answer[intake] = ^{answer[intake].cls, answer[intake].route, answer[intake].dst,
+                                answer[intake].addr, answer[intake].req, answer[intake].core,
+                                answer[intake].mshr, answer[intake].fill, answer[intake].way,
+                                answer[intake].bank, answer[intake].sharers,
+                                answer[intake].credit, answer[intake].maint,
+                                answer[intake].owner, answer[intake].keep, answer[intake].dirty,
+                                answer[intake].valid_line, answer[intake].last};
+    end
+  end
 
   // slot numbers wrap, and the transaction field of a flit must hold one
   `CM_ASSERT_INIT(rob_depth_valid, DEPTH >= 2 && DEPTH <= ROB_DEPTH && (DEPTH & (DEPTH - 1)) == 0)
   `CM_ASSERT_NEVER(rob_overflow, alloc_valid_i && !alloc_ready_o)
   `CM_ASSERT_ONEHOT0(rob_line_match_onehot, line_match)
   `CM_ASSERT_ONEHOT0(rob_snoop_match_onehot, snoop_hits)
-  `CM_ASSERT(
-      rob_answer_reserved,
-      (answer_data || answer_ack || answer_miss || answer_retry || answer_pull) |-> (valid_q[answer_slot] && sent_q[answer_slot]))
-  `CM_ASSERT(rob_miss_from_near, answer_miss |-> (from_yard || from_hub))
-  `CM_ASSERT(rob_retry_after_far, answer_retry |-> far_out_q[answer_slot])
-  `CM_ASSERT(rob_answer_not_done, (answer_data || answer_ack) |-> !present_q[answer_slot])
+  for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_answer_check
+    `CM_ASSERT(rob_answer_reserved,
+               (answer_data[intake] || answer_ack[intake] || answer_miss[intake] ||
+                answer_retry[intake] || answer_pull[intake]) |->
+                   (valid_q[answer_slot[intake]] && sent_q[answer_slot[intake]]))
+    `CM_ASSERT(rob_miss_from_near, answer_miss[intake] |-> (from_yard[intake] || from_hub[intake]))
+    `CM_ASSERT(rob_retry_after_far, answer_retry[intake] |-> far_out_q[answer_slot[intake]])
+    `CM_ASSERT(rob_answer_not_done,
+               (answer_data[intake] || answer_ack[intake]) |-> !present_q[answer_slot[intake]])
+    `CM_ASSERT(rob_second_beat_intake,
+               (answer_data[intake] && answer[intake].beat) |->
+                   (answered_q[answer_slot[intake]] &&
+                    (beat_intake_q[answer_slot[intake]] == intake_t'(intake))))
+  end
+
+  // one bank serves a request, so two intakes never complete one slot in the same cycle
+  logic same_slot_final;
+
+  assign same_slot_final = answer_final[INTAKE_MESH] && answer_final[INTAKE_LOCAL] &&
+                           (answer_slot[INTAKE_MESH] == answer_slot[INTAKE_LOCAL]);
+
+  `CM_ASSERT_NEVER(rob_answers_one_slot, same_slot_final)
+  `CM_ASSERT_ONEHOT0(rob_bypass_single, bypass_hit)
+  `CM_COVER(rob_two_answers, answer_valid_i == '1)
+  `CM_COVER(rob_two_data_answers, answer_data == '1)
+  `CM_COVER(rob_near_answers_together,
+            first_answer == '1 && answer_slot[INTAKE_MESH] == answer_slot[INTAKE_LOCAL])
+
   `CM_ASSERT_NEVER(rob_fetch_and_bypass, fetch && bypass)
   `CM_ASSERT(rob_push_room, push |-> push_ready)
   `CM_ASSERT(rob_in_order, pop |-> (out_entry.slot == deliver_ptr_q))

@@ -8,11 +8,11 @@ module cm_core_port_snoop
     input logic     rst_ni,
     input cm_core_t core_i,
 
-    // snoops, fences and ordered invalidations from the fabric
-    input  logic     snoop_valid_i,
-    input  logic     ordered_valid_i,
-    input  cm_flit_t rx_flit_i,
-    output logic     snoop_ready_o,
+    // snoops, fences and ordered invalidations from the fabric, one flit per intake
+    input  logic     [CORE_INTAKES-1:0] snoop_valid_i,
+    input  logic     [CORE_INTAKES-1:0] ordered_valid_i,
+    input  cm_flit_t                    rx_flit_i      [CORE_INTAKES],
+    output logic     [CORE_INTAKES-1:0] snoop_ready_o,
 
     // ordering against this core's requests
     output cm_laddr_t       snoop_addr_o,
@@ -20,8 +20,8 @@ module cm_core_port_snoop
     output logic            lower_valid_o,
     output cm_mesi_e        lower_grant_o,
     output logic            give_valid_o,
-    output cm_laddr_t       fence_addr_o,
-    input  cm_slot_mask_t   fence_match_i,
+    output cm_laddr_t       fence_addr_o [CORE_INTAKES],
+    input  cm_slot_mask_t   fence_match_i[CORE_INTAKES],
     input  cm_slot_mask_t   near_wait_i,
 
     // core snoop channels
@@ -48,9 +48,26 @@ module cm_core_port_snoop
   localparam int unsigned ENTRY_W = $clog2(SNOOP_RSP_ENTRIES);
   localparam int unsigned FENCE_W = $clog2(FENCE_ENTRIES);
 
+  // waiting snoops: a snoop queue and an ordered queue for each intake
+  localparam int unsigned QUEUES = 2 * CORE_INTAKES;
+  localparam int unsigned QUEUE_W = $clog2(QUEUES);
+
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [FENCE_ENTRIES-1:0] fence_mask_t;
   typedef logic [FENCE_W-1:0] fence_t;
+  typedef logic [QUEUES-1:0] queue_mask_t;
+  typedef logic [QUEUE_W-1:0] queue_t;
+
+  function automatic queue_t queue_index(input queue_mask_t mask);
+    queue_t index;
+    index = '0;
+    for (int unsigned queue = 0; queue < QUEUES; queue++) begin
+      if (mask[queue]) begin
+        index = index | queue_t'(queue);
+      end
+    end
+    return index;
+  endfunction
 
   function automatic fence_t fence_index(input fence_mask_t mask);
     fence_t index;
@@ -64,64 +81,90 @@ module cm_core_port_snoop
   endfunction
 
   // intake
-  cm_hdr_t         rx_hdr;
-  cm_snoop_entry_t rx_entry;
-  logic            snoop_push;
-  logic            fence_push;
-  logic            snoop_in_ready;
-  logic            ordered_in_ready;
-  logic            fence_free;
+  // Snoops of one source arrive on one intake and keep their order in its queue. Snoops of
+  // different sources have no order between them, and the queue heads take turns.
+  cm_hdr_t                            rx_hdr           [CORE_INTAKES];
+  cm_snoop_entry_t                    rx_entry         [CORE_INTAKES];
+  logic            [CORE_INTAKES-1:0] snoop_push;
+  logic            [CORE_INTAKES-1:0] fence_push;
+  logic            [CORE_INTAKES-1:0] snoop_in_ready;
+  logic            [CORE_INTAKES-1:0] ordered_in_ready;
+  logic            [CORE_INTAKES-1:0] fence_room;
 
-  assign rx_hdr = rx_flit_i.hdr;
-  assign rx_entry.op = (rx_hdr.op == OP_SNP_DOWNGRADE) ? SNP_DOWNGRADE : SNP_INVALIDATE;
-  assign rx_entry.addr = rx_hdr.addr;
-  assign rx_entry.owner = rx_hdr.owner;
-  assign rx_entry.ordered = ordered_valid_i;
-  assign rx_entry.src = rx_hdr.src;
-  assign snoop_push = snoop_valid_i &&
-                      ((rx_hdr.op == OP_SNP_INVALIDATE) || (rx_hdr.op == OP_SNP_DOWNGRADE));
-  assign fence_push = snoop_valid_i && (rx_hdr.op == OP_FENCE);
-  assign snoop_ready_o = snoop_in_ready && fence_free;
+  queue_mask_t                        queue_valid;
+  cm_snoop_entry_t                    queue_head       [      QUEUES];
+  queue_mask_t                        queue_pop;
+  queue_mask_t                        queue_grant;
+  logic                               deliver;
 
-  logic                                                snoop_valid;
-  cm_snoop_entry_t                                     snoop_head;
-  logic                                                ordered_valid;
-  cm_snoop_entry_t                                     ordered_head;
-  logic                                                deliver;
-  logic                                                use_ordered;
-  logic            [  $clog2(SNOOP_QUEUE_DEPTH+1)-1:0] snoop_count;
-  logic            [$clog2(ORDERED_QUEUE_DEPTH+1)-1:0] ordered_count;
+  for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_intake
+    logic [  $clog2(SNOOP_QUEUE_DEPTH+1)-1:0] snoop_count;
+    logic [$clog2(ORDERED_QUEUE_DEPTH+1)-1:0] ordered_count;
+    logic                                     unused_count;
 
-  cm_fifo #(
-      .T    (cm_snoop_entry_t),
-      .DEPTH(SNOOP_QUEUE_DEPTH)
-  ) u_snoops (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (snoop_push),
-      .in_ready_o (snoop_in_ready),
-      .in_data_i  (rx_entry),
-      .out_valid_o(snoop_valid),
-      .out_ready_i(deliver && !use_ordered),
-      .out_data_o (snoop_head),
-      .count_o    (snoop_count)
+    assign rx_hdr[intake] = rx_flit_i[intake].hdr;
+    assign rx_entry[intake].op = (rx_hdr[intake].op == OP_SNP_DOWNGRADE) ? SNP_DOWNGRADE :
+        SNP_INVALIDATE;
+    assign rx_entry[intake].addr = rx_hdr[intake].addr;
+    assign rx_entry[intake].owner = rx_hdr[intake].owner;
+    assign rx_entry[intake].ordered = ordered_valid_i[intake];
+    assign rx_entry[intake].src = rx_hdr[intake].src;
+    assign snoop_push[intake] = snoop_valid_i[intake] &&
+        ((rx_hdr[intake].op == OP_SNP_INVALIDATE) || (rx_hdr[intake].op == OP_SNP_DOWNGRADE));
+    assign fence_push[intake] = snoop_valid_i[intake] && (rx_hdr[intake].op == OP_FENCE);
+    assign snoop_ready_o[intake] = snoop_in_ready[intake] && fence_room[intake];
+
+    cm_fifo #(
+        .T    (cm_snoop_entry_t),
+        .DEPTH(SNOOP_QUEUE_DEPTH)
+    ) u_snoops (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (snoop_push[intake]),
+        .in_ready_o (snoop_in_ready[intake]),
+        .in_data_i  (rx_entry[intake]),
+        .out_valid_o(queue_valid[2*intake]),
+        .out_ready_i(queue_pop[2*intake]),
+        .out_data_o (queue_head[2*intake]),
+        .count_o    (snoop_count)
+    );
+
+    // ordered invalidations arrive on the response class, so they always have room
+    cm_fifo #(
+        .T    (cm_snoop_entry_t),
+        .DEPTH(ORDERED_QUEUE_DEPTH)
+    ) u_ordered (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (ordered_valid_i[intake]),
+        .in_ready_o (ordered_in_ready[intake]),
+        .in_data_i  (rx_entry[intake]),
+        .out_valid_o(queue_valid[2*intake+1]),
+        .out_ready_i(queue_pop[2*intake+1]),
+        .out_data_o (queue_head[2*intake+1]),
+        .count_o    (ordered_count)
+    );
+
+    assign unused_count = ^{snoop_count, ordered_count};
+
+    `CM_ASSERT_NEVER(snoop_unknown_op,
+                     snoop_valid_i[intake] && !snoop_push[intake] && !fence_push[intake])
+    `CM_ASSERT_NEVER(snoop_overflow, snoop_push[intake] && !snoop_in_ready[intake])
+    `CM_ASSERT_NEVER(ordered_overflow, ordered_valid_i[intake] && !ordered_in_ready[intake])
+  end
+
+  // one queue head is ordered per cycle, and the turn moves on every cycle
+  cm_rr_arbiter #(
+      .N(QUEUES)
+  ) u_queue_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(queue_valid),
+      .grant_o  (queue_grant),
+      .advance_i(1'b1)
   );
 
-  // ordered invalidations arrive on the response class, so they always have room
-  cm_fifo #(
-      .T    (cm_snoop_entry_t),
-      .DEPTH(ORDERED_QUEUE_DEPTH)
-  ) u_ordered (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ordered_valid_i),
-      .in_ready_o (ordered_in_ready),
-      .in_data_i  (rx_entry),
-      .out_valid_o(ordered_valid),
-      .out_ready_i(deliver && use_ordered),
-      .out_data_o (ordered_head),
-      .count_o    (ordered_count)
-  );
+  assign queue_pop = deliver ? queue_grant : '0;
 
   // ordering decision
   cm_snoop_entry_t   head;
@@ -137,9 +180,8 @@ module cm_core_port_snoop
   logic              snp_valid_q;
   cm_core_snp_t      snp_q;
 
-  assign use_ordered = ordered_valid;
-  assign head = use_ordered ? ordered_head : snoop_head;
-  assign head_valid = ordered_valid || snoop_valid;
+  assign head = queue_head[queue_index(queue_grant)];
+  assign head_valid = (queue_valid != '0);
   assign snoop_addr_o = head.addr;
   assign match = snoop_match_i;
 
@@ -341,24 +383,40 @@ module cm_core_port_snoop
   end
 
   // probe fences wait for this core's near probes to the line
+  // Both intakes can take a fence in one cycle. The mesh intake takes the lowest free entry and
+  // the local intake the next, so the local intake is ready only while it has an entry of its
+  // own whenever the mesh intake is ready.
   fence_mask_t   fence_valid_q;
   cm_laddr_t     fence_line_q  [FENCE_ENTRIES];
   cm_ep_t        fence_src_q   [FENCE_ENTRIES];
   cm_slot_mask_t fence_wait_q  [FENCE_ENTRIES];
   fence_mask_t   fence_open;
-  fence_mask_t   fence_alloc;
+  fence_mask_t   fence_first;
+  fence_mask_t   fence_rest;
+  fence_mask_t   fence_second;
   fence_mask_t   fence_ready;
   fence_mask_t   fence_pick;
-  fence_t        fence_slot;
+  fence_t        fence_slot    [ CORE_INTAKES];
   fence_t        fence_out;
 
-  assign fence_addr_o = rx_hdr.addr;
-  assign fence_open   = ~fence_valid_q;
-  assign fence_alloc  = fence_open & (~fence_open + fence_mask_t'(1));
-  assign fence_free   = (fence_open != '0);
-  assign fence_slot   = fence_index(fence_alloc);
+  assign fence_open = ~fence_valid_q;
+  assign fence_first = fence_open & (~fence_open + fence_mask_t'(1));
+  assign fence_rest = fence_open & ~fence_first;
+  assign fence_second = fence_rest & (~fence_rest + fence_mask_t'(1));
+  assign fence_room[INTAKE_MESH] = (fence_first != '0);
+  assign fence_room[INTAKE_LOCAL] = snoop_ready_o[INTAKE_MESH] ? (fence_second != '0) :
+      (fence_first != '0);
+  assign fence_slot[INTAKE_MESH] = fence_index(fence_first);
+  assign fence_slot[INTAKE_LOCAL] = fence_push[INTAKE_MESH] ? fence_index(
+      fence_second
+  ) : fence_index(
+      fence_first
+  );
 
   always_comb begin
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      fence_addr_o[intake] = rx_hdr[intake].addr;
+    end
     for (int unsigned entry = 0; entry < FENCE_ENTRIES; entry++) begin
       fence_ready[entry] = fence_valid_q[entry] && (fence_wait_q[entry] == '0);
     end
@@ -392,32 +450,51 @@ module cm_core_port_snoop
       if (fence_tx_take_i) begin
         fence_valid_q[fence_out] <= 1'b0;
       end
-      if (fence_push) begin
-        fence_valid_q[fence_slot] <= 1'b1;
-        fence_wait_q[fence_slot]  <= fence_match_i;
+      for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+        if (fence_push[intake]) begin
+          fence_valid_q[fence_slot[intake]] <= 1'b1;
+          fence_wait_q[fence_slot[intake]]  <= fence_match_i[intake];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fence_push) begin
-      fence_line_q[fence_slot] <= rx_hdr.addr;
-      fence_src_q[fence_slot]  <= rx_hdr.src;
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      if (fence_push[intake]) begin
+        fence_line_q[fence_slot[intake]] <= rx_hdr[intake].addr;
+        fence_src_q[fence_slot[intake]]  <= rx_hdr[intake].src;
+      end
     end
   end
 
-  logic unused_rx;
-  assign unused_rx = ^{rx_hdr.cls, rx_hdr.route, rx_hdr.dst, rx_hdr.req, rx_hdr.core, rx_hdr.txn,
-                       rx_hdr.mshr, rx_hdr.fill, rx_hdr.way, rx_hdr.bank, rx_hdr.state,
-                       rx_hdr.sharers, rx_hdr.credit, rx_hdr.maint, rx_hdr.keep, rx_hdr.dirty,
-                       rx_hdr.valid_line, rx_hdr.miss, rx_hdr.beat, rx_hdr.last, rx_hdr.poison,
-                       rx_flit_i.data, beat_i.kind, snoop_count, ordered_count,
-                       context_count, order_count};
+  logic [CORE_INTAKES-1:0] unused_rx;
 
-  `CM_ASSERT_NEVER(snoop_unknown_op, snoop_valid_i && !snoop_push && !fence_push)
-  `CM_ASSERT_NEVER(snoop_overflow, snoop_push && !snoop_in_ready)
-  `CM_ASSERT_NEVER(fence_overflow, fence_push && !fence_free)
-  `CM_ASSERT_NEVER(ordered_overflow, ordered_valid_i && !ordered_in_ready)
+  always_comb begin
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      unused_rx[intake] = ^{rx_hdr[intake].cls, rx_hdr[intake].route, rx_hdr[intake].dst,
+                            rx_hdr[intake].req, rx_hdr[intake].core, rx_hdr[intake].txn,
+                            rx_hdr[intake].mshr, rx_hdr[intake].fill, rx_hdr[intake].way,
+                            rx_hdr[intake].bank, rx_hdr[intake].state, rx_hdr[intake].sharers,
+                            rx_hdr[intake].credit, rx_hdr[intake].maint, rx_hdr[intake].keep,
+                            rx_hdr[intake].dirty, rx_hdr[intake].valid_line, rx_hdr[intake].miss,
+                            rx_hdr[intake].beat, rx_hdr[intake].last, rx_hdr[intake].poison,
+                            rx_flit_i[intake].data};
+    end
+  end
+
+  logic unused_counts;
+  assign unused_counts = ^{beat_i.kind, context_count, order_count};
+
+  `CM_ASSERT_NEVER(fence_overflow, fence_push[INTAKE_MESH] && fence_first == '0)
+  `CM_ASSERT_NEVER(
+      fence_local_overflow,
+      fence_push[INTAKE_LOCAL] && (fence_push[INTAKE_MESH] ? fence_second : fence_first) == '0)
+  `CM_ASSERT(snoop_queue_pop, (queue_pop & ~queue_valid) == '0)
+  `CM_COVER(snoop_two_intakes, snoop_valid_i == '1)
+  `CM_COVER(fence_two_intakes, fence_push == '1)
+  `CM_COVER(snoop_queues_waiting, $countones(queue_valid) > 1)
+
   `CM_ASSERT(snoop_answer_order_room, (answer && snp_rsp_i.dirty) |-> order_ready)
   `CM_ASSERT(snoop_beat_expected, beat_valid_i |-> (order_valid || (answer && snp_rsp_i.dirty)))
   `CM_ASSERT(snoop_beat_last, beat_valid_i |-> (beat_i.last == beat_index))

@@ -18,12 +18,12 @@ module cm_core_port_wb
     input logic           beat_valid_i,
     input cm_core_wdata_t beat_i,
 
-    // Pull and completion from the rob
-    input logic    pull_valid_i,
-    input cm_txn_t pull_slot_i,
-    input cm_ep_t  pull_dst_i,
-    input logic    release_valid_i,
-    input cm_txn_t release_slot_i,
+    // Pull and completion from the rob, one of each per intake
+    input logic    [CORE_INTAKES-1:0] pull_valid_i,
+    input cm_txn_t                    pull_slot_i    [CORE_INTAKES],
+    input cm_ep_t                     pull_dst_i     [CORE_INTAKES],
+    input logic    [CORE_INTAKES-1:0] release_valid_i,
+    input cm_txn_t                    release_slot_i [CORE_INTAKES],
 
     // OP_WB_DATA flits
     output logic     tx_valid_o,
@@ -52,6 +52,9 @@ module cm_core_port_wb
   buffer_mask_t  beat0_d;
   buffer_mask_t  beat1_q;
   buffer_mask_t  beat1_d;
+  buffer_mask_t  pulled_q;
+  buffer_mask_t  pulled_d;
+  cm_ep_t        dst_q        [WB_BUFFERS];
   cm_txn_t       slot_q       [WB_BUFFERS];
   cm_laddr_t     addr_q       [WB_BUFFERS];
   cm_beat_t      data_q       [WB_BUFFERS] [BEATS];
@@ -93,67 +96,67 @@ module cm_core_port_wb
   assign beat_buffer = order_valid ? order_head : alloc_buffer;
   assign beat_index  = beat0_q[beat_buffer];
 
-  // pulled WriteBacks in Pull order
-  buffer_mask_t                                  pull_match;
-  cm_pull_job_t                                  pull_job;
-  logic                                          pull_ready;
-  cm_pull_job_t                                  job;
-  logic                                          job_valid;
-  logic                                          job_done;
-  logic                                          job_beat_q;
-  logic         [$clog2(PULL_QUEUE_DEPTH+1)-1:0] pull_count;
+  // pulled WriteBacks
+  // Two Pulls can arrive in one cycle, one on each intake. Each pulled buffer waits for its
+  // beats, and the buffers that are ready take turns. A job keeps its buffer for both flits.
+  buffer_mask_t  pull_match   [CORE_INTAKES];
+  buffer_mask_t  job_request;
+  buffer_mask_t  job_grant;
+  cm_wb_buffer_t job_buffer_q;
+  cm_wb_buffer_t job_buffer;
+  logic          job_done;
+  logic          job_beat_q;
 
   always_comb begin
-    for (int unsigned buffer = 0; buffer < WB_BUFFERS; buffer++) begin
-      pull_match[buffer] = busy_q[buffer] && !released_q[buffer] && (slot_q[buffer] == pull_slot_i);
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      for (int unsigned buffer = 0; buffer < WB_BUFFERS; buffer++) begin
+        pull_match[intake][buffer] = busy_q[buffer] && !released_q[buffer] && !pulled_q[buffer] &&
+            (slot_q[buffer] == pull_slot_i[intake]);
+      end
     end
+    job_request = pulled_q & beat0_q & beat1_q;
   end
 
-  assign pull_job.buffer = buffer_index(pull_match);
-  assign pull_job.dst = pull_dst_i;
-
-  cm_fifo #(
-      .T    (cm_pull_job_t),
-      .DEPTH(PULL_QUEUE_DEPTH)
-  ) u_pulls (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (pull_valid_i),
-      .in_ready_o (pull_ready),
-      .in_data_i  (pull_job),
-      .out_valid_o(job_valid),
-      .out_ready_i(job_done),
-      .out_data_o (job),
-      .count_o    (pull_count)
+  cm_rr_arbiter #(
+      .N(WB_BUFFERS)
+  ) u_job_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(job_request),
+      .grant_o  (job_grant),
+      .advance_i(tx_take_i && !job_beat_q)
   );
 
   // both beats must be present so that the two flits leave back to back
-  assign tx_valid_o = job_valid && beat0_q[job.buffer] && beat1_q[job.buffer];
+  assign job_buffer = job_beat_q ? job_buffer_q : buffer_index(job_grant);
+  assign tx_valid_o = job_beat_q || (job_request != '0);
   assign job_done   = tx_take_i && job_beat_q;
 
   always_comb begin
     tx_flit_o = '0;
     tx_flit_o.hdr.cls = CLASS_RSP;
-    tx_flit_o.hdr.dst = job.dst;
+    tx_flit_o.hdr.dst = dst_q[job_buffer];
     tx_flit_o.hdr.src = ep_core(core_i);
     tx_flit_o.hdr.op = OP_WB_DATA;
-    tx_flit_o.hdr.addr = addr_q[job.buffer];
+    tx_flit_o.hdr.addr = addr_q[job_buffer];
     tx_flit_o.hdr.req = REQ_WRITEBACK;
     tx_flit_o.hdr.core = core_i;
-    tx_flit_o.hdr.txn = slot_q[job.buffer];
+    tx_flit_o.hdr.txn = slot_q[job_buffer];
     tx_flit_o.hdr.beat = job_beat_q;
     tx_flit_o.hdr.last = job_beat_q;
-    tx_flit_o.hdr.poison = data_q[job.buffer][job_beat_q].poison;
-    tx_flit_o.data = data_q[job.buffer][job_beat_q].data;
+    tx_flit_o.hdr.poison = data_q[job_buffer][job_beat_q].poison;
+    tx_flit_o.data = data_q[job_buffer][job_beat_q].data;
   end
 
   // release matches the buffer of the acknowledged WriteBack
-  buffer_mask_t release_match;
+  buffer_mask_t release_match[CORE_INTAKES];
 
   always_comb begin
-    for (int unsigned buffer = 0; buffer < WB_BUFFERS; buffer++) begin
-      release_match[buffer] = busy_q[buffer] && !released_q[buffer] &&
-                              (slot_q[buffer] == release_slot_i);
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      for (int unsigned buffer = 0; buffer < WB_BUFFERS; buffer++) begin
+        release_match[intake][buffer] = busy_q[buffer] && !released_q[buffer] &&
+            (slot_q[buffer] == release_slot_i[intake]);
+      end
     end
   end
 
@@ -163,6 +166,7 @@ module cm_core_port_wb
     released_d = released_q;
     beat0_d = beat0_q;
     beat1_d = beat1_q;
+    pulled_d = pulled_q;
 
     // data of an unpulled WriteBack is dropped once both beats are in
     for (int unsigned buffer = 0; buffer < WB_BUFFERS; buffer++) begin
@@ -172,8 +176,16 @@ module cm_core_port_wb
         beat1_d[buffer] = 1'b0;
       end
     end
-    if (release_valid_i) begin
-      released_d = released_q | release_match;
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      if (release_valid_i[intake]) begin
+        released_d = released_d | release_match[intake];
+      end
+      if (pull_valid_i[intake]) begin
+        pulled_d = pulled_d | pull_match[intake];
+      end
+    end
+    if (job_done) begin
+      pulled_d[job_buffer] = 1'b0;
     end
     if (beat_valid_i) begin
       if (beat_index) begin
@@ -185,6 +197,7 @@ module cm_core_port_wb
     if (alloc_valid_i) begin
       busy_d[alloc_buffer] = 1'b1;
       released_d[alloc_buffer] = 1'b0;
+      pulled_d[alloc_buffer] = 1'b0;
     end
   end
 
@@ -194,12 +207,14 @@ module cm_core_port_wb
       released_q <= '0;
       beat0_q <= '0;
       beat1_q <= '0;
+      pulled_q <= '0;
       job_beat_q <= 1'b0;
     end else begin
       busy_q <= busy_d;
       released_q <= released_d;
       beat0_q <= beat0_d;
       beat1_q <= beat1_d;
+      pulled_q <= pulled_d;
       if (tx_take_i) begin
         job_beat_q <= !job_beat_q;
       end
@@ -211,6 +226,14 @@ module cm_core_port_wb
       slot_q[alloc_buffer] <= alloc_slot_i;
       addr_q[alloc_buffer] <= alloc_addr_i;
     end
+    if (tx_take_i && !job_beat_q) begin
+      job_buffer_q <= job_buffer;
+    end
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      if (pull_valid_i[intake]) begin
+        dst_q[buffer_index(pull_match[intake])] <= pull_dst_i[intake];
+      end
+    end
     if (beat_valid_i) begin
       data_q[beat_buffer][beat_index].poison <= beat_i.poison;
       data_q[beat_buffer][beat_index].data   <= beat_i.data;
@@ -218,16 +241,23 @@ module cm_core_port_wb
   end
 
   logic unused_beat;
-  assign unused_beat = ^{beat_i.kind, order_ready, pull_ready, order_count, pull_count};
+  assign unused_beat = ^{beat_i.kind, order_ready, order_count};
 
   `CM_ASSERT_NEVER(wb_alloc_without_buffer, alloc_valid_i && !free_o)
   `CM_ASSERT(wb_alloc_empty, alloc_valid_i |-> !(beat0_q[alloc_buffer] || beat1_q[alloc_buffer]))
   `CM_ASSERT(wb_order_room, alloc_valid_i |-> order_ready)
   `CM_ASSERT(wb_beat_expected, beat_valid_i |-> (order_valid || alloc_valid_i))
   `CM_ASSERT(wb_beat_last, beat_valid_i |-> (beat_i.last == beat_index))
-  `CM_ASSERT(wb_pull_match, pull_valid_i |-> $onehot(pull_match))
-  `CM_ASSERT(wb_pull_room, pull_valid_i |-> pull_ready)
-  `CM_ASSERT(wb_release_match, release_valid_i |-> $onehot(release_match))
+  for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_intake_check
+    `CM_ASSERT(wb_pull_match, pull_valid_i[intake] |-> $onehot(pull_match[intake]))
+    `CM_ASSERT(wb_release_match, release_valid_i[intake] |-> $onehot(release_match[intake]))
+  end
+
+  `CM_ASSERT_NEVER(wb_pull_same_buffer,
+                   pull_valid_i == '1 && (pull_match[INTAKE_MESH] & pull_match[INTAKE_LOCAL]) != '0)
+  `CM_ASSERT_NEVER(wb_release_before_data, (released_q & pulled_q) != '0)
+  `CM_ASSERT(wb_job_ready, job_beat_q |-> (pulled_q[job_buffer_q] && beat1_q[job_buffer_q]))
+  `CM_COVER(wb_two_pulls, pull_valid_i == '1)
   `CM_ASSERT_NEVER(wb_take_without_valid, tx_take_i && !tx_valid_o)
   `CM_ASSERT(wb_second_flit, (tx_valid_o && job_beat_q) |-> (tx_flit_o.hdr.last))
 

@@ -13,9 +13,9 @@ module cm_edge_node
     input  logic     [NUM_CLASSES-1:0] core_tx_valid_i,
     input  cm_flit_t                   core_tx_flit_i [ NUM_CLASSES],
     output logic     [NUM_CLASSES-1:0] core_tx_ready_o,
-    output logic                       core_rx_valid_o,
-    output cm_flit_t                   core_rx_flit_o,
-    input  logic     [NUM_CLASSES-1:0] core_rx_ready_i,
+    output logic                       core_rx_valid_o[CORE_INTAKES],
+    output cm_flit_t                   core_rx_flit_o [CORE_INTAKES],
+    input  logic     [NUM_CLASSES-1:0] core_rx_ready_i[CORE_INTAKES],
     input  logic     [NUM_CLASSES-1:0] yard_tx_valid_i[MAX_BANKSETS],
     input  cm_flit_t                   yard_tx_flit_i [MAX_BANKSETS][NUM_CLASSES],
     output logic     [NUM_CLASSES-1:0] yard_tx_ready_o[MAX_BANKSETS],
@@ -42,9 +42,9 @@ module cm_edge_node
   // yard intake: the adapter's classes, then the classes of each ejection port
   localparam int unsigned YARD_REQUESTERS = (1 + MAX_LOCAL) * NUM_CLASSES;
 
-  // adapter intake: the yard banks' classes, then the classes of each ejection port
-  localparam int unsigned CORE_EJECT = MAX_BANKSETS * NUM_CLASSES;
-  localparam int unsigned CORE_REQUESTERS = CORE_EJECT + MAX_LOCAL * NUM_CLASSES;
+  // adapter intakes: the classes of each ejection port, and the classes of each yard bank
+  localparam int unsigned MESH_REQUESTERS = MAX_LOCAL * NUM_CLASSES;
+  localparam int unsigned LOCAL_REQUESTERS = MAX_BANKSETS * NUM_CLASSES;
 
   // The request class is injected through the first local port and the snoop and response
   // classes through the second. Every class keeps one path, so the order of the node's flits
@@ -83,8 +83,10 @@ module cm_edge_node
   logic [YARD_REQUESTERS-1:0] yard_grant[MAX_BANKSETS];
   logic [MAX_BANKSETS-1:0] yard_transfer;
 
-  logic [CORE_REQUESTERS-1:0] core_request;
-  logic [CORE_REQUESTERS-1:0] core_grant;
+  logic [MESH_REQUESTERS-1:0] mesh_request;
+  logic [MESH_REQUESTERS-1:0] mesh_grant;
+  logic [LOCAL_REQUESTERS-1:0] local_request;
+  logic [LOCAL_REQUESTERS-1:0] local_grant;
   cm_flit_t core_local_flit[NUM_CLASSES];
   cm_flit_t yard_local_flit[MAX_BANKSETS][NUM_CLASSES];
 
@@ -274,47 +276,62 @@ module cm_edge_node
     end
   end
 
-  // adapter intake
+  // adapter intakes
+  // Flits from the mesh and from the yard banks reach the adapter on separate intakes, one flit
+  // per cycle each. A source always uses one of them, so its flits stay in order per class.
   always_comb begin
     for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
-        core_request[bankset*NUM_CLASSES+vc] = channel_valid[(1+bankset)*NUM_CLASSES+vc] &&
-            channel_local[(1+bankset)*NUM_CLASSES+vc] && core_rx_ready_i[vc];
-      end
       for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
-        core_request[CORE_EJECT+port*NUM_CLASSES+vc] = eject_valid[port][vc] &&
-            eject_to_core[port][vc] && core_rx_ready_i[vc];
+        mesh_request[port*NUM_CLASSES+vc] = eject_valid[port][vc] && eject_to_core[port][vc] &&
+            core_rx_ready_i[INTAKE_MESH][vc];
+      end
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        local_request[bankset*NUM_CLASSES+vc] = channel_valid[(1+bankset)*NUM_CLASSES+vc] &&
+            channel_local[(1+bankset)*NUM_CLASSES+vc] && core_rx_ready_i[INTAKE_LOCAL][vc];
       end
     end
   end
 
   cm_rr_arbiter #(
-      .N(CORE_REQUESTERS)
-  ) u_core_arbiter (
+      .N(MESH_REQUESTERS)
+  ) u_mesh_arbiter (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(core_request),
-      .grant_o(core_grant),
+      .request_i(mesh_request),
+      .grant_o(mesh_grant),
+      .advance_i(1'b1)
+  );
+
+  cm_rr_arbiter #(
+      .N(LOCAL_REQUESTERS)
+  ) u_local_arbiter (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(local_request),
+      .grant_o(local_grant),
       .advance_i(1'b1)
   );
 
   always_comb begin
-    core_rx_flit_o = '0;
+    core_rx_flit_o[INTAKE_MESH]  = '0;
+    core_rx_flit_o[INTAKE_LOCAL] = '0;
     for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
-      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
-        if (core_grant[bankset*NUM_CLASSES+vc]) begin
-          core_rx_flit_o = core_rx_flit_o | yard_local_flit[bankset][vc];
+      for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
+        if (mesh_grant[port*NUM_CLASSES+vc]) begin
+          core_rx_flit_o[INTAKE_MESH] = core_rx_flit_o[INTAKE_MESH] | eject_flit[port][vc];
         end
       end
-      for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
-        if (core_grant[CORE_EJECT+port*NUM_CLASSES+vc]) begin
-          core_rx_flit_o = core_rx_flit_o | eject_flit[port][vc];
+      for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
+        if (local_grant[bankset*NUM_CLASSES+vc]) begin
+          core_rx_flit_o[INTAKE_LOCAL] = core_rx_flit_o[INTAKE_LOCAL] |
+              yard_local_flit[bankset][vc];
         end
       end
     end
   end
 
-  assign core_rx_valid_o = core_grant != '0;
+  assign core_rx_valid_o[INTAKE_MESH]  = mesh_grant != '0;
+  assign core_rx_valid_o[INTAKE_LOCAL] = local_grant != '0;
 
   // router injection
   // Every channel is routed ahead of the arbiter, so that its grant only selects a flit. The
@@ -429,7 +446,7 @@ module cm_edge_node
         if (yard_grant[bankset][vc] && yard_transfer[bankset]) begin
           channel_ready[vc] = 1'b1;
         end
-        if (core_grant[bankset*NUM_CLASSES+vc]) begin
+        if (local_grant[bankset*NUM_CLASSES+vc]) begin
           channel_ready[(1+bankset)*NUM_CLASSES+vc] = 1'b1;
         end
       end
@@ -446,7 +463,7 @@ module cm_edge_node
         yard_tx_ready_o[bankset][vc] = channel_ready[(1+bankset)*NUM_CLASSES+vc];
       end
       for (int unsigned port = 0; port < MAX_LOCAL; port++) begin
-        eject_pop[port][vc] = core_grant[CORE_EJECT+port*NUM_CLASSES+vc];
+        eject_pop[port][vc] = mesh_grant[port*NUM_CLASSES+vc];
         for (int unsigned bankset = 0; bankset < MAX_BANKSETS; bankset++) begin
           if (yard_grant[bankset][(1+port)*NUM_CLASSES+vc]) begin
             eject_pop[port][vc] = 1'b1;
@@ -470,9 +487,27 @@ module cm_edge_node
     );
   end
 
-  `CM_ASSERT(core_response_ready, core_rx_ready_i[CLASS_RSP])
-  `CM_ASSERT_NEVER(core_rx_destination, core_rx_valid_o && core_rx_flit_o.hdr.dst != core_ep)
-  `CM_ASSERT_NEVER(core_rx_not_ready, core_rx_valid_o && !core_rx_ready_i[core_rx_flit_o.hdr.cls])
+  for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_intake_check
+    `CM_ASSERT(core_response_ready, core_rx_ready_i[intake][CLASS_RSP])
+    `CM_ASSERT_NEVER(core_rx_destination,
+                     core_rx_valid_o[intake] && core_rx_flit_o[intake].hdr.dst != core_ep)
+    `CM_ASSERT_NEVER(
+        core_rx_not_ready,
+        core_rx_valid_o[intake] && !core_rx_ready_i[intake][core_rx_flit_o[intake].hdr.cls])
+  end
+
+  // the own yard banks reach the adapter on the local intake only
+  logic [CORE_INTAKES-1:0] from_own_yard;
+
+  always_comb begin
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      from_own_yard[intake] = ep_is_yard(core_rx_flit_o[intake].hdr.src) &&
+          ep_owner_core(core_rx_flit_o[intake].hdr.src) == core_i;
+    end
+  end
+
+  `CM_ASSERT_NEVER(core_mesh_from_yard, core_rx_valid_o[INTAKE_MESH] && from_own_yard[INTAKE_MESH])
+  `CM_ASSERT(core_local_from_yard, core_rx_valid_o[INTAKE_LOCAL] |-> from_own_yard[INTAKE_LOCAL])
   `CM_ASSERT_ONEHOT0(near_single_yard, core_to_yard[NEAR_CHANNEL])
   `CM_ASSERT(edge_core_present, 32'(core_i) < NUM_CORES)
 

@@ -111,9 +111,9 @@ module cm_l2_top
   logic     [NUM_CLASSES-1:0] core_tx_valid     [   MAX_CORES];
   cm_flit_t                   core_tx_flit      [   MAX_CORES] [ NUM_CLASSES];
   logic     [NUM_CLASSES-1:0] core_tx_ready     [   MAX_CORES];
-  logic                       core_rx_valid     [   MAX_CORES];
-  cm_flit_t                   core_rx_flit      [   MAX_CORES];
-  logic     [NUM_CLASSES-1:0] core_rx_ready     [   MAX_CORES];
+  logic                       core_rx_valid     [   MAX_CORES] [CORE_INTAKES];
+  cm_flit_t                   core_rx_flit      [   MAX_CORES] [CORE_INTAKES];
+  logic     [NUM_CLASSES-1:0] core_rx_ready     [   MAX_CORES] [CORE_INTAKES];
   logic     [NUM_CLASSES-1:0] yard_tx_valid     [   MAX_CORES] [MAX_BANKSETS];
   cm_flit_t                   yard_tx_flit      [   MAX_CORES] [MAX_BANKSETS] [NUM_CLASSES];
   logic     [NUM_CLASSES-1:0] yard_tx_ready     [   MAX_CORES] [MAX_BANKSETS];
@@ -262,7 +262,9 @@ module cm_l2_top
       );
     end else begin : g_absent
       assign core_tx_valid[core] = '0;
-      assign core_rx_ready[core] = '0;
+      for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_intake
+        assign core_rx_ready[core][intake] = '0;
+      end
       for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
         assign core_tx_flit[core][class_index] = '0;
       end

@@ -15,9 +15,9 @@ module cm_mesh
     input  logic     [NUM_CLASSES-1:0] core_tx_valid_i[MAX_CORES],
     input  cm_flit_t                   core_tx_flit_i [MAX_CORES][NUM_CLASSES],
     output logic     [NUM_CLASSES-1:0] core_tx_ready_o[MAX_CORES],
-    output logic                       core_rx_valid_o[MAX_CORES],
-    output cm_flit_t                   core_rx_flit_o [MAX_CORES],
-    input  logic     [NUM_CLASSES-1:0] core_rx_ready_i[MAX_CORES],
+    output logic                       core_rx_valid_o[MAX_CORES][CORE_INTAKES],
+    output cm_flit_t                   core_rx_flit_o [MAX_CORES][CORE_INTAKES],
+    input  logic     [NUM_CLASSES-1:0] core_rx_ready_i[MAX_CORES][CORE_INTAKES],
 
     // yard banks
     input  logic     [NUM_CLASSES-1:0] yard_tx_valid_i[MAX_CORES][MAX_BANKSETS],
@@ -243,8 +243,10 @@ module cm_mesh
   // endpoints of cores outside the build
   for (genvar core = NUM_CORES; core < MAX_CORES; core++) begin : g_absent_core
     assign core_tx_ready_o[core] = '0;
-    assign core_rx_valid_o[core] = 1'b0;
-    assign core_rx_flit_o[core]  = '0;
+    for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_intake
+      assign core_rx_valid_o[core][intake] = 1'b0;
+      assign core_rx_flit_o[core][intake]  = '0;
+    end
     for (genvar bankset = 0; bankset < MAX_BANKSETS; bankset++) begin : g_yard
       assign yard_tx_ready_o[core][bankset] = '0;
       assign yard_rx_valid_o[core][bankset] = 1'b0;

@@ -61,6 +61,11 @@ package cm_pkg;
   localparam int unsigned NUM_CLASSES = 3;
   localparam int unsigned VC_DEPTH = 4;
 
+  // adapter intakes of an edge node
+  localparam int unsigned CORE_INTAKES = 2;
+  localparam int unsigned INTAKE_MESH = 0;
+  localparam int unsigned INTAKE_LOCAL = 1;
+
   typedef logic [LADDR_W-1:0] cm_laddr_t;
   typedef logic [DATA_W-1:0] cm_data_t;
   typedef logic [WAY_W-1:0] cm_way_t;

@@ -9,7 +9,7 @@ module cm_core_port_rob_formal
     parameter  int unsigned RETIRE_BOUND  = 2,
     localparam int unsigned SLOT_W        = $clog2(DEPTH),
     localparam int unsigned SEQUENCE_W    = SLOT_W + 1,
-    localparam int unsigned STIMULUS_W    = 42 + SLOT_W + SEQUENCE_W
+    localparam int unsigned STIMULUS_W    = 37 + CORE_INTAKES * (5 + SLOT_W) + SEQUENCE_W
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -23,6 +23,7 @@ module cm_core_port_rob_formal
   typedef logic [DEPTH-1:0] slot_mask_t;
   typedef logic [SEQUENCE_W-1:0] sequence_t;
   typedef logic [BOUND_W-1:0] bound_t;
+  typedef logic [CORE_INTAKES-1:0] intake_mask_t;
 
   typedef enum logic [1:0] {
     SOURCE_YARD = 2'd0,
@@ -38,29 +39,30 @@ module cm_core_port_rob_formal
     KIND_RETRY = 3'd4
   } kind_e;
 
-  // stimulus
-  logic                                      alloc_wanted;
-  logic      [                          2:0] alloc_op;
-  logic                                      alloc_line;
-  logic      [             MAX_BANKSETS-1:0] yard_credit;
-  logic      [MAX_BANKSETS*HUB_SUBBANKS-1:0] hub_credit;
-  logic      [             MAX_BANKSETS-1:0] locator_credit;
-  logic                                      issue_enable;
-  logic                                      answer_wanted;
-  slot_t                                     answer_slot;
-  logic      [                          1:0] answer_source;
-  logic      [                          2:0] answer_kind;
-  logic                                      rsp_ready;
-  logic                                      snoop_line;
-  logic                                      give_wanted;
-  logic                                      snoop_out_valid;
-  logic                                      snoop_out_line;
-  logic                                      fence_line;
-  sequence_t                                 watch;
+  // stimulus, with one answer and one fence line per intake
+  logic                                         alloc_wanted;
+  logic         [                          2:0] alloc_op;
+  logic                                         alloc_line;
+  logic         [             MAX_BANKSETS-1:0] yard_credit;
+  logic         [MAX_BANKSETS*HUB_SUBBANKS-1:0] hub_credit;
+  logic         [             MAX_BANKSETS-1:0] locator_credit;
+  logic                                         issue_enable;
+  intake_mask_t                                 answer_wanted;
+  slot_t                                        answer_slot     [CORE_INTAKES];
+  intake_mask_t                                 answer_far;
+  logic         [                          2:0] answer_kind     [CORE_INTAKES];
+  logic                                         rsp_ready;
+  logic                                         snoop_line;
+  logic                                         give_wanted;
+  logic                                         snoop_out_valid;
+  logic                                         snoop_out_line;
+  intake_mask_t                                 fence_line;
+  sequence_t                                    watch;
 
   assign {alloc_wanted, alloc_op, alloc_line, yard_credit, hub_credit, locator_credit,
-          issue_enable, answer_wanted, answer_slot, answer_source, answer_kind, rsp_ready,
-          snoop_line, give_wanted, snoop_out_valid, snoop_out_line, fence_line, watch} = stimulus_i;
+          issue_enable, answer_wanted, answer_slot[0], answer_slot[1], answer_far,
+          answer_kind[0], answer_kind[1], rsp_ready, snoop_line, give_wanted, snoop_out_valid,
+          snoop_out_line, fence_line, watch} = stimulus_i;
 
   // reorder buffer
   logic            alloc_valid;
@@ -73,17 +75,18 @@ module cm_core_port_rob_formal
   cm_core_req_t    issue_req;
   cm_bankset_t     issue_bankset;
   cm_subbank_t     issue_subbank;
-  logic            answer_valid;
-  cm_flit_t        answer_flit;
-  logic            yard_return;
-  logic            hub_return;
-  cm_bankset_t     return_bankset;
-  cm_subbank_t     return_subbank;
-  logic            pull_valid;
-  logic            release_valid;
+  intake_mask_t    answer_valid;
+  cm_flit_t        answer_flit   [CORE_INTAKES];
+  intake_mask_t    yard_return;
+  intake_mask_t    hub_return;
+  cm_bankset_t     return_bankset[CORE_INTAKES];
+  cm_subbank_t     return_subbank[CORE_INTAKES];
+  intake_mask_t    pull_valid;
+  intake_mask_t    release_valid;
   cm_snoop_match_t snoop_match;
   logic            give_valid;
-  slot_mask_t      fence_match;
+  cm_laddr_t       fence_addr    [CORE_INTAKES];
+  slot_mask_t      fence_match   [CORE_INTAKES];
   slot_mask_t      near_wait;
   logic            rsp_valid;
   cm_core_rsp_t    rsp;
@@ -127,7 +130,7 @@ module cm_core_port_rob_formal
       .snoop_out_valid_i(snoop_out_valid),
       .snoop_out_addr_i (cm_laddr_t'(snoop_out_line)),
       .snoop_taken_i    (1'b0),
-      .fence_addr_i     (cm_laddr_t'(fence_line)),
+      .fence_addr_i     (fence_addr),
       .fence_match_o    (fence_match),
       .near_wait_o      (near_wait),
       .rsp_valid_o      (rsp_valid),
@@ -148,6 +151,8 @@ module cm_core_port_rob_formal
   assign pop = rsp_valid && rsp_ready;
   assign pop_last = pop && rsp.last;
   assign give_valid = give_wanted && snoop_match.found && (snoop_match.op == REQ_WRITEBACK);
+  assign fence_addr[0] = cm_laddr_t'(fence_line[0]);
+  assign fence_addr[1] = cm_laddr_t'(fence_line[1]);
 
   // shadow of every slot as the banks see it
   slot_mask_t allocated_q;
@@ -167,78 +172,117 @@ module cm_core_port_rob_formal
   slot_mask_t line_q;
   slot_mask_t writeback_q;
   source_e    owed_source_q[DEPTH];
+  intake_mask_t owed_intake_q[DEPTH];
 
   slot_mask_t finished;
   slot_mask_t busy;
 
+  // A Miss sends the request far when the other near bank has answered earlier without a hit,
+  // or answers in the same cycle on the other intake with a Miss.
+  intake_mask_t go_far;
+
   assign finished = delivered_q & ~yard_owed_q & ~hub_owed_q;
   assign busy = allocated_q & ~finished;
 
-  // one answer a cycle, sent only where the protocol allows it
-  source_e     source;
-  kind_e       kind;
-  cm_bankset_t answer_bankset;
-  logic        second_beat;
-  logic        after_pull;
-  logic        near_first;
-  logic        far_first;
-  logic        legal;
-
-  assign source = answer_source[1] ? SOURCE_FAR : source_e'(answer_source);
-  assign kind = (answer_kind > 3'(KIND_RETRY)) ? KIND_DATA : kind_e'(answer_kind);
-  assign answer_bankset = addr_bankset(cm_laddr_t'(line_q[answer_slot]), MAX_BANKSETS);
-  assign second_beat = beat_owed_q[answer_slot] && (owed_source_q[answer_slot] == source);
-  assign after_pull = ack_owed_q[answer_slot] && (owed_source_q[answer_slot] == source);
-  assign near_first = ((source == SOURCE_YARD) && yard_owed_q[answer_slot]) ||
-                      ((source == SOURCE_HUB) && hub_owed_q[answer_slot]);
-  assign far_first = (source == SOURCE_FAR) && far_owed_q[answer_slot];
+  // One answer per intake and cycle, sent only where the protocol allows it. The mesh intake
+  // carries the hub and far banks, and the local intake the yard and a far own yard bank. Both
+  // beats of a data answer, and a Pull and its Ack, use one intake.
+  source_e      source        [CORE_INTAKES];
+  kind_e        kind          [CORE_INTAKES];
+  cm_bankset_t  answer_bankset[CORE_INTAKES];
+  intake_mask_t second_beat;
+  intake_mask_t after_pull;
+  intake_mask_t near_first;
+  intake_mask_t far_first;
+  intake_mask_t hit_now;
+  intake_mask_t legal;
+  logic         same_slot;
+  logic         clash;
 
   always_comb begin
-    legal = 1'b0;
-    if (second_beat) begin
-      legal = (kind == KIND_DATA);
-    end else if (after_pull) begin
-      legal = (kind == KIND_ACK);
-    end else if (near_first) begin
-      case (kind)
-        KIND_MISS: legal = 1'b1;
-        KIND_DATA, KIND_ACK: legal = !hit_q[answer_slot];
-        KIND_PULL: legal = !hit_q[answer_slot] && writeback_q[answer_slot];
-        default: legal = 1'b0;
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      source[intake] = answer_far[intake] ? SOURCE_FAR :
+          ((intake == INTAKE_LOCAL) ? SOURCE_YARD : SOURCE_HUB);
+      kind[intake] = (answer_kind[intake] > 3'(KIND_RETRY)) ? KIND_DATA : kind_e'(answer_kind[intake]);
+      answer_bankset[intake] = addr_bankset(cm_laddr_t'(line_q[answer_slot[intake]]), MAX_BANKSETS);
+      second_beat[intake] = beat_owed_q[answer_slot[intake]] &&
+          (owed_source_q[answer_slot[intake]] == source[intake]) &&
+          owed_intake_q[answer_slot[intake]][intake];
+      after_pull[intake] = ack_owed_q[answer_slot[intake]] &&
+          (owed_source_q[answer_slot[intake]] == source[intake]) &&
+          owed_intake_q[answer_slot[intake]][intake];
+      near_first[intake] = ((source[intake] == SOURCE_YARD) && yard_owed_q[answer_slot[intake]]) ||
+          ((source[intake] == SOURCE_HUB) && hub_owed_q[answer_slot[intake]]);
+      far_first[intake] = (source[intake] == SOURCE_FAR) && far_owed_q[answer_slot[intake]];
+      hit_now[intake] = near_first[intake] && (kind[intake] != KIND_MISS);
+
+      legal[intake] = 1'b0;
+      if (second_beat[intake]) begin
+        legal[intake] = (kind[intake] == KIND_DATA);
+      end else if (after_pull[intake]) begin
+        legal[intake] = (kind[intake] == KIND_ACK);
+      end else if (near_first[intake]) begin
+        case (kind[intake])
+          KIND_MISS: legal[intake] = 1'b1;
+          KIND_DATA, KIND_ACK: legal[intake] = !hit_q[answer_slot[intake]];
+          KIND_PULL:
+          legal[intake] = !hit_q[answer_slot[intake]] && writeback_q[answer_slot[intake]];
+          default: legal[intake] = 1'b0;
+        endcase
+      end else if (far_first[intake]) begin
+        case (kind[intake])
+          KIND_DATA, KIND_ACK, KIND_RETRY: legal[intake] = 1'b1;
+          KIND_PULL: legal[intake] = writeback_q[answer_slot[intake]];
+          default: legal[intake] = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  // at most one bank hits, one far answer is owed, and one data answer is in flight per slot
+  assign same_slot = answer_slot[0] == answer_slot[1];
+  assign clash = same_slot && ((hit_now[0] && hit_now[1]) || (far_first[0] && far_first[1]) ||
+                               (second_beat[0] && second_beat[1]) || (after_pull[0] && after_pull[1]));
+
+  assign answer_valid[0] = answer_wanted[0] && legal[0];
+  assign answer_valid[1] = answer_wanted[1] && legal[1] && !(answer_valid[0] && clash);
+
+  // the marked request carries E and a set low data bit, every other one S and a clear bit
+  always_comb begin
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      answer_flit[intake] = '0;
+      answer_flit[intake].hdr.cls = CLASS_RSP;
+      answer_flit[intake].hdr.txn = cm_txn_t'(answer_slot[intake]);
+      answer_flit[intake].hdr.beat = second_beat[intake];
+      answer_flit[intake].hdr.state = marked_q[answer_slot[intake]] ? MESI_E : MESI_S;
+      answer_flit[intake].hdr.poison = marked_q[answer_slot[intake]];
+      answer_flit[intake].data[0] = marked_q[answer_slot[intake]];
+      answer_flit[intake].data[1] = second_beat[intake];
+      case (source[intake])
+        SOURCE_YARD: answer_flit[intake].hdr.src = ep_yard(CORE, answer_bankset[intake]);
+        SOURCE_HUB: answer_flit[intake].hdr.src = ep_hub(answer_bankset[intake]);
+        default: answer_flit[intake].hdr.src = ep_locator(answer_bankset[intake]);
       endcase
-    end else if (far_first) begin
-      case (kind)
-        KIND_DATA, KIND_ACK, KIND_RETRY: legal = 1'b1;
-        KIND_PULL: legal = writeback_q[answer_slot];
-        default: legal = 1'b0;
+      case (kind[intake])
+        KIND_MISS: answer_flit[intake].hdr.op = OP_RSP_MISS;
+        KIND_DATA: answer_flit[intake].hdr.op = OP_RSP_DATA;
+        KIND_ACK:  answer_flit[intake].hdr.op = OP_RSP_ACK;
+        KIND_PULL: answer_flit[intake].hdr.op = OP_RSP_PULL;
+        default:   answer_flit[intake].hdr.op = OP_RSP_RETRY;
       endcase
     end
   end
 
-  assign answer_valid = answer_wanted && legal;
-
-  // the marked request carries E and a set low data bit, every other one S and a clear bit
   always_comb begin
-    answer_flit = '0;
-    answer_flit.hdr.cls = CLASS_RSP;
-    answer_flit.hdr.txn = cm_txn_t'(answer_slot);
-    answer_flit.hdr.beat = second_beat;
-    answer_flit.hdr.state = marked_q[answer_slot] ? MESI_E : MESI_S;
-    answer_flit.hdr.poison = marked_q[answer_slot];
-    answer_flit.data[0] = marked_q[answer_slot];
-    answer_flit.data[1] = second_beat;
-    case (source)
-      SOURCE_YARD: answer_flit.hdr.src = ep_yard(CORE, answer_bankset);
-      SOURCE_HUB: answer_flit.hdr.src = ep_hub(answer_bankset);
-      default: answer_flit.hdr.src = ep_locator(answer_bankset);
-    endcase
-    case (kind)
-      KIND_MISS: answer_flit.hdr.op = OP_RSP_MISS;
-      KIND_DATA: answer_flit.hdr.op = OP_RSP_DATA;
-      KIND_ACK:  answer_flit.hdr.op = OP_RSP_ACK;
-      KIND_PULL: answer_flit.hdr.op = OP_RSP_PULL;
-      default:   answer_flit.hdr.op = OP_RSP_RETRY;
-    endcase
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      logic other_owed;
+      logic other_now;
+      other_owed = (source[intake] == SOURCE_YARD) ? hub_owed_q[answer_slot[intake]] :
+          yard_owed_q[answer_slot[intake]];
+      other_now = answer_valid[1-intake] && same_slot && near_first[1-intake];
+      go_far[intake] = !hit_q[answer_slot[intake]] &&
+          (other_now ? (kind[1-intake] == KIND_MISS) : !other_owed);
+    end
   end
 
   // request numbers and the watched request, drawn in reset
@@ -306,6 +350,7 @@ module cm_core_port_rob_formal
       writeback_q <= '0;
       for (int unsigned slot = 0; slot < DEPTH; slot++) begin
         owed_source_q[slot] <= SOURCE_YARD;
+        owed_intake_q[slot] <= '0;
       end
     end else begin
       if (alloc) begin
@@ -336,45 +381,49 @@ module cm_core_port_rob_formal
         hub_owed_q[issue_slot]  <= 1'b1;
       end
 
-      if (answer_valid) begin
-        if (second_beat) begin
-          beat_owed_q[answer_slot] <= 1'b0;
-          complete_q[answer_slot]  <= 1'b1;
-        end else if (after_pull) begin
-          ack_owed_q[answer_slot] <= 1'b0;
-          answered_q[answer_slot] <= 1'b1;
-          complete_q[answer_slot] <= 1'b1;
-        end else begin
-          if (source == SOURCE_YARD) begin
-            yard_owed_q[answer_slot] <= 1'b0;
-          end else if (source == SOURCE_HUB) begin
-            hub_owed_q[answer_slot] <= 1'b0;
+      for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+        if (answer_valid[intake]) begin
+          if (second_beat[intake]) begin
+            beat_owed_q[answer_slot[intake]] <= 1'b0;
+            complete_q[answer_slot[intake]]  <= 1'b1;
+          end else if (after_pull[intake]) begin
+            ack_owed_q[answer_slot[intake]] <= 1'b0;
+            answered_q[answer_slot[intake]] <= 1'b1;
+            complete_q[answer_slot[intake]] <= 1'b1;
           end else begin
-            far_owed_q[answer_slot] <= 1'b0;
-          end
-          if (source != SOURCE_FAR && kind != KIND_MISS) begin
-            hit_q[answer_slot] <= 1'b1;
-          end
-          owed_source_q[answer_slot] <= source;
-          case (kind)
-            KIND_MISS: begin
-              if (!hit_q[answer_slot] && !(source == SOURCE_YARD ? hub_owed_q[answer_slot] :
-                                                                   yard_owed_q[answer_slot])) begin
-                far_due_q[answer_slot] <= 1'b1;
+            if (source[intake] == SOURCE_YARD) begin
+              yard_owed_q[answer_slot[intake]] <= 1'b0;
+            end else if (source[intake] == SOURCE_HUB) begin
+              hub_owed_q[answer_slot[intake]] <= 1'b0;
+            end else begin
+              far_owed_q[answer_slot[intake]] <= 1'b0;
+            end
+            if (source[intake] != SOURCE_FAR && kind[intake] != KIND_MISS) begin
+              hit_q[answer_slot[intake]] <= 1'b1;
+            end
+            if (kind[intake] != KIND_MISS) begin
+              owed_source_q[answer_slot[intake]] <= source[intake];
+              owed_intake_q[answer_slot[intake]] <= intake_mask_t'(1 << intake);
+            end
+            case (kind[intake])
+              KIND_MISS: begin
+                if (go_far[intake]) begin
+                  far_due_q[answer_slot[intake]] <= 1'b1;
+                end
               end
-            end
-            KIND_DATA: begin
-              beat_owed_q[answer_slot] <= 1'b1;
-              answered_q[answer_slot]  <= 1'b1;
-              has_data_q[answer_slot]  <= 1'b1;
-            end
-            KIND_ACK: begin
-              answered_q[answer_slot] <= 1'b1;
-              complete_q[answer_slot] <= 1'b1;
-            end
-            KIND_PULL: ack_owed_q[answer_slot] <= 1'b1;
-            default:   far_due_q[answer_slot] <= 1'b1;
-          endcase
+              KIND_DATA: begin
+                beat_owed_q[answer_slot[intake]] <= 1'b1;
+                answered_q[answer_slot[intake]]  <= 1'b1;
+                has_data_q[answer_slot[intake]]  <= 1'b1;
+              end
+              KIND_ACK: begin
+                answered_q[answer_slot[intake]] <= 1'b1;
+                complete_q[answer_slot[intake]] <= 1'b1;
+              end
+              KIND_PULL: ack_owed_q[answer_slot[intake]] <= 1'b1;
+              default:   far_due_q[answer_slot[intake]] <= 1'b1;
+            endcase
+          end
         end
       end
 

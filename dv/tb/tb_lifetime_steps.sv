@@ -38,26 +38,32 @@ module tb_lifetime_steps
         end
       end
 
-      flit = tb_top.dut.core_rx_flit[core];
-      if (tb_top.dut.core_rx_valid[core] && tb_top.dut.core_rx_ready[core][flit.hdr.cls]) begin
-        cm_bankset_t bankset;
-        bankset = addr_bankset(flit.hdr.addr, NUM_BANKSETS);
-        if (flit.hdr.op == OP_RSP_MISS || flit.hdr.op == OP_RSP_ACK ||
+      for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+        flit = tb_top.dut.core_rx_flit[core][intake];
+        if (!tb_top.dut.core_rx_valid[core][intake] ||
+            !tb_top.dut.core_rx_ready[core][intake][flit.hdr.cls]) begin
+          continue;
+        end
+        begin
+          cm_bankset_t bankset;
+          bankset = addr_bankset(flit.hdr.addr, NUM_BANKSETS);
+          if (flit.hdr.op == OP_RSP_MISS || flit.hdr.op == OP_RSP_ACK ||
             flit.hdr.op == OP_RSP_PULL || (flit.hdr.op == OP_RSP_DATA && !flit.hdr.beat)) begin
-          if (flit.hdr.src == ep_yard(cm_core_t'(core), bankset)) begin
-            tb_steps::stamp(flit.hdr.addr, tb_steps::POINT_YARD_ANSWER);
+            if (flit.hdr.src == ep_yard(cm_core_t'(core), bankset)) begin
+              tb_steps::stamp(flit.hdr.addr, tb_steps::POINT_YARD_ANSWER);
+            end
+            if (flit.hdr.src == ep_hub(bankset)) begin
+              tb_steps::stamp(flit.hdr.addr, tb_steps::POINT_HUB_ANSWER);
+            end
           end
-          if (flit.hdr.src == ep_hub(bankset)) begin
-            tb_steps::stamp(flit.hdr.addr, tb_steps::POINT_HUB_ANSWER);
+          if (flit.hdr.op == OP_RSP_DATA && !flit.hdr.beat) begin
+            tb_steps::stamp(flit.hdr.addr, tb_steps::POINT_ARRIVAL);
           end
-        end
-        if (flit.hdr.op == OP_RSP_DATA && !flit.hdr.beat) begin
-          tb_steps::stamp(flit.hdr.addr, tb_steps::POINT_ARRIVAL);
-        end
-        if (flit.hdr.op == OP_CREDIT && flit.hdr.credit == CREDIT_LOC_REQ) begin
-          for (int unsigned source = 0; source < NUM_BANKSETS; source++) begin
-            if (flit.hdr.src == ep_locator(cm_bankset_t'(source))) begin
-              tb_steps::credit_return(core, source);
+          if (flit.hdr.op == OP_CREDIT && flit.hdr.credit == CREDIT_LOC_REQ) begin
+            for (int unsigned source = 0; source < NUM_BANKSETS; source++) begin
+              if (flit.hdr.src == ep_locator(cm_bankset_t'(source))) begin
+                tb_steps::credit_return(core, source);
+              end
             end
           end
         end
@@ -94,12 +100,27 @@ module tb_lifetime_steps
   for (genvar slot = 0; slot < MAX_CORES; slot++) begin : g_edge
     if (NUM_CORES == MAX_CORES || slot % 2 == 0) begin : g_node
       always @(posedge clk_i) begin
-        tb_steps::add("edge adapter intake busy",
-                      real'(tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o) / CORES);
-        tb_steps::add("  requesters refused per edge", real'($countones(
-                      tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_request &
-                      ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_grant
+        tb_steps::add("edge adapter mesh intake busy",
+                      real'(
+                      tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o[INTAKE_MESH]) /
+                      CORES);
+        tb_steps::add("  mesh requesters refused per edge", real'($countones(
+                      tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.mesh_request &
+                      ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.mesh_grant
                       )) / CORES);
+        tb_steps::add("edge adapter local intake busy",
+                      real'(
+                      tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o[INTAKE_LOCAL]) /
+                      CORES);
+        tb_steps::add("  local requesters refused per edge", real'($countones(
+                      tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.local_request &
+                      ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.local_grant
+                      )) / CORES);
+        tb_steps::add("edge adapter intakes both busy",
+                      real'(
+                      tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o[INTAKE_MESH] &&
+                      tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o[INTAKE_LOCAL]) /
+                      CORES);
         tb_steps::add("edge router injection refused requesters", real'($countones(
                       tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.router_request &
                       ~tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.router_grant

@@ -69,9 +69,14 @@ module tb_mesh_harness
   logic [NUM_CLASSES-1:0] core_tx_valid[MAX_CORES];
   cm_flit_t core_tx_flit[MAX_CORES][NUM_CLASSES];
   logic [NUM_CLASSES-1:0] core_tx_ready[MAX_CORES];
-  logic core_rx_valid[MAX_CORES];
-  cm_flit_t core_rx_flit[MAX_CORES];
-  logic [NUM_CLASSES-1:0] core_rx_ready[MAX_CORES];
+  logic core_rx_valid[MAX_CORES][CORE_INTAKES];
+  cm_flit_t core_rx_flit[MAX_CORES][CORE_INTAKES];
+  logic [NUM_CLASSES-1:0] core_rx_ready[MAX_CORES][CORE_INTAKES];
+
+  // the local intake of each adapter, a second sink of its port
+  logic local_rx_valid[MAX_CORES];
+  cm_flit_t local_rx_flit[MAX_CORES];
+  logic [NUM_CLASSES-1:0] local_rx_ready[MAX_CORES];
   logic [NUM_CLASSES-1:0] yard_tx_valid[MAX_CORES][MAX_BANKSETS];
   cm_flit_t yard_tx_flit[MAX_CORES][MAX_BANKSETS][NUM_CLASSES];
   logic [NUM_CLASSES-1:0] yard_tx_ready[MAX_CORES][MAX_BANKSETS];
@@ -108,9 +113,12 @@ module tb_mesh_harness
     assign core_tx_valid[core] = tx_valid[core];
     assign core_tx_flit[core] = tx_flit[core];
     assign tx_ready[core] = core_tx_ready[core];
-    assign rx_valid[core] = core_rx_valid[core];
-    assign rx_flit[core] = core_rx_flit[core];
-    assign core_rx_ready[core] = rx_ready[core];
+    assign rx_valid[core] = core_rx_valid[core][INTAKE_MESH];
+    assign rx_flit[core] = core_rx_flit[core][INTAKE_MESH];
+    assign core_rx_ready[core][INTAKE_MESH] = rx_ready[core];
+    assign local_rx_valid[core] = core_rx_valid[core][INTAKE_LOCAL];
+    assign local_rx_flit[core] = core_rx_flit[core][INTAKE_LOCAL];
+    assign core_rx_ready[core][INTAKE_LOCAL] = local_rx_ready[core];
     for (genvar bankset = 0; bankset < MAX_BANKSETS; bankset++) begin : g_yard
       localparam int unsigned PORT = YARD_BASE + core * MAX_BANKSETS + bankset;
       assign yard_tx_valid[core][bankset] = tx_valid[PORT];
@@ -463,47 +471,61 @@ module tb_mesh_harness
     end
   endtask
 
+  // one flit taken by the sink of a port
+  function automatic void sink(input int unsigned port, input cm_flit_t flit,
+                               input logic [NUM_CLASSES-1:0] ready);
+    int key;
+    int unsigned source_port;
+    if (!rst_n || !port_present(port)) begin
+      $fatal(1, "[%s] port %0d received a flit while absent or in reset", LABEL, port);
+    end
+    if (!ready[flit.hdr.cls]) begin
+      $fatal(1, "[%s] port %0d received class %0d while not ready", LABEL, port, flit.hdr.cls);
+    end
+    if (flit.hdr.dst != port_endpoint(port)) begin
+      $fatal(1, "[%s] port %0d (endpoint %0d) received a flit for endpoint %0d", LABEL, port,
+             port_endpoint(port), flit.hdr.dst);
+    end
+    source_port = tag_port(flit);
+    key = flow_key(source_port, receive_key(port), flit.hdr.cls);
+    if (!expected.exists(key) || expected[key].size() == 0) begin
+      $fatal(1, "[%s] port %0d received an unexpected flit from port %0d class %0d seq %0d", LABEL,
+             port, source_port, flit.hdr.cls, tag_sequence(flit));
+    end
+    if (expected[key][0].flit !== flit) begin
+      $display("[%s] expected %h", LABEL, expected[key][0].flit);
+      $display("[%s] received %h", LABEL, flit);
+      $fatal(1, "[%s] port %0d flow from port %0d class %0d out of order or corrupted", LABEL,
+             port, source_port, flit.hdr.cls);
+    end
+    last_latency[receive_key(port)] = cycle - expected[key][0].sent;
+    void'(expected[key].pop_front());
+    outstanding--;
+    delivered++;
+  endfunction
+
   // sinks, the response class is always ready
   // A flit can arrive in the cycle it is sent, so the sources record it before the sinks look.
   always @(posedge clk_i) begin
     source_step();
     for (int unsigned port = 0; port < PORTS; port++) begin
       if (rx_valid[port]) begin
-        cm_flit_t flit;
-        int key;
-        int unsigned source_port;
-        flit = rx_flit[port];
-        if (!rst_n || !port_present(port)) begin
-          $fatal(1, "[%s] port %0d received a flit while absent or in reset", LABEL, port);
-        end
-        if (!rx_ready[port][flit.hdr.cls]) begin
-          $fatal(1, "[%s] port %0d received class %0d while not ready", LABEL, port, flit.hdr.cls);
-        end
-        if (flit.hdr.dst != port_endpoint(port)) begin
-          $fatal(1, "[%s] port %0d (endpoint %0d) received a flit for endpoint %0d", LABEL, port,
-                 port_endpoint(port), flit.hdr.dst);
-        end
-        source_port = tag_port(flit);
-        key = flow_key(source_port, receive_key(port), flit.hdr.cls);
-        if (!expected.exists(key) || expected[key].size() == 0) begin
-          $fatal(1, "[%s] port %0d received an unexpected flit from port %0d class %0d seq %0d",
-                 LABEL, port, source_port, flit.hdr.cls, tag_sequence(flit));
-        end
-        if (expected[key][0].flit !== flit) begin
-          $display("[%s] expected %h", LABEL, expected[key][0].flit);
-          $display("[%s] received %h", LABEL, flit);
-          $fatal(1, "[%s] port %0d flow from port %0d class %0d out of order or corrupted", LABEL,
-                 port, source_port, flit.hdr.cls);
-        end
-        last_latency[receive_key(port)] = cycle - expected[key][0].sent;
-        void'(expected[key].pop_front());
-        outstanding--;
-        delivered++;
+        sink(port, rx_flit[port], rx_ready[port]);
+      end
+    end
+    for (int unsigned core = 0; core < MAX_CORES; core++) begin
+      if (local_rx_valid[core]) begin
+        sink(core, local_rx_flit[core], local_rx_ready[core]);
       end
     end
     for (int unsigned port = 0; port < PORTS; port++) begin
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         rx_ready[port][cls] <= cls == CLASS_RSP || $urandom % 100 < ready_percent;
+      end
+    end
+    for (int unsigned core = 0; core < MAX_CORES; core++) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        local_rx_ready[core][cls] <= cls == CLASS_RSP || $urandom % 100 < ready_percent;
       end
     end
   end
