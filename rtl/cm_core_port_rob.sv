@@ -298,8 +298,7 @@ module cm_core_port_rob
   // probe fences
   slot_mask_t near_wait;
 
-  assign near_wait   = yard_wait_q | hub_wait_q;
-  assign near_wait_o = near_wait;
+  assign near_wait = yard_wait_q | hub_wait_q;
 
   always_comb begin
     for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
@@ -311,6 +310,8 @@ module cm_core_port_rob
       end
     end
   end
+
+  assign near_wait_o = near_wait;
 
   // response beats, one store per intake
   // Each intake writes its own store, because two data answers can arrive in one cycle. Both
