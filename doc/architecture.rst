@@ -337,6 +337,13 @@ line travels as two consecutive flits of its class. Links use credit flow contro
 channel. Routing is XY. A router takes one cycle and a link takes one cycle. Allocation is
 round-robin, so no input starves.
 
+The center routers take the flits of the hub switch on their local inputs without a register
+(``LOCAL_BYPASS``), so a flit can leave in the cycle in which it arrives. Such a flit arrives late
+in the cycle. It is offered only when no stored flit of its input wants an output, and it takes an
+output only when no stored flit of any input asks for that output. A flit that is refused is
+stored and from the next cycle takes its turn in the round robin like any other. The grants of the
+stored flits therefore never depend on the late input.
+
 Delivery is in order for each source port, destination and class, because the path is fixed and
 every buffer is a FIFO. The four sub-banks of a hub bank count as separate sources and
 destinations for this rule, although they share an endpoint number. A memory interface sends to a
@@ -403,8 +410,36 @@ of the section Mesh fabric holds. The near-probe copies and the far requests of 
 wait behind the yard banks' data responses, credits and victim reports. The request queue of the
 second router input and the snoop and response queues of the first are never written. The router delivers to the node through the local port chosen by the source's
 parity (``local_port``), as at the other routers with two local ports, and the node keeps an
-ejection buffer for each port. The adapter and every yard bank take flits from both ejection
-buffers and from the local path under one round-robin arbiter each.
+ejection buffer for each port. Every yard bank takes flits from both ejection buffers and from
+the local path under one round-robin arbiter.
+
+The adapter has two intakes, each of one flit per cycle. The mesh intake takes the flits of both
+ejection buffers, and the local intake takes those of the node's own yard banks, each under a
+round-robin arbiter of its own. A yard bank of the node always reaches the adapter on the local
+intake and every other source on the mesh intake, so the flits of one source and class reach the
+adapter in order. Both intakes can deliver a response, a snoop, a fence or an ordered invalidation
+in the same cycle, and the adapter takes both at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Adapter part
+     - Per intake
+   * - reorder buffer
+     - one answer per cycle, with a beat store of ROB_DEPTH x 2 beats written by that intake only.
+       Both beats of an answer come from one bank and so use one intake, which the slot records
+   * - near-probe, far-request credits
+     - one return per cycle, so a pool can get two returns in one cycle
+   * - snoop unit
+     - a snoop queue and an ordered-invalidation queue. The four queue heads take turns, one
+       ordering decision per cycle
+   * - probe fences
+     - one fence per cycle into the four shared fence entries. The local intake is ready for the
+       snoop class only while an entry is left for it after the mesh intake's
+   * - WriteBack buffers
+     - one Pull and one Ack per cycle. A pulled buffer waits for its beats, and the buffers that
+       are ready send in turn
 
 A near probe leaves the adapter as one flit addressed to the yard bank. The edge node delivers it
 over the local path and, in the same cycle, sends a copy addressed to the hub bank into the mesh.

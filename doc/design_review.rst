@@ -134,6 +134,23 @@ Architecture
        only on install, eviction and move, and the directory fields that change on hits live in
        1R1W register files or flops.
      - top-level test ``hub_throughput`` (target missed, see Known Issues)
+   * - R19
+     - The adapter takes the flits of the mesh and of its own yard banks on one intake of one flit
+       per cycle. With local placement a streaming load's data, its near answers and the far
+       request credits all reach that intake, which is then about 0.74 busy at 85% memory
+       occupancy, so its queueing alone exceeds the loaded latency budget.
+     - major
+     - The adapter takes mesh flits and local-path flits on two intakes of one flit per cycle
+       each. Each source uses one intake, so the order per source and class holds. The reorder
+       buffer takes an answer on each intake in a cycle and has a beat store per intake, both near
+       answers of a probe may arrive together, every credit pool takes two returns a cycle, and
+       the snoop unit has a snoop and an ordered queue per intake whose heads take turns, with an
+       answer on either intake counting as answered in the ordering cycle. The other half of this
+       finding, the bank forwarding fill beats before the install, is a change of the bank.
+     - core port unit test ``core_port`` (ordering cases on both intakes and in one cycle, two
+       answers at once, both near misses together, snoops, fences and Pulls on both intakes,
+       random rounds), proof ``cm_core_port_rob`` with an answer per intake, top-level test
+       ``bandwidth`` (intake loads)
 
 Unit protocol
 -------------

@@ -253,7 +253,11 @@ instantiate, so these units were synthesized from the same RTL as the current re
 ``edge_node`` and ``migration`` were run again after the first two changes, ``hub_switch`` after
 the third, and ``locator``, ``bank_yard`` and ``hub_subbank`` after the fourth. The runs shared the 8-core
 machine with test builds at a load average of 10 to 25. Synthesis and timing of one unit took
-from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
+from about 1 minute (``migration``) to 29 minutes (``hub_switch``). ``router_edge``,
+``router_center``, ``router_corner``, ``core_port`` and ``edge_node`` were run again on the
+current RTL, one ``make synth.UNIT`` at a time, at a load average of about 30. The other units
+read none of the logic that changed since: the router input buffer keeps its logic at its default
+parameters, and the package only gained constants.
 
 .. list-table::
    :header-rows: 1
@@ -267,25 +271,25 @@ from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
      - Worst path
      - Measured by
    * - ``router_edge``
-     - 86,727
+     - 87,084
      - 0
-     - 12,745
-     - +639
-     - ``in_flit_i[359]`` to ``g_input[4].u_buffer.g_vc[2].g_full.entry_q[1][100]_reg/D``
+     - 12,769
+     - +624
+     - ``in_valid_i[0]`` to ``g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][100]_reg/D``
      - ``make synth.router_edge``
    * - ``router_center``
-     - 113,907
+     - 108,140
      - 0
-     - 16,179
-     - -22
-     - ``in_flit_i[356]`` to ``g_input[2].u_buffer.count_q[8]_reg/D``
+     - 15,728
+     - +84
+     - ``in_flit_i[355]`` to ``g_input[5].u_buffer.count_q[2]_reg/D``
      - ``make synth.router_center``
    * - ``router_corner``
-     - 106,247
+     - 106,676
      - 0
-     - 15,550
-     - +616
-     - ``in_valid_i[0]`` to ``g_input[5].u_buffer.g_vc[0].g_full.entry_q[1][352]_reg/D``
+     - 15,572
+     - +605
+     - ``in_valid_i[0]`` to ``g_input[5].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
      - ``make synth.router_corner``
    * - ``core_port``
      - 56,278
@@ -358,7 +362,7 @@ from about 1 minute (``migration``) to 29 minutes (``hub_switch``).
      - ``hub_tx_flit_i[17317]`` to ``center_flit_o[509]``
      - ``make synth.hub_switch``
 
-Only ``router_center`` misses the clock, by 22 ps. In the default build the 16 routers take
+Every unit meets the clock. In the default build the 16 routers take
 about 1.69 million cells: four center routers, the two memory corners and the eight edge routers
 with two local ports each (``router_corner``), and the maintenance and spare corners with one
 (``router_edge``). Before the second edge port the total was about 1.54 million.
@@ -424,6 +428,58 @@ still added the pop in its carry chain. The buffer count now also selects betwee
 values. This form measured -22 ps (113,907 cells), from a local flit to the count of the south
 input buffer (``in_flit_i[356]`` to ``g_input[2].u_buffer.count_q[8]_reg/D``), and the output
 registers fail by 20 ps on the same start.
+
+That path runs from the late local flit through the output arbiter into the pop of another
+input, because in a round robin the grant of every requester of an output depends on every other
+request. A bypassing local flit is now offered only when no stored flit of its input asks for an
+output, and it takes an output only when no stored flit asks for that output (Architecture
+chapter, section Mesh fabric). A refused flit is stored and takes its turn from the next cycle,
+so no input starves. The grants and pops of the stored flits, of the mesh inputs and of the local
+inputs alike, depend on registered state only, and the local flit reaches its own pop, the output
+register and the credit counter of its output. The input buffer of a bypassing input
+(``ARRIVAL_HEAD`` = 0) shows only its stored flits as heads, and the router takes the arriving
+flit from the link itself, so the late link does not pass through the head multiplexer of the
+stored flits. The change keeps the one-cycle router, the hit latency of the section Latency and
+bandwidth budgets of the Architecture chapter and every port budget of ``syn/cm_l2.sdc``.
+
+A first form of the change computed the output grant for each combination of the two late local
+requests and let the late requests select one. It measured -42 ps (111,753 cells) from a local
+flit (``in_flit_i[716]``) to the count of the east input buffer, because the selected grant still
+reached the other inputs' pops. The form above measured +84 ps (108,140 cells). Its ten worst
+paths all start at a route bit of the second local input (``in_flit_i[355]``) and end at the
+counts and pointers of the local input buffers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Slack (ps)
+     - Endpoint
+   * - +83.6
+     - ``g_input[5].u_buffer.count_q[2]_reg/D``
+   * - +87.3
+     - ``g_input[5].u_buffer.count_q[8]_reg/D``
+   * - +88.3
+     - ``g_input[5].u_buffer.count_q[1]_reg/D``
+   * - +89.0
+     - ``g_input[5].u_buffer.write_q[5]_reg/D``
+   * - +89.7
+     - ``g_input[5].u_buffer.read_q[1]_reg/D``
+   * - +91.0
+     - ``g_input[5].u_buffer.read_q[0]_reg/D``
+   * - +91.1
+     - ``g_input[4].u_buffer.read_q[0]_reg/D``
+   * - +92.0
+     - ``g_input[5].u_buffer.count_q[7]_reg/D``
+   * - +92.2
+     - ``g_input[5].u_buffer.count_q[5]_reg/D``
+   * - +93.5
+     - ``g_input[4].u_buffer.read_q[4]_reg/D``
+
+The measurement before the change was repeated on the same machine (``make synth.router_center``)
+and gave the same -22.2 ps and the same worst path. ``router_edge`` and ``router_corner`` take
+the same inline round robin without late requests and were run again (``make synth.router_edge``
+and ``make synth.router_corner``).
 
 The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
 (``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.

@@ -103,10 +103,6 @@ Targets not met
      - at least 85%
      - 55.8% (port 0), 55.7% (port 1)
      - ``make run.bandwidth.1``
-   * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
-     - 0 ps or more
-     - ``router_center`` -22
-     - ``make synth``
 
 The best figure comes from the integrated RTL, with two local ports at every edge router and the
 hub switch's turn registers and choice per class (``make run.bandwidth.1``). There a locator has
@@ -264,12 +260,6 @@ and ``make synth.locator``).
 The ``hub_switch`` meets 333 MHz with +94.5 ps on the current RTL, after turn registers were added
 for the traffic inside a hub group and every target and center port was given a choice of flit
 per class that no ready input reaches. It missed by -816 ps before.
-
-``router_center`` misses on the local bypass, from a local flit (``in_flit_i[356]``) to the
-count of the south input buffer (``g_input[2].u_buffer.count_q[8]_reg/D``) and by 20 ps to the
-output registers. Route tables of the router's own coordinates and one-hot grants in place of
-binary multiplexers moved it from -418 to -64 ps, and a buffer count selected by the late pop
-brought it to -22 ps. Two attempts were made at this target.
 
 Failing tests
 -------------

@@ -680,6 +680,15 @@ An OP_INV_ORDERED that finds its request answered follows the two rows for answe
 An answer that reaches the adapter in the cycle in which a snoop is ordered counts as answered,
 because it can pass straight into the response queue in that cycle.
 
+The adapter takes flits from the mesh and from its own yard banks on two intakes (Architecture
+chapter, section Edge node). Each source uses one intake, so the order of one source's flits in a
+class holds, and flits of different sources have no order between them. A snoop and an answer to
+the same line can therefore arrive in the same cycle. The answer is then in the reorder buffer
+before the snoop is ordered, and the rows for answered requests apply. An answer on either intake
+in the ordering cycle counts as answered. Snoops from different sources are ordered one per cycle
+in turn, and a snoop that waits never holds back the snoops of the other intake. Both near answers
+of a probe can arrive in the same cycle, and the request goes far when both are misses.
+
 A snoop that is delivered now is placed in the snoop output register, where it can wait for the
 core's ready. While it waits, the first beat of any response to its line that has not yet started
 is held back, so the core always takes the snoop in an earlier cycle than that beat. A snoop

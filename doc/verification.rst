@@ -87,16 +87,37 @@ Unit testbenches cover the infrastructure modules, the mesh, the bank controller
 memory interface, the maintenance unit, the migration engine and the core port adapter. Each
 except the adapter's has its own reference model, and all follow the same conventions.
 
-The core port adapter's testbench (``core_port``) is directed. It sends the adapter's flits one per
-cycle and plays the L1, which takes every snoop and response at once. One request of the core
-meets a snoop to its line: a ReadUnique and an Upgrade meet a sharer Invalidate, and a ReadShared
-and a ReadUnique meet an OP_INV_ORDERED. The first answer from the hub arrives in every cycle from
-three cycles before the snoop to four cycles after it that the snoop and the answer's other beat
-leave free, and the yard's near answer is a miss. The
-core must take the snoop once and every beat, never take the snoop in the cycle of the first beat
-or between the beats, and the request must retire. An answer one cycle after the snoop reaches the
-adapter in the cycle in which the snoop is ordered, and the adapter's cover point
-``snoop_meets_answer`` must count that window in each of the four cases.
+The core port adapter's testbench (``core_port``) drives both intakes of the adapter and plays
+the L1, which takes every snoop and response at once and answers every snoop clean. Its expected
+values come from the flits it sends and from the rules of the Protocol chapter, section Snoops and
+responses.
+
+* Ordering. One request of the core meets a snoop to its line: a ReadUnique and an Upgrade meet a
+  sharer Invalidate, and a ReadShared and a ReadUnique meet an OP_INV_ORDERED. The snoop and the
+  first answer come both from the hub, or the snoop from the hub and the answer from the yard, or
+  the snoop from the yard and the answer from the hub, each on the intake of its bank. The answer
+  arrives in every cycle from three cycles before the snoop to four cycles after it, the same
+  cycle included when the two use different intakes, and the other near bank misses. The core must
+  take the snoop once and every beat with the data and node sent, never take the snoop in the
+  cycle of the first beat or between the beats, and take it before the response exactly when the
+  answer arrives two or more cycles after the snoop. The request must retire. An answer one cycle
+  after the snoop reaches the adapter in the cycle in which the snoop is ordered, and the cover
+  point ``snoop_meets_answer`` must count that window.
+* Two answers at once. Two reads are answered with data by the hub and by the yard, the younger
+  shifted by -3 to 3 cycles, and their misses then arrive together. Both must reach the core in
+  request order with their own data and grant. A read whose two near banks miss in the same cycle
+  must send exactly one far request to its locator and complete with the far bank's data.
+* Snoops, fences and Pulls on both intakes. Two Downgrades, then two fences, then an Invalidate and
+  a fence arrive together on the two intakes. Every snoop must reach the core once, and every snoop
+  answer and fence answer must go to the bank that sent it. Two WriteBacks pulled in the same cycle
+  by the hub and by the yard must each send their own data once to their own bank, and both must
+  retire when acknowledged together.
+* Random rounds. Forty rounds of 2 to 16 reads are each served by the yard, by the hub or, after two
+  misses, by a far bank on either intake, with every answer flit and locator credit at a random
+  cycle on the intake of its bank. The reads must reach the core in request order with their own
+  data, each read that both near banks missed must go far once, and every request must retire. The
+  run must see data beats on both intakes in one cycle and both near answers of one request in one
+  cycle, or it fails.
 
 The migration engine's testbench plays the locator and the banks. It checks drops with the engine
 disabled, with an empty token bucket and with a full candidate queue, counts starts against a
@@ -1465,8 +1486,11 @@ proof below).
      - abc pdr
      - pass
      - 298
-   * - ``cm_core_port_rob`` (DEPTH 2, two lines)
-     - Slots are given in turn (``rob_slot_turn``) and never while the request in them waits for
+   * - ``cm_core_port_rob`` (DEPTH 2, two lines, one answer per intake and cycle)
+     - The harness sends an answer on each intake in a cycle where the protocol allows it: the
+       mesh intake carries the hub and far banks and the local intake the yard and far banks, the
+       two beats of a data answer and a Pull and its Ack use one intake, and at most one bank hits.
+       Slots are given in turn (``rob_slot_turn``) and never while the request in them waits for
        its response or a near answer (``rob_slot_free``). Each request is probed near once
        (``rob_issue_near_once``), sent far only after two Miss answers without a hit or after a
        Retry (``rob_issue_far_due``), and probed only when every older request to its line has
@@ -1480,7 +1504,7 @@ proof below).
        (``rob_retire_bound``).
      - abc pdr
      - pass
-     - 126
+     - 223
    * - ``cm_locator_credits`` (NUM_CORES 2, 6 targets, bankset share of 8)
      - With a user that takes a fill buffer only when one is available, returns only ids it holds,
        takes a write-back credit for a miss only when ``wb_miss_available_o`` is set and returns up
@@ -1521,7 +1545,10 @@ The seconds are the wall time of one ``make -j2 formal`` on a shared machine at 
 20 to 30 on 8 processors. The seven proofs took 133 s of processor time together and 438 s of
 wall time in that run. The five proofs before the reorder buffer and locator credit proofs took
 96 s of processor time and 636 s of wall time in a run of the same kind. The bypass form takes
-most of it. ``make formal`` runs in CI in the make of elaboration and lint.
+most of it. ``make formal`` runs in CI in the make of elaboration and lint. The reorder buffer
+proof with an answer per intake was run alone (``make formal.cm_core_port_rob``) at a load
+average of about 30, and its time in the table is from that run. The other proofs were not run
+again after the second intake.
 
 The reorder buffer keeps ROB_DEPTH (32) slots in the product. Its depth is the parameter DEPTH of
 ``cm_core_port_rob`` (a power of two, default ROB_DEPTH), so the proof runs at 2 slots and the

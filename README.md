@@ -142,7 +142,7 @@ Results are listed with the target that measured them.
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, from +74 ps (`bank_yard`) to +690 ps (`maint`); `router_center` -22 ps (missed) | 0 ps or more | `make synth` |
+| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | all 13 units meet, from +74 ps (`bank_yard`) to +690 ps (`maint`), `router_center` +84 ps | 0 ps or more | `make synth`, `make synth.router_center` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
 | the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
 | the same netlist in Icarus Verilog, every register unknown at the start, control outputs during and after reset | every control output known | every control output known | `make gates-reset` |
