@@ -221,6 +221,8 @@ module cm_core_port_rob
   intake_mask_t answer_retry;
   intake_mask_t answer_pull;
   intake_mask_t answer_final;
+  intake_mask_t go_far;
+  logic         same_slot;
 
   always_comb begin
     for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
@@ -235,17 +237,33 @@ module cm_core_port_rob
           answer_miss[intake] || answer_pull[intake];
       answer_final[intake] = (answer_data[intake] && !answer[intake].beat) || answer_ack[intake];
 
-      // the first answer from a near bank returns its probe credit
-      from_yard[intake] = yard_wait_q[answer_slot[intake]] &&
-          (answer[intake].src == ep_yard(core_i, bankset_q[answer_slot[intake]]));
-      from_hub[intake] = hub_wait_q[answer_slot[intake]] &&
-          (answer[intake].src == ep_hub(bankset_q[answer_slot[intake]]));
+      // The first answer from a near bank returns its probe credit. The own yard bank answers
+      // on the local intake and the hub on the mesh intake, and no far answer is owed while a
+      // near answer is, so the intake names the bank without a compare of the source.
+      from_yard[intake] = (intake == INTAKE_LOCAL) && yard_wait_q[answer_slot[intake]];
+      from_hub[intake] = (intake == INTAKE_MESH) && hub_wait_q[answer_slot[intake]];
       yard_return_o[intake] = first_answer[intake] && from_yard[intake];
       hub_return_o[intake] = first_answer[intake] && from_hub[intake];
       return_bankset_o[intake] = bankset_q[answer_slot[intake]];
       return_subbank_o[intake] = subbank_q[answer_slot[intake]];
       pull_valid_o[intake] = answer_pull[intake];
       release_valid_o[intake] = answer_ack[intake] && (op_q[answer_slot[intake]] == REQ_WRITEBACK);
+    end
+  end
+
+  // A Miss sends the request far when the other near bank has answered without a hit. The other
+  // bank can answer the same probe in the same cycle on the other intake.
+  assign same_slot = (answer_slot[INTAKE_MESH] == answer_slot[INTAKE_LOCAL]);
+
+  always_comb begin
+    for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
+      logic other_owed;
+      logic other_now;
+      other_owed = (intake == INTAKE_LOCAL) ? hub_wait_q[answer_slot[intake]] :
+          yard_wait_q[answer_slot[intake]];
+      other_now = same_slot && first_answer[1-intake] && (from_yard[1-intake] || from_hub[1-intake]);
+      go_far[intake] = answer_miss[intake] && !hit_q[answer_slot[intake]] &&
+          (other_now ? answer_miss[1-intake] : !other_owed);
     end
   end
 
@@ -564,11 +582,8 @@ module cm_core_port_rob
       end
     end
 
-    // The yard and the hub can answer one probe in the same cycle on the two intakes, so a miss
-    // goes far once neither near answer is owed and neither bank hit, this cycle included.
     for (int unsigned intake = 0; intake < CORE_INTAKES; intake++) begin
-      if (answer_miss[intake] && !hit_d[answer_slot[intake]] &&
-          !yard_wait_d[answer_slot[intake]] && !hub_wait_d[answer_slot[intake]]) begin
+      if (go_far[intake]) begin
         far_d[answer_slot[intake]] = 1'b1;
       end
     end
@@ -711,6 +726,19 @@ module cm_core_port_rob
                 answer_retry[intake] || answer_pull[intake]) |->
                    (valid_q[answer_slot[intake]] && sent_q[answer_slot[intake]]))
     `CM_ASSERT(rob_miss_from_near, answer_miss[intake] |-> (from_yard[intake] || from_hub[intake]))
+    `CM_ASSERT(rob_near_source,
+               (first_answer[intake] && (from_yard[intake] || from_hub[intake])) |->
+                   (answer[intake].src == (from_yard[intake] ?
+                    ep_yard(
+                   core_i, bankset_q[answer_slot[intake]]
+               ) : ep_hub(
+                   bankset_q[answer_slot[intake]]
+               ))))
+    `CM_ASSERT_NEVER(rob_near_intake,
+                     first_answer[intake] && (intake == INTAKE_MESH) &&
+                     yard_wait_q[answer_slot[intake]] &&
+                     answer[intake].src == ep_yard(
+                     core_i, bankset_q[answer_slot[intake]]))
     `CM_ASSERT(rob_retry_after_far, answer_retry[intake] |-> far_out_q[answer_slot[intake]])
     `CM_ASSERT(rob_answer_not_done,
                (answer_data[intake] || answer_ack[intake]) |-> !present_q[answer_slot[intake]])
