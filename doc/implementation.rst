@@ -292,18 +292,18 @@ parameters, and the package only gained constants.
      - ``in_valid_i[0]`` to ``g_input[5].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
      - ``make synth.router_corner``
    * - ``core_port``
-     - 56,278
-     - 5
-     - 8,637
-     - +139
-     - ``ep_rx_flit_i[359]`` to ``u_snoop.u_contexts.entry_q[100]_reg/D``
+     - 62,197
+     - 10
+     - 10,630
+     - +168
+     - ``ep_rx_flit_i[703]`` to ``u_snoop.g_intake[1].ordered_count[1]_reg/D``
      - ``make synth.core_port``
    * - ``edge_node``
-     - 52,954
+     - 52,764
      - 0
-     - 7,015
-     - +164
-     - ``core_tx_flit_i[1073]`` to ``core_tx_ready_o[0]``
+     - 6,990
+     - +142
+     - ``core_tx_flit_i[712]`` to ``core_tx_ready_o[0]``
      - ``make synth.edge_node``
    * - ``mesh_endpoint``
      - 16,689
@@ -480,6 +480,16 @@ The measurement before the change was repeated on the same machine (``make synth
 and gave the same -22.2 ps and the same worst path. ``router_edge`` and ``router_corner`` take
 the same inline round robin without late requests and were run again (``make synth.router_edge``
 and ``make synth.router_corner``).
+
+The second adapter intake added a beat store, five macros, and about 5,900 cells to
+``core_port``. Its first form missed by 149 ps, from the transaction field of an answer
+(``ep_rx_flit_i[654]``) to the far flags of the reorder buffer (``u_rob.far_q``), because the
+adapter compared the answer's source with the near banks of its slot and then evaluated the next
+state of every slot before deciding to go far. The own yard bank always answers on the local
+intake and the hub on the mesh intake, and no far answer is owed while a near answer is, so the
+intake now names the near bank. The far decision takes the two intakes' answers directly, and
+the unit meets the clock with +168 ps. ``edge_node`` lost 22 ps of its margin to the second
+intake arbiter.
 
 The hub sub-bank took -262 ps with the ABC buffering alone, with the data-stage set address
 (``action_s3_q``) driving 24 data macros and 7 gates through one ``INVx1``, 803 ps of the path.
