@@ -685,8 +685,9 @@ chapter, section Edge node). Each source uses one intake, so the order of one so
 class holds, and flits of different sources have no order between them. A snoop and an answer to
 the same line can therefore arrive in the same cycle. The answer is then in the reorder buffer
 before the snoop is ordered, and the rows for answered requests apply. An answer on either intake
-in the ordering cycle counts as answered. Snoops from different sources are ordered one per cycle
-in turn, and a snoop that waits never holds back the snoops of the other intake. Both near answers
+in the ordering cycle counts as answered. The snoop and ordered queues of the two intakes take
+turns at the one ordering decision per cycle, so a snoop that waits does not stop the snoops of the
+other queues. Both near answers
 of a probe can arrive in the same cycle, and the request goes far when both are misses.
 
 A snoop that is delivered now is placed in the snoop output register, where it can wait for the
