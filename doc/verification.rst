@@ -1504,7 +1504,7 @@ proof below).
        (``rob_retire_bound``).
      - abc pdr
      - pass
-     - 223
+     - 125
    * - ``cm_locator_credits`` (NUM_CORES 2, 6 targets, bankset share of 8)
      - With a user that takes a fill buffer only when one is available, returns only ids it holds,
        takes a write-back credit for a miss only when ``wb_miss_available_o`` is set and returns up
