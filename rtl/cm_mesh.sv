@@ -13,7 +13,7 @@ module cm_mesh
 
     // core port adapters
     input  logic     [NUM_CLASSES-1:0] core_tx_valid_i[MAX_CORES],
-    input  cm_flit_t                   core_tx_flit_i [MAX_CORES][NUM_CLASSES],
+    input  cm_flit_t                   core_tx_flit_i [MAX_CORES][ NUM_CLASSES],
     output logic     [NUM_CLASSES-1:0] core_tx_ready_o[MAX_CORES],
     output logic                       core_rx_valid_o[MAX_CORES][CORE_INTAKES],
     output cm_flit_t                   core_rx_flit_o [MAX_CORES][CORE_INTAKES],
