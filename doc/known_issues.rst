@@ -245,11 +245,12 @@ round robin over its inputs, so an edge node with two local inputs now takes a l
 links that the fills from the memory corners cross on their way along the first row and column,
 which may explain the longer fill step.
 
-The adapter takes one flit per cycle from its edge node, from the local paths of its yard banks and
-from both ejection buffers. In this run its intake is busy 57% of cycles and 0.26 of its
-requesters are refused in every cycle. Scaled to 85% occupancy with the same mix of messages, the
-intake would be busy about 94% of cycles, so the adapter needs a second intake port as well. That
-port belongs to the core port adapter and was not made.
+The adapter now takes the flits of the mesh and of its own yard banks on two intakes of one flit
+per cycle each (Architecture chapter, section Edge node). On the RTL before that change, in the
+same run of ``make run.bandwidth.1``, its one intake was busy 61.6% of cycles and 0.31 of its
+requesters were refused in every cycle, at 55.8% and 55.7% occupancy and 216.9 cycles from
+acceptance to completion. The bandwidth test has not yet been run on the two intakes, so their
+effect on the occupancy is not measured.
 
 The ``locator`` meets 333 MHz with +165 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions. The
