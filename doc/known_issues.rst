@@ -246,10 +246,10 @@ links that the fills from the memory corners cross on their way along the first 
 which may explain the longer fill step.
 
 The adapter now takes the flits of the mesh and of its own yard banks on two intakes of one flit
-per cycle each (Architecture chapter, section Edge node). On the RTL before that change, in the
-same run of ``make run.bandwidth.1``, its one intake was busy 61.6% of cycles and 0.31 of its
-requesters were refused in every cycle, at 55.8% and 55.7% occupancy and 216.9 cycles from
-acceptance to completion. The bandwidth test has not yet been run on the two intakes, so their
+per cycle each (Architecture chapter, section Edge node). In a run of ``make run.bandwidth.1``
+on the RTL before that change, its one intake was busy 61.6% of cycles and 0.31 of its requesters
+were refused in every cycle, at 55.8% and 55.7% occupancy and 216.9 cycles from acceptance to
+completion. The bandwidth test has not yet been run on the two intakes, so their
 effect on the occupancy is not measured.
 
 The ``locator`` meets 333 MHz with +165 ps on the current RTL, after its copy error selection was
