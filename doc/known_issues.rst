@@ -101,7 +101,7 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
        (default build)
      - at least 85%
-     - 55.8% (port 0), 55.7% (port 1)
+     - 55.8% (port 0), 55.7% (port 1), before the second adapter intake; 54.3% and 54.0% now
      - ``make run.bandwidth.1``
 
 The best figure comes from the integrated RTL, with two local ports at every edge router and the
@@ -249,8 +249,16 @@ The adapter now takes the flits of the mesh and of its own yard banks on two int
 per cycle each (Architecture chapter, section Edge node). In a run of ``make run.bandwidth.1``
 on the RTL before that change, its one intake was busy 61.6% of cycles and 0.31 of its requesters
 were refused in every cycle, at 55.8% and 55.7% occupancy and 216.9 cycles from acceptance to
-completion. The bandwidth test has not yet been run on the two intakes, so their
-effect on the occupancy is not measured.
+completion. On the current RTL, with the two intakes and the router change of the
+Implementation chapter (center routers give a bypassing local flit an output only when no stored
+flit asks for it), the same run gives 54.3% and 54.0% occupancy and 225.5 cycles from acceptance
+to completion. The mesh intake is busy 44.7% of cycles and the local intake 15.2%, both in 6.9%,
+and the refused requesters fell from 0.31 to 0.028 and 0.014 per cycle. The far request credit
+comes back after 37.5 cycles instead of 48.6, and a locator's response output is held 46% of
+cycles instead of 62%. The in-order release at the adapter grew from 36.3 to 42.8 cycles, the
+install at the bank from 21.5 to 23.8 and the yard answer from 20.0 to 21.7, which outweighs those
+gains. The two changes were measured together only, and the cause of the longer steps was not
+traced.
 
 The ``locator`` meets 333 MHz with +165 ps on the current RTL, after its copy error selection was
 given two stages of its own and its hit and wait encodes were written as OR reductions. The

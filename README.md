@@ -132,10 +132,10 @@ Results are listed with the target that measured them.
 | Equation 1 of the reference document for the same two runs | 25.8 and 12.0 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
 | mean read latency, ocean-shaped workload, migration disabled and enabled (default build, seed 1) | 59.7 and 19.3 cycles, 67.7% lower | reported without a threshold | `make test`, test `payoff_ocean` |
 | Equation 1 for the ocean-shaped runs | 26.6 and 8.4 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
-| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 55.8% and 55.7% | at least 85% (missed) | `make run.bandwidth.1` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build) | 54.3% and 54.0% (55.8% and 55.7% before the second adapter intake and the router change) | at least 85% (missed) | `make run.bandwidth.1` |
 | miss register lifetime from allocation to reuse in that run | 112.6 cycles, of which 69.9 from allocation to free | about 75 for 85% | `make run.bandwidth.1` |
 | miss registers in use per locator in that run, and misses waiting for one | 9.8 of 16, 0.09 | | `make run.bandwidth.1` |
-| load latency from request accepted to done in that run | 216.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| load latency from request accepted to done in that run | 225.5 cycles (216.9 before) | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
@@ -176,6 +176,9 @@ The bandwidth test splits every load accepted in its window into the steps below
 | acceptance to release | 214.7 | 275 | `make run.bandwidth.1` |
 | Evict or WriteBack, acceptance to release | 206.5 | 269 | `make run.bandwidth.1` |
 | far request credit, request sent to credit back | 48.6 | 93 | `make run.bandwidth.1` |
+
+The miss register rows and the step table above were measured before the second adapter intake
+and the router change. The same run on the current RTL is described in the Known issues chapter.
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
 Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
