@@ -147,8 +147,8 @@ Architecture
      - top-level test ``bandwidth`` in the default build (target still missed, see Known Issues),
        ``payoff_apache`` and ``payoff_ocean`` with local placement and their ``_static`` runs
        under ``make regress``, random runs with either policy and with a change under traffic,
-       and the locator unit test with both policies. No stream with every yard set full of valid
-       lines yet.
+       the locator unit test with both policies, and ``bandwidth_full``, in which every fill of
+       the window evicts a valid line.
    * - R16
      - The center-router port that a source uses is chosen by the parity of its endpoint number.
        That puts cores 1 and 2 on one port of one center router and cores 5 and 6 on one port of
@@ -192,15 +192,25 @@ Architecture
        that comes after its Allocate
    * - R19
      - The core's data of a miss waits for the victim to leave and for the install, about 20
-       cycles, and the load latency misses its budget.
+       cycles, and the adapter takes the flits of the mesh and of its own yard banks on one intake
+       of one flit per cycle, about 0.74 busy at 85% memory occupancy even with local placement.
+       Together they put the loaded miss latency over its budget.
      - major
      - The bank forwards each fill beat to the requester as it arrives, with the state that the
        locator grants in the Allocate. The line stays transient at the locator until the register
        is freed and waits at the bank behind the allocation until the install, so no other
-       request, snoop, migration or maintenance operation reaches the forwarded copy.
-     - bank unit test (parked Allocates forward before a way is chosen, fills before and after
-       the Allocate, random traffic); the top-level runs stop on the copy check until it counts
-       the forwarded copy (see Known Issues); no message model case yet
+       request, snoop, migration or maintenance operation reaches the forwarded copy. The adapter
+       takes mesh flits and local-path flits on two intakes of one flit per cycle each, and each
+       source uses one intake, so the order per source and class holds. The reorder buffer takes
+       an answer on each intake in a cycle, every credit pool takes two returns a cycle, and the
+       snoop unit has a snoop and an ordered queue per intake, with an answer on either intake
+       counting as answered in the ordering cycle.
+     - message model runs with fill forwarding (Models chapter), bank unit test (parked Allocates
+       forward before a way is chosen, fills before and after the Allocate), the testbench's copy
+       check, which counts the forwarded copy as held by its miss until the install, core port
+       unit test ``core_port`` (ordering cases on both intakes and in one cycle), proof
+       ``cm_core_port_rob`` with an answer per intake, and the step and load tables of
+       ``bandwidth``
 
 Unit protocol
 -------------

@@ -120,7 +120,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_switch`` -210, ``router_center`` -22
+     - ``hub_switch`` -210
      - ``make synth``
 
 The best figure comes from local placement with the read at allocation (``make run.bandwidth.1``,
@@ -286,11 +286,20 @@ round robin over its inputs, so an edge node with two local inputs now takes a l
 links that the fills from the memory corners cross on their way along the first row and column,
 which may explain the longer fill step.
 
-The adapter takes one flit per cycle from its edge node, from the local paths of its yard banks and
-from both ejection buffers. In this run its intake is busy 57% of cycles and 0.26 of its
-requesters are refused in every cycle. Scaled to 85% occupancy with the same mix of messages, the
-intake would be busy about 94% of cycles, so the adapter needs a second intake port as well. That
-port belongs to the core port adapter and was not made.
+The adapter now takes the flits of the mesh and of its own yard banks on two intakes of one flit
+per cycle each (Architecture chapter, section Edge node). In a run of ``make run.bandwidth.1``
+on the RTL before that change, its one intake was busy 61.6% of cycles and 0.31 of its requesters
+were refused in every cycle, at 55.8% and 55.7% occupancy and 216.9 cycles from acceptance to
+completion. On the current RTL, with the two intakes and the router change of the
+Implementation chapter (center routers give a bypassing local flit an output only when no stored
+flit asks for it), the same run gives 54.3% and 54.0% occupancy and 225.5 cycles from acceptance
+to completion. The mesh intake is busy 44.7% of cycles and the local intake 15.2%, both in 6.9%,
+and the refused requesters fell from 0.31 to 0.028 and 0.014 per cycle. The far request credit
+comes back after 37.5 cycles instead of 48.6, and a locator's response output is held 46% of
+cycles instead of 62%. The in-order release at the adapter grew from 36.3 to 42.8 cycles, the
+install at the bank from 21.5 to 23.8 and the yard answer from 20.0 to 21.7, which outweighs those
+gains. The two changes were measured together only, and the cause of the longer steps was not
+traced.
 
 The bandwidth test now also counts the flits of every link, port and intake (Verification
 chapter, section Fabric load). In ``make run.bandwidth.1`` the locator intakes carry 0.774 flits
@@ -313,12 +322,6 @@ one class per cycle, which cut it from 607,339 to 354,085 cells. The path runs f
 of a hub source's flit through the source's eligibility check and class choice to the arbiter and
 flit selection of a center port (Implementation chapter, section Timing changes). The form with a
 flit selection per class met the clock with +94.5 ps.
-
-``router_center`` misses on the local bypass, from a local flit (``in_flit_i[356]``) to the
-count of the south input buffer (``g_input[2].u_buffer.count_q[8]_reg/D``) and by 20 ps to the
-output registers. Route tables of the router's own coordinates and one-hot grants in place of
-binary multiplexers moved it from -418 to -64 ps, and a buffer count selected by the late pop
-brought it to -22 ps. Two attempts were made at this target.
 
 Failing tests
 -------------
