@@ -207,24 +207,24 @@ module tb_link_load
   for (genvar slot = 0; slot < MAX_CORES; slot++) begin : g_edge
     if (NUM_CORES == MAX_CORES || slot % 2 == 0) begin : g_node
       localparam int unsigned CORE = (NUM_CORES == MAX_CORES) ? slot : slot / 2;
-      localparam int INTAKE_ID = tb_load::ADAPTER_BASE + CORE;
-      localparam int LOCAL_ID = tb_load::ADAPTER_LOCAL_SHARE_BASE + CORE;
+      localparam int MESH_ID = tb_load::ADAPTER_BASE + CORE;
+      localparam int LOCAL_ID = tb_load::ADAPTER_LOCAL_BASE + CORE;
 
       initial begin
-        tb_load::define(INTAKE_ID, tb_load::GROUP_ADAPTER_INTAKE, $sformatf(
-                        "adapter %0d intake, mesh and local path", CORE));
-        tb_load::define(LOCAL_ID, tb_load::GROUP_SHARE, $sformatf(
-                        "adapter %0d intake from its own yard banks", CORE));
+        tb_load::define(MESH_ID, tb_load::GROUP_ADAPTER_INTAKE, $sformatf(
+                        "adapter %0d mesh intake", CORE));
+        tb_load::define(LOCAL_ID, tb_load::GROUP_ADAPTER_INTAKE, $sformatf(
+                        "adapter %0d local intake, its own yard banks", CORE));
       end
 
-      always @(posedge clk_i) begin
-        cm_flit_t flit;
-        flit = tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_flit_o;
-        if (tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o &&
-            tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_ready_i[flit.hdr.cls]) begin
-          tb_load::add(INTAKE_ID);
-          if (ep_is_yard(flit.hdr.src) && ep_owner_core(flit.hdr.src) == cm_core_t'(CORE)) begin
-            tb_load::add(LOCAL_ID);
+      for (genvar intake = 0; intake < CORE_INTAKES; intake++) begin : g_intake
+        always @(posedge clk_i) begin
+          cm_flit_t flit;
+          flit = tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_flit_o[intake];
+          if (tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_valid_o[intake] &&
+              tb_top.dut.u_mesh.g_slot[slot].g_node.u_node.core_rx_ready_i[intake][flit.hdr.cls])
+          begin
+            tb_load::add(intake == INTAKE_MESH ? MESH_ID : LOCAL_ID);
           end
         end
       end

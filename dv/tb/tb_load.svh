@@ -35,7 +35,7 @@ class tb_load;
   localparam int MIGRATION_TX_BASE = 360;
   localparam int MIGRATION_RX_BASE = 370;
   localparam int ADAPTER_BASE = 400;
-  localparam int ADAPTER_LOCAL_SHARE_BASE = 450;
+  localparam int ADAPTER_LOCAL_BASE = 450;
 
   static function string router_name(int unsigned router, int unsigned num_cores);
     string kind;

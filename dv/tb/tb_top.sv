@@ -374,17 +374,19 @@ module tb_top;
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_watch_probe
     always @(posedge clk) begin
       cm_flit_t flit;
-      flit = dut.g_core[core].g_present.u_core_port.ep_rx_flit_i;
-      if (ctrl.rst_n && dut.g_core[core].g_present.u_core_port.ep_rx_valid_i &&
-          dut.g_core[core].g_present.u_core_port.ep_rx_ready_o[flit.hdr.cls] &&
-          flit.hdr.addr == ctrl.watch_line) begin
-        if ((flit.hdr.op == OP_RSP_DATA || flit.hdr.op == OP_RSP_ACK) &&
-            ctrl.watch_answer[core] == 0) begin
-          ctrl.watch_answer[core] <= tb_pkg::tb_cycle;
-          ctrl.watch_answer_source[core] <= flit.hdr.src;
-        end
-        if (flit.hdr.op == OP_INV_ORDERED && ctrl.watch_ordered[core] == 0) begin
-          ctrl.watch_ordered[core] <= tb_pkg::tb_cycle;
+      for (int intake = 0; intake < int'(CORE_INTAKES); intake++) begin
+        flit = dut.g_core[core].g_present.u_core_port.ep_rx_flit_i[intake];
+        if (ctrl.rst_n && dut.g_core[core].g_present.u_core_port.ep_rx_valid_i[intake] &&
+            dut.g_core[core].g_present.u_core_port.ep_rx_ready_o[intake][flit.hdr.cls] &&
+            flit.hdr.addr == ctrl.watch_line) begin
+          if ((flit.hdr.op == OP_RSP_DATA || flit.hdr.op == OP_RSP_ACK) &&
+              ctrl.watch_answer[core] == 0) begin
+            ctrl.watch_answer[core] <= tb_pkg::tb_cycle;
+            ctrl.watch_answer_source[core] <= flit.hdr.src;
+          end
+          if (flit.hdr.op == OP_INV_ORDERED && ctrl.watch_ordered[core] == 0) begin
+            ctrl.watch_ordered[core] <= tb_pkg::tb_cycle;
+          end
         end
       end
     end

@@ -370,6 +370,13 @@ module tb_maint;
     expect_read(REG_STATUS, 32'h1, "status");
     expect_read(REG_MIGRATION, model_migration, "migration");
     expect_read(REG_RATE, model_rate, "rate");
+    expect_read(REG_PLACEMENT, 32'h0, "placement");
+    if (config_out.placement_static !== 1'b0) fail("placement is not local after reset");
+    apb_write(REG_PLACEMENT, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    expect_read(REG_PLACEMENT, 32'h1, "placement after write");
+    if (config_out.placement_static !== 1'b1) fail("placement is not static after its write");
+    apb_write(REG_PLACEMENT, 32'h0, 4'hF, 1'b0);
+    expect_read(REG_PLACEMENT, 32'h0, "placement after clear");
     expect_read(REG_COUNTER_CTRL, 32'h0, "counter control");
     expect_read(REG_MAINT_ADDR_LO, 32'h0, "maintenance address low");
     expect_read(REG_MAINT_ADDR_HI, 32'h0, "maintenance address high");
@@ -463,7 +470,7 @@ module tb_maint;
     holes = '{
         12'h00C,
         12'h014,
-        12'h028,
+        12'h02C,
         12'h034,
         12'h054,
         12'h068,
