@@ -361,6 +361,17 @@ Unit protocol
        passes every check but misses two cover points (Verification chapter, section Long run
        results). The message model's give_once run, in which the L1 answers every snoop from its
        WriteBack data, fails in 34 steps on a stale read, and the model passes with the rule
+   * - P16
+     - The write-back buffer issues each write with its entry number as AXI ID, and an entry is
+       taken again as soon as its data has left, by the lowest free number. While B responses are
+       held, a new victim can therefore land in an entry whose last write still waits for B, and
+       it cannot issue although entries with no write pending are free. With port 0's B held and
+       15 dirty victims, only 8 writes were issued and the rest waited for 19,000 cycles.
+     - major
+     - A new write-back takes a free entry with no write pending first, and an entry whose write
+       waits for B only when no other is free.
+     - top-level test ``axi_writes_full_small``, which stopped at 8 writes waiting for B before
+       the change and now reaches 16 (cover point ``full.axi_writes``)
 
 Protocol models
 ---------------

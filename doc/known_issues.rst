@@ -311,19 +311,6 @@ Failing tests
    * - ``regress_random_three``, ``regress_migration_three``
      - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (10 to 13 reads of
        one bankset at most), and seeds 12 and 13 also ``full.axi_writes``.
-   * - ``axi_writes_full_small``
-     - While port 0 holds its B responses, clean fills push one line modified in the L2 out of
-       each of 15 sets of core 0's yard bank, but only 8 writes wait for B, and the test stops at
-       cycle 21,514 (seed 1) before the parity evictions. The bank reports every one of the 15
-       victims dirty and the memory interface takes their data (for line 00004018e in set 7,
-       OP_VICTIM with ``dirty`` = 1 at cycle 2,161 and OP_VICTIM_DONE at 2,180), and every fill
-       completes, but AW is issued only for the victims of the even sets 6 to 20. The victims of
-       the odd sets 7 to 19 stay in the write-back buffer for the next 19,000 cycles, although
-       the memory model is ready on AW and W and the Interface chapter allows 16 writes
-       outstanding per port. Why those writes wait was not traced at the ports. The earlier form
-       of the test stopped at 4 writes for a fault of its own (see the Verification chapter,
-       section Directed tests). CI reaches ``full.axi_writes`` with
-       ``random_small_stall_parity``.
 
 Weaknesses
 ----------
@@ -377,8 +364,7 @@ Weaknesses
   builds in which two locators share a port reach it. In CI only ``random_small_stall_parity``
   (seed 12 of ``regress_random_small`` with the options it had before ``+read_stalls``) reaches
   it, so there the point depends on the timing of one random run. The directed test
-  ``axi_writes_full_small`` stops at 8 writes (see Failing tests), and its default-build form
-  ``axi_writes_full`` and the three-bankset form ``axi_writes_full_three`` were not run.
+  ``axi_writes_full_small`` reaches it (design review row P16).
 - No random run of a build with 16 miss registers has reached ``full.miss_registers``. With
   ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 14, and 8 to 12
   without it. What keeps a locator below 16 in those runs was not found. The directed test

@@ -440,8 +440,7 @@ Directed tests
        of each flipped line. An earlier form of the test queued each Evict behind the load of its
        line, which holds back every later operation of the core, so its fills ran one at a time
        (a victim write every 5,200 cycles) and it stopped after 20,000 cycles at 4 writes.
-     - ``full.axi_writes``, ``axi_writes_full`` (port 0), ``axi_writes_full_small`` (both ports,
-       fails, see the Known Issues chapter), ``axi_writes_full_three`` in ``make regress``
+     - ``full.axi_writes``, ``axi_writes_full`` (port 0), ``axi_writes_full_small`` (both ports), ``axi_writes_full_three`` in ``make regress``
    * - every miss register of a locator busy
      - With the read data of both ports held, every core but the last loads lines of bankset 0
        that have its own yard bank as static bank, each in a set of its own, at least one more

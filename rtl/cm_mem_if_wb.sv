@@ -128,6 +128,7 @@ module cm_mem_if_wb
   // intake
   logic                                 beat_first;
   logic                                 beat_second;
+  cm_wb_mask_t                          alloc_open;
   cm_wb_entry_t                         alloc_id;
   cm_wb_mask_t                          same_line;
   cm_wb_mask_t                          same_pending;
@@ -206,7 +207,10 @@ module cm_mem_if_wb
   // intake matches
   assign beat_first = beat_valid_i && !beat_i.beat;
   assign beat_second = beat_valid_i && beat_i.beat;
-  assign alloc_id = wb_first(~valid_q);
+  // The write ID is the entry number, so an entry whose last write still waits for B cannot
+  // issue. A free entry with no write pending is taken first.
+  assign alloc_open = ~valid_q & ~pending_q;
+  assign alloc_id = (alloc_open != '0) ? wb_first(alloc_open) : wb_first(~valid_q);
   assign second_id = wb_first(second_match);
 
   always_comb begin
