@@ -11,8 +11,8 @@ usage: scripts/formal.sh list
 
 Runs the SymbiYosys proofs of dv/formal/NAME.sby from the repository root. A proof passes only
 if sby reports PASS. A failure, an undecided proof, an error or a missing tool fails it. Each
-proof writes one line with its name, engine, depth ("unbounded" for a proof without a depth
-option), result and wall seconds, and the summary prints these lines and fails unless every proof
+proof writes one line with its name, engine, depth ("unbounded" for a proof in prove mode, by
+PDR or by induction), result and wall seconds, and the summary prints these lines and fails unless every proof
 passed.
 
 The fault commands apply one row of dv/formal/faults.tsv (a deliberate test bug, never part of
@@ -38,12 +38,18 @@ depth_of() {
   awk '/^\[/ { section = $0; next } section == "[options]" && $1 == "depth" { print $2; exit }' "$1"
 }
 
+mode_of() {
+  awk '/^\[/ { section = $0; next } section == "[options]" && $1 == "mode" { print $2; exit }' "$1"
+}
+
 # run proof NAME from the tree SOURCE into DIR, and write its result line to DIR.result
 prove() {
   local name=$1 source=$2 dir=$3 sby_file engine depth result tool started
   sby_file=$source/dv/formal/$name.sby
   engine=$(engine_of "$sby_file")
   depth=$(depth_of "$sby_file")
+  # the depth of a proof by induction is its induction length, and the proof is unbounded
+  [[ $(mode_of "$sby_file") == prove ]] && depth=
   depth=${depth:-unbounded}
   result=ERROR
   started=$SECONDS

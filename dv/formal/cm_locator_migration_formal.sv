@@ -1,5 +1,12 @@
 `include "cm_formal.svh"
 
+// The bound proof takes the safety properties as proved, and the safety proof leaves out the bound.
+`ifdef CM_FORMAL_BOUND
+`define CM_MIGRATION_CHECK assume
+`else
+`define CM_MIGRATION_CHECK assert
+`endif
+
 module cm_locator_migration_formal
   import cm_pkg::*;
   import cm_locator_pkg::*;
@@ -770,55 +777,55 @@ module cm_locator_migration_formal
 
   for (genvar line = 0; line < LINES; line++) begin : g_line
     line_one_copy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) copies[line] == 1);
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) copies[line] == 1);
     line_one_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) entries[line] == 1);
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) entries[line] == 1);
   end
 
   // an unlocked way and its table entry agree
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar way = 0; way < MODEL_WAYS; way++) begin : g_way
       table_matches_bank :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
           way_locked_q[bank][way] || (entry_valid_q[bank][way] == way_valid_q[bank][way] &&
           (!way_valid_q[bank][way] || entry_line_q[bank][way] == way_line_q[bank][way])));
     end
     answer_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
         32'(answer_count_q[bank]) < ANSWER_DEPTH || !answer_push[bank]);
   end
 
   // commands name a known bank, way and slot, and end only ways their slot locked
   command_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !accept || cmd_bank_known);
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) !accept || cmd_bank_known);
   command_owned_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       !(accept && (hdr.op == OP_INSTALL || hdr.op == OP_RELEASE || hdr.op == OP_UNLOCK)) ||
       cmd_owned);
   install_pairs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       !accept || ((hdr.op == OP_INSTALL && hdr.beat) == install_open_q &&
       (!install_open_q || (cmd_bank == install_bank_q && cmd_way == install_way_q &&
       cmd_line == install_line_q))));
   install_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       !(accept && hdr.op == OP_INSTALL) || (cmd_line != NO_LINE && install_buffered &&
       cmd_flit.data == cm_data_t'({cmd_line, hdr.beat})));
   commit_in_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       !commit || (commit_set == '0 && (commit_moving_hub || commit_moving_bank == '0) &&
       (commit_victim_hub || commit_victim_bank == '0) && 32'(commit_moving_way) < MODEL_WAYS &&
       32'(commit_victim_way) < MODEL_WAYS && commit_moving_line != NO_LINE &&
       (!commit_victim_valid || commit_victim_line != NO_LINE)));
 
   cancel_honoured :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit || !cancel_asked_q[cmd_slot]);
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) !commit || !cancel_asked_q[cmd_slot]);
 
   // every bank answer belongs to a slot
   victim_claimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !victim || victim_own);
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) !victim || victim_own);
   done_claimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !cmd_done || cmd_done_own);
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) !cmd_done || cmd_done_own);
 
   // a slot that ends holds no lock and no copy
   logic done_owns;
@@ -837,30 +844,32 @@ module cm_locator_migration_formal
   end
 
   done_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       !done_valid || (32'(done_slot) < SLOTS && slot_taken_q[done_slot[0]]));
   done_clean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_valid || !done_owns);
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) !done_valid || !done_owns);
   done_commit_flag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       !done_valid || done_committed == installed_q[done_slot[0]]);
 
   // the engine hears only of its own slots
   answer_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       !answer_valid || (32'(answer_slot) < SLOTS && slot_taken_q[answer_slot[0]]));
   cancel_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       (cancel & ~cm_mig_mask_t'({slot_taken_q[1], slot_taken_q[0]})) == '0);
 
   logic unused_harness;
   assign unused_harness = ^{stimulus_i, op, end_event, mshr_blocked, cmd_target, cmd_credit};
 
+`ifndef CM_FORMAL_SAFETY
   // every start taken by the lookup ends within BOUND cycles
   for (genvar index = 0; index < SLOTS; index++) begin : g_slot
     slot_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(age_q[index]) <= BOUND);
   end
+`endif
 
   // reach
   commit_ended :
@@ -908,6 +917,525 @@ module cm_locator_migration_formal
   end
 `endif
 
+  // slot registers against the model
+  typedef logic [2:0] phase_t;
+
+  localparam phase_t PHASE_IDLE = 3'd0;
+  localparam phase_t PHASE_TAKEN = 3'd1;
+  localparam phase_t PHASE_LOCKING = 3'd2;
+  localparam phase_t PHASE_ENDING = 3'd3;
+
+  cm_bank_t slot_source[MIGRATION_SLOTS];
+  cm_bank_t slot_destination[MIGRATION_SLOTS];
+  cm_way_t slot_source_way[MIGRATION_SLOTS];
+  cm_way_t slot_destination_way[MIGRATION_SLOTS];
+  cm_laddr_t slot_victim[MIGRATION_SLOTS];
+  phase_t slot_phase[MIGRATION_SLOTS];
+
+  always_comb begin
+    for (int unsigned index = 0; index < MIGRATION_SLOTS; index++) begin
+      slot_source[index] = u_migration.source_q[index];
+      slot_destination[index] = u_migration.destination_q[index];
+      slot_source_way[index] = u_migration.source_way_q[index];
+      slot_destination_way[index] = u_migration.destination_way_q[index];
+      slot_victim[index] = u_migration.victim_q[index];
+      slot_phase[index] = phase_t'(u_migration.phase_q[index]);
+    end
+  end
+
+  phase_t phase[SLOTS];
+  logic in_start[SLOTS];
+  logic in_lookup[SLOTS];
+  logic in_sequence[SLOTS];
+  logic done_pending[SLOTS];
+  logic lock_sent[SLOTS];
+  logic victim_sent[SLOTS];
+  logic source_pending[SLOTS];
+  logic destination_pending[SLOTS];
+  logic source_held[SLOTS];
+  logic destination_held[SLOTS];
+  logic source_claim[SLOTS];
+  logic destination_claim[SLOTS];
+  logic source_hub[SLOTS];
+  logic source_way[SLOTS];
+  logic destination_way[SLOTS];
+  line_t moving_line_of[SLOTS];
+  logic [2:0] victim_entries[SLOTS];
+  logic victim_entry_way[SLOTS];
+  logic victim_entry_bank[SLOTS];
+  answer_t victim_entry[SLOTS];
+  logic [2:0] source_done_at[SLOTS];
+  logic [2:0] destination_done_at[SLOTS];
+  logic [2:0] victim_at[SLOTS];
+  logic [2:0] source_dones[SLOTS];
+  logic [2:0] destination_dones[SLOTS];
+  logic [2:0] bank_entries[BANKS][SLOTS];
+  logic owns_way[SLOTS];
+  logic queue_fits;
+  logic dones_fit;
+
+  always_comb begin
+    for (int unsigned index = 0; index < SLOTS; index++) begin
+      phase[index] = phase_t'(u_migration.phase_q[index]);
+      in_start[index] = start_q && start_slot_q == 1'(index);
+      in_lookup[index] = lookup_q && lookup_slot_q == 1'(index);
+      in_sequence[index] = u_migration.sequence_q &&
+          u_migration.sequence_slot_q == cm_mig_slot_t'(index);
+      done_pending[index] = u_migration.done_valid_q &&
+          u_migration.done_slot_q == cm_mig_slot_t'(index);
+      lock_sent[index] = !(in_sequence[index] && u_migration.sequence_step_q == 2'd0);
+      victim_sent[index] = !in_sequence[index];
+      source_pending[index] = phase[index] == PHASE_ENDING && in_sequence[index] &&
+          (u_migration.committed_q[index] || u_migration.source_locked_q[index]);
+      destination_pending[index] = phase[index] == PHASE_ENDING && in_sequence[index] &&
+          (u_migration.committed_q[index] ? u_migration.sequence_step_q < 2'd2 :
+           u_migration.destination_locked_q[index] && u_migration.sequence_step_q == 2'd0);
+      source_held[index] = (phase[index] == PHASE_LOCKING && lock_sent[index] &&
+                            source_data_q[index]) || source_pending[index];
+      destination_held[index] = (phase[index] == PHASE_LOCKING && victim_sent[index] &&
+                                 destination_data_q[index]) || destination_pending[index];
+      source_claim[index] = source_held[index] ||
+          (phase[index] == PHASE_ENDING && u_migration.source_wait_q[index]);
+      destination_claim[index] = destination_held[index] ||
+          (phase[index] == PHASE_ENDING && u_migration.destination_wait_q[index]);
+      source_hub[index] = u_migration.source_q[index] == bank_number(1'b1);
+      source_way[index] = u_migration.source_way_q[index][0];
+      moving_line_of[index] = addr_line(u_migration.moving_q[index]);
+      victim_entries[index] = '0;
+      victim_entry_way[index] = 1'b0;
+      victim_entry_bank[index] = 1'b0;
+      victim_entry[index] = '0;
+      source_dones[index] = '0;
+      destination_dones[index] = '0;
+      source_done_at[index] = '0;
+      destination_done_at[index] = '0;
+      victim_at[index] = '0;
+      owns_way[index] = 1'b0;
+    end
+
+    // answers still queued in the banks
+    queue_fits = 1'b1;
+    dones_fit = 1'b1;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned index = 0; index < SLOTS; index++) begin
+        bank_entries[bank][index] = '0;
+      end
+      if (32'(answer_count_q[bank]) > 2) begin
+        queue_fits = 1'b0;
+      end
+      for (int unsigned entry = 0; entry < ANSWER_DEPTH; entry++) begin
+        if (entry < 32'(answer_count_q[bank])) begin
+          bank_entries[bank][answer_q[bank][entry].slot] =
+              bank_entries[bank][answer_q[bank][entry].slot] + 1'b1;
+          if (answer_q[bank][entry].kind == ANSWER_VICTIM) begin
+            victim_entries[answer_q[bank][entry].slot] =
+                victim_entries[answer_q[bank][entry].slot] + 1'b1;
+            victim_entry_way[answer_q[bank][entry].slot] = answer_q[bank][entry].way;
+            victim_entry_bank[answer_q[bank][entry].slot] = 1'(bank);
+            victim_entry[answer_q[bank][entry].slot] = answer_q[bank][entry];
+            victim_at[answer_q[bank][entry].slot] = 3'(entry);
+          end else if (1'(bank) == source_hub[answer_q[bank][entry].slot]) begin
+            source_dones[answer_q[bank][entry].slot] =
+                source_dones[answer_q[bank][entry].slot] + 1'b1;
+            source_done_at[answer_q[bank][entry].slot] = 3'(entry);
+            if (answer_q[bank][entry].way != source_way[answer_q[bank][entry].slot]) begin
+              dones_fit = 1'b0;
+            end
+          end else begin
+            destination_dones[answer_q[bank][entry].slot] =
+                destination_dones[answer_q[bank][entry].slot] + 1'b1;
+            destination_done_at[answer_q[bank][entry].slot] = 3'(entry);
+            if (answer_q[bank][entry].way !=
+                u_migration.destination_way_q[answer_q[bank][entry].slot][0]) begin
+              dones_fit = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    for (int unsigned index = 0; index < SLOTS; index++) begin
+      destination_way[index] = u_migration.reported_q[index] ?
+          u_migration.destination_way_q[index][0] : victim_entry_way[index];
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned way = 0; way < MODEL_WAYS; way++) begin
+        if (way_locked_q[bank][way]) begin
+          owns_way[way_owner_q[bank][way]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a slot that is not in use holds nothing
+  logic clean[SLOTS];
+
+  always_comb begin
+    for (int unsigned index = 0; index < SLOTS; index++) begin
+      clean[index] = !u_migration.choice_q[index] && !u_migration.source_wait_q[index] &&
+          !u_migration.destination_wait_q[index] && !u_migration.moving_active_q[index] &&
+          !u_migration.victim_active_q[index] && !in_sequence[index] &&
+          !moving_copy_q[index] && !victim_copy_q[index] && !source_wait_q[index] &&
+          !source_in_q[index] && !destination_wait_q[index] && !destination_in_q[index] &&
+          bank_entries[0][index] == '0 && bank_entries[1][index] == '0 && !owns_way[index];
+    end
+  end
+
+  for (genvar index = 0; index < SLOTS; index++) begin : g_slot_state
+    slot_phase_known :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) phase[index] <= PHASE_ENDING);
+    slot_free_clean :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_busy_q[index] || (phase[index] == PHASE_IDLE && clean[index] && !in_start[index] &&
+        !in_lookup[index] && !done_pending[index] && !slot_taken_q[index]));
+    slot_start_clean :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        !(slot_busy_q[index] && !slot_taken_q[index]) ||
+        (in_start[index] && phase[index] == PHASE_IDLE && clean[index] && !done_pending[index] &&
+         !cancel_asked_q[index] && !installed_q[index] && !victim_held_q[index] &&
+         !in_lookup[index]));
+    slot_start_busy :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_start[index] || (slot_busy_q[index] && !slot_taken_q[index] &&
+        start_line_q != NO_LINE));
+    slot_lookup_clean :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        !in_lookup[index] || (slot_taken_q[index] && phase[index] == PHASE_IDLE &&
+        clean[index] && !done_pending[index] && lookup_line_q != NO_LINE &&
+        !cancel_asked_q[index] && !installed_q[index] && !victim_held_q[index] &&
+        slot_destination[index] == bank_number(!lookup_bank_q)));
+    slot_taken_idle :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        !(slot_taken_q[index] && phase[index] == PHASE_IDLE) ||
+        in_lookup[index] || done_pending[index]);
+    slot_done_pending :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        !done_pending[index] || (slot_taken_q[index] && phase[index] == PHASE_IDLE &&
+        clean[index] && installed_q[index] == u_migration.done_committed_q));
+    slot_active :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] == PHASE_IDLE || (slot_taken_q[index] && !in_lookup[index] &&
+        !done_pending[index] && moving_line_of[index] != NO_LINE &&
+        (slot_source[index] == '0 || source_hub[index]) &&
+        slot_destination[index] == bank_number(!source_hub[index]) &&
+        32'(slot_source_way[index]) < MODEL_WAYS &&
+        (!cancel_asked_q[index] || phase[index] == PHASE_ENDING ||
+         u_migration.cancelled_q[index])));
+    slot_taken_state :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] != PHASE_TAKEN || (u_migration.moving_active_q[index] &&
+        !u_migration.victim_active_q[index] && !u_migration.choice_q[index] &&
+        !u_migration.locked_q[index] && !u_migration.reported_q[index] &&
+        !u_migration.committed_q[index] && clean[index] == !u_migration.moving_active_q[index] &&
+        !u_migration.source_wait_q[index] && !u_migration.destination_wait_q[index] &&
+        !in_sequence[index] && !moving_copy_q[index] && !victim_copy_q[index] &&
+        !source_wait_q[index] && !source_in_q[index] && !destination_wait_q[index] &&
+        !destination_in_q[index] && bank_entries[0][index] == '0 &&
+        bank_entries[1][index] == '0 && !owns_way[index] && !installed_q[index] &&
+        !victim_held_q[index]));
+    slot_locking_state :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] != PHASE_LOCKING || (u_migration.moving_active_q[index] &&
+        !u_migration.committed_q[index] && !u_migration.source_wait_q[index] &&
+        !u_migration.destination_wait_q[index] && !installed_q[index] &&
+        source_dones[index] == '0 && destination_dones[index] == '0 &&
+        (!in_sequence[index] || (u_migration.sequence_kind_q == 2'd0 &&
+                                 u_migration.sequence_step_q <= 2'd1))));
+    slot_lock_answers :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] != PHASE_LOCKING ||
+        ((lock_sent[index] || (!source_wait_q[index] && !source_in_q[index])) &&
+         (victim_sent[index] || (!destination_wait_q[index] && !destination_in_q[index] &&
+          u_migration.choice_q[index] && !u_migration.reported_q[index] &&
+          !u_migration.victim_active_q[index] &&
+          !u_migration.locked_q[index] && victim_entries[index] == '0 &&
+          !victim_held_q[index] && !victim_copy_q[index])) &&
+         (!u_migration.locked_q[index] || (lock_sent[index] && victim_sent[index] &&
+          !source_wait_q[index] && !source_in_q[index] && !destination_wait_q[index] &&
+          !destination_in_q[index] && u_migration.source_locked_q[index] == source_data_q[index] &&
+          u_migration.destination_locked_q[index] == destination_data_q[index] &&
+          (u_migration.cancelled_q[index] || (u_migration.source_locked_q[index] &&
+                                              u_migration.destination_locked_q[index])))) &&
+         (u_migration.locked_q[index] || !lock_sent[index] ||
+          (source_wait_q[index] != source_in_q[index])) &&
+         (u_migration.locked_q[index] || !victim_sent[index] ||
+          (destination_wait_q[index] != destination_in_q[index]))));
+    slot_lock_copies :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] != PHASE_LOCKING ||
+        (moving_copy_q[index] == (lock_sent[index] && source_data_q[index]) &&
+         (!moving_copy_q[index] || moving_buffer_q[index] == moving_line_of[index]) &&
+         (!victim_sent[index] || victim_held_q[index] == destination_data_q[index]) &&
+         (!destination_held[index] || (way_locked_q[destination_hub(index)][destination_way[index]] &&
+          way_owner_q[destination_hub(index)][destination_way[index]] == 1'(index) &&
+          way_valid_q[destination_hub(index)][destination_way[index]] == victim_copy_q[index] &&
+          (!victim_copy_q[index] ||
+           way_line_q[destination_hub(index)][destination_way[index]] == victim_buffer_q[index]))) &&
+         (destination_held[index] || !victim_copy_q[index])));
+    slot_victim_report :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] != PHASE_LOCKING || !victim_sent[index] ||
+        (u_migration.reported_q[index] ?
+         (!u_migration.choice_q[index] && victim_entries[index] == '0 &&
+          (destination_data_q[index] ?
+           (u_migration.victim_active_q[index] == u_migration.victim_valid_q[index] &&
+            u_migration.victim_valid_q[index] == victim_copy_q[index] &&
+            (!victim_copy_q[index] ||
+             slot_victim[index] == line_addr(victim_buffer_q[index]))) :
+           !u_migration.victim_active_q[index])) :
+         (u_migration.choice_q[index] && !u_migration.victim_active_q[index] &&
+          (destination_data_q[index] ?
+           (victim_entries[index] == 3'd1 && victim_entry_bank[index] == !source_hub[index] &&
+            victim_entry[index].valid_line == victim_copy_q[index] &&
+            (!victim_copy_q[index] || victim_entry[index].line == victim_buffer_q[index])) :
+           (victim_entries[index] == '0 && !u_migration.locked_q[index])))));
+    slot_ending_state :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] != PHASE_ENDING || (!u_migration.moving_active_q[index] &&
+        !u_migration.victim_active_q[index] && !u_migration.choice_q[index] &&
+        u_migration.locked_q[index] && u_migration.reported_q[index] &&
+        victim_entries[index] == '0 && !source_wait_q[index] && !source_in_q[index] &&
+        !destination_wait_q[index] && !destination_in_q[index] &&
+        (!in_sequence[index] || (u_migration.sequence_kind_q ==
+                                 (u_migration.committed_q[index] ? 2'd1 : 2'd2))) &&
+        (!u_migration.committed_q[index] || (u_migration.source_locked_q[index] &&
+         u_migration.destination_locked_q[index] &&
+         (!in_sequence[index] || u_migration.sequence_step_q != 2'd3 ||
+          u_migration.victim_valid_q[index]))) &&
+        (u_migration.committed_q[index] || !in_sequence[index] ||
+         ((u_migration.source_locked_q[index] || u_migration.destination_locked_q[index]) &&
+          ((u_migration.source_locked_q[index] && u_migration.destination_locked_q[index]) ?
+           u_migration.sequence_step_q <= 2'd1 : u_migration.sequence_step_q == 2'd0)))));
+    slot_ending_waits :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] != PHASE_ENDING ||
+        (u_migration.source_wait_q[index] == (source_pending[index] || source_dones[index] != '0) &&
+         source_dones[index] <= 3'd1 && !(source_pending[index] && source_dones[index] != '0) &&
+         (u_migration.committed_q[index] || u_migration.source_locked_q[index] ||
+          !u_migration.source_wait_q[index]) &&
+         u_migration.destination_wait_q[index] ==
+             (destination_pending[index] || destination_dones[index] != '0) &&
+         destination_dones[index] <= 3'd1 &&
+         !(destination_pending[index] && destination_dones[index] != '0) &&
+         (u_migration.committed_q[index] || u_migration.destination_locked_q[index] ||
+          !u_migration.destination_wait_q[index])));
+    slot_ending_copies :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        phase[index] != PHASE_ENDING ||
+        (installed_q[index] == (u_migration.committed_q[index] && !destination_pending[index]) &&
+         moving_copy_q[index] == (u_migration.committed_q[index] ? destination_pending[index] :
+                                  source_pending[index]) &&
+         (!moving_copy_q[index] || moving_buffer_q[index] == moving_line_of[index]) &&
+         victim_copy_q[index] == (u_migration.victim_valid_q[index] &&
+             (u_migration.committed_q[index] ? source_pending[index] :
+              destination_pending[index])) &&
+         (!(u_migration.victim_valid_q[index] && (u_migration.committed_q[index] ||
+            u_migration.destination_locked_q[index])) ||
+          slot_victim[index] == line_addr(victim_buffer_q[index])) &&
+         (!destination_pending[index] ||
+          (way_locked_q[destination_hub(index)][destination_way[index]] &&
+           way_owner_q[destination_hub(index)][destination_way[index]] == 1'(index) &&
+           way_valid_q[destination_hub(index)][destination_way[index]] ==
+               u_migration.victim_valid_q[index] &&
+           (!u_migration.victim_valid_q[index] ||
+            way_line_q[destination_hub(index)][destination_way[index]] ==
+                victim_buffer_q[index])))));
+    slot_source_held :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        !source_held[index] || (way_locked_q[source_hub[index]][source_way[index]] &&
+        way_owner_q[source_hub[index]][source_way[index]] == 1'(index) &&
+        way_valid_q[source_hub[index]][source_way[index]] &&
+        way_line_q[source_hub[index]][source_way[index]] == moving_line_of[index]));
+    slot_destination_way_known :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        !((phase[index] == PHASE_ENDING && (u_migration.committed_q[index] ||
+           u_migration.destination_locked_q[index])) ||
+          (phase[index] == PHASE_LOCKING && u_migration.reported_q[index] &&
+           destination_data_q[index])) ||
+        32'(slot_destination_way[index]) < MODEL_WAYS);
+    slot_buffer_line :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        (!moving_copy_q[index] || moving_buffer_q[index] != NO_LINE) &&
+        (!victim_copy_q[index] || victim_buffer_q[index] != NO_LINE));
+    slot_not_committed :
+    `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+        !(phase[index] == PHASE_TAKEN || phase[index] == PHASE_LOCKING) ||
+        !u_migration.committed_q[index]);
+  end
+
+  function automatic logic destination_hub(input int unsigned index);
+    return !source_hub[index];
+  endfunction
+
+  // every locked way belongs to one claim of its owner
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_way_state
+    for (genvar way = 0; way < MODEL_WAYS; way++) begin : g_way
+      way_line_known :
+      `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+          (!way_valid_q[bank][way] || way_line_q[bank][way] != NO_LINE) &&
+          (!entry_valid_q[bank][way] || entry_line_q[bank][way] != NO_LINE));
+      way_owner_claim :
+      `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+          !way_locked_q[bank][way] ||
+          ((source_held[way_owner_q[bank][way]] &&
+            source_hub[way_owner_q[bank][way]] == 1'(bank) &&
+            source_way[way_owner_q[bank][way]] == 1'(way)) ||
+           (destination_held[way_owner_q[bank][way]] &&
+            !source_hub[way_owner_q[bank][way]] == 1'(bank) &&
+            destination_way[way_owner_q[bank][way]] == 1'(way))));
+      way_locked_table :
+      `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+          !way_locked_q[bank][way] ||
+          (!u_migration.committed_q[way_owner_q[bank][way]] ?
+           (entry_valid_q[bank][way] == way_valid_q[bank][way] &&
+            (!way_valid_q[bank][way] || entry_line_q[bank][way] == way_line_q[bank][way])) :
+           (source_hub[way_owner_q[bank][way]] == 1'(bank) ?
+            (entry_valid_q[bank][way] == u_migration.victim_valid_q[way_owner_q[bank][way]] &&
+             (!entry_valid_q[bank][way] ||
+              entry_line_q[bank][way] == victim_buffer_q[way_owner_q[bank][way]])) :
+            (entry_valid_q[bank][way] &&
+             entry_line_q[bank][way] == moving_line_of[way_owner_q[bank][way]]))));
+    end
+  end
+
+  // claims of the two slots never share a way
+  function automatic logic same_way(input logic bank_a, input logic way_a, input logic bank_b,
+                                    input logic way_b);
+    return bank_a == bank_b && way_a == way_b;
+  endfunction
+
+  // Two slots claim one way only when the first slot's answer to its end command waits in the
+  // bank's queue ahead of the second slot's victim report.
+  logic claims_apart;
+
+  always_comb begin
+    claims_apart = 1'b1;
+    for (int unsigned first = 0; first < SLOTS; first++) begin
+      automatic int unsigned second = 1 - first;
+      automatic logic unreported = phase[second] == PHASE_LOCKING &&
+          !u_migration.reported_q[second] && destination_held[second];
+      if (source_claim[first] && source_claim[second] &&
+          same_way(source_hub[first], source_way[first], source_hub[second], source_way[second])) begin
+        claims_apart = 1'b0;
+      end
+      if (source_claim[first] && destination_claim[second] &&
+          same_way(source_hub[first], source_way[first], !source_hub[second],
+                   destination_way[second]) &&
+          !(phase[first] == PHASE_ENDING && !source_pending[first] && unreported &&
+            source_done_at[first] < victim_at[second])) begin
+        claims_apart = 1'b0;
+      end
+      if (destination_claim[first] && destination_claim[second] &&
+          same_way(!source_hub[first], destination_way[first], !source_hub[second],
+                   destination_way[second]) &&
+          !(phase[first] == PHASE_ENDING && !destination_pending[first] && unreported &&
+            destination_done_at[first] < victim_at[second]) &&
+          !(phase[second] == PHASE_ENDING && !destination_pending[second] &&
+            phase[first] == PHASE_LOCKING && !u_migration.reported_q[first] &&
+            destination_held[first] && destination_done_at[second] < victim_at[first])) begin
+        claims_apart = 1'b0;
+      end
+    end
+  end
+
+  slot_claims_apart :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) claims_apart);
+
+  // a start not yet locked meets another slot's claim only while that slot holds the way
+  logic start_clear[SLOTS];
+
+  always_comb begin
+    for (int unsigned index = 0; index < SLOTS; index++) begin
+      automatic int unsigned other = 1 - index;
+      start_clear[index] = 1'b1;
+      if ((phase[index] == PHASE_TAKEN && !u_migration.cancelled_q[index]) ||
+          (phase[index] == PHASE_LOCKING && !lock_sent[index])) begin
+        if (source_claim[other] &&
+            same_way(source_hub[index], source_way[index], source_hub[other], source_way[other])) begin
+          start_clear[index] = 1'b0;
+        end
+        if (destination_claim[other] && same_way(source_hub[index], source_way[index],
+                                                 !source_hub[other], destination_way[other])) begin
+          if (phase[index] == PHASE_LOCKING) begin
+            start_clear[index] = destination_held[other];
+          end else begin
+            start_clear[index] = phase[other] == PHASE_LOCKING &&
+                !u_migration.reported_q[other] && destination_held[other];
+          end
+        end
+      end
+      if (phase[index] == PHASE_TAKEN && !u_migration.cancelled_q[index] &&
+          !(way_valid_q[source_hub[index]][source_way[index]] &&
+            way_line_q[source_hub[index]][source_way[index]] == moving_line_of[index])) begin
+        start_clear[index] = 1'b0;
+      end
+    end
+  end
+
+  slot_start_clear :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni) start_clear[0] && start_clear[1]);
+  slot_one_choice :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_migration.choice_q[0] && u_migration.choice_q[1]));
+  slot_moving_apart :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_migration.moving_active_q[0] && u_migration.moving_active_q[1]) ||
+      moving_line_of[0] != moving_line_of[1]);
+
+  // sequencer, install pairs and the read register
+  logic install_step;
+  line_t install_line;
+
+  always_comb begin
+    install_step = u_migration.sequence_q && u_migration.sequence_kind_q == 2'd1 &&
+        (u_migration.sequence_step_q < 2'd2 ||
+         u_migration.victim_valid_q[u_migration.sequence_slot_q]);
+    install_line = u_migration.sequence_step_q >= 2'd2 ?
+        victim_buffer_q[u_migration.sequence_slot_q[0]] :
+        moving_buffer_q[u_migration.sequence_slot_q[0]];
+  end
+
+  sequence_slot :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_migration.sequence_q || (u_migration.sequence_slot_q < cm_mig_slot_t'(SLOTS) &&
+      u_migration.sequence_kind_q != 2'd3 &&
+      phase[u_migration.sequence_slot_q[0]] == (u_migration.sequence_kind_q == 2'd0 ?
+                                                PHASE_LOCKING : PHASE_ENDING)));
+  sequence_install_open :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      install_open_q == (u_migration.sequence_q && u_migration.sequence_kind_q == 2'd1 &&
+                         u_migration.sequence_step_q[0]) &&
+      (!install_open_q || (install_line_q == install_line &&
+       (u_migration.sequence_step_q == 2'd1 ?
+        (install_bank_q == !source_hub[u_migration.sequence_slot_q[0]] &&
+         install_way_q == destination_way[u_migration.sequence_slot_q[0]]) :
+        (install_bank_q == source_hub[u_migration.sequence_slot_q[0]] &&
+         install_way_q == source_way[u_migration.sequence_slot_q[0]])))));
+  sequence_read :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      read_slot_q == u_migration.read_slot_q[0] && u_migration.read_slot_q < 2'(SLOTS) &&
+      read_line_q == u_migration.read_line_q && read_beat_q == u_migration.read_beat_q &&
+      (!u_migration.holding_q || u_migration.sequence_q) &&
+      (!install_step || (u_migration.holding_q ?
+       (u_migration.hold_q.data == cm_data_t'({install_line, u_migration.sequence_step_q[0]}) &&
+        u_migration.hold_q.lock.addr == line_addr(install_line)) :
+       (read_slot_q == u_migration.sequence_slot_q[0] &&
+        read_line_q == (u_migration.sequence_step_q >= 2'd2 ? LINE_VICTIM : LINE_MOVING) &&
+        read_beat_q == u_migration.sequence_step_q[0]))));
+  slot_unused_idle :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_phase[2] == 0 && slot_phase[3] == 0 &&
+      u_migration.choice_q[3:2] == '0 && u_migration.source_wait_q[3:2] == '0 &&
+      u_migration.destination_wait_q[3:2] == '0 && u_migration.moving_active_q[3:2] == '0 &&
+      u_migration.victim_active_q[3:2] == '0 &&
+      (!u_migration.done_valid_q || u_migration.done_slot_q < cm_mig_slot_t'(SLOTS)));
+  answer_queues :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_fits && dones_fit && bank_entries[0][0] <= 3'd1 && bank_entries[0][1] <= 3'd1 &&
+      bank_entries[1][0] <= 3'd1 && bank_entries[1][1] <= 3'd1);
+
   `CM_FORMAL_START_IN_RESET
 
 endmodule
+
+`undef CM_MIGRATION_CHECK
