@@ -37,8 +37,8 @@ Features not complete
        chapter, section Coverage) and has not been measured.
    * - ``make formal``
      - Proves the FIFO, the credit counter, the round-robin arbiter, both forms of the mesh VC
-       buffer, the core port's reorder buffer, the locator's credit unit and, to depth 15, the
-       locator's migration slots (Verification chapter, section Formal proofs).
+       buffer, the core port's reorder buffer, the locator's credit unit and the safety properties
+       of the locator's migration slots (Verification chapter, section Formal proofs).
        The reorder buffer is proved at 2 slots and simulated at 4, and the proof at 4 slots did
        not finish within its 900 s time-out. Its harness never lowers a grant or takes a snoop,
        and its progress bounds count only cycles in which the core is ready and no snoop waits.
@@ -47,12 +47,20 @@ Features not complete
        rather than every bit of a flit, and the arbiter's bound holds only for a user that
        advances it.
    * - Migration proof
-     - Bounded, at depth 15 in ``make formal`` and at depth 18 in ``make formal-long`` (outside CI
-       for its run time), with one set of two banks, three lines and two of the four slots. The
-       bound on each request (48 cycles under the harness fairness) lies beyond the depth and is
-       checked in simulation only. The lookup, the table, the banks and the engine are models in
-       the harness. The refusal of a start on a way that a slot still waits on fails the proof
-       only from step 17 on, so only the depth-18 run checks it.
+     - The safety properties of the migration slots are proved unbounded by induction, with one
+       set of two banks, three lines and two of the four slots. The bound on each slot is not
+       proved: the proofs at depth 15 (``make formal``) and 18 (``make formal-long``) lie below
+       it, and a PDR run found a slot that ends after 49 cycles, one more than BOUND (48), through
+       a wait that the design intends. A larger BOUND has been neither proved nor refuted, and
+       ``formal_locator_migration`` still checks 48. The depth-18 run has not been repeated since
+       the invariants were added. The lookup, the table, the banks and the engine are models in
+       the harness.
+   * - Locator proof with its lookup
+     - The proof asked for covers the lookup, the miss registers, the conflict queue and the
+       migration slots of one locator together, against two abstract banks. Only the migration
+       slots are inside a proof. ``cm_locator_lookup``, ``cm_locator_mshr`` and
+       ``cm_locator_conflict`` are not, and their part is played by a model of the lookup in the
+       harness that drives neither miss registers nor parity reports.
    * - ``make synth``
      - Thirteen of the thirteen units are measured (Implementation chapter), and one of them misses
        333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other

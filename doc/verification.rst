@@ -1456,9 +1456,9 @@ the unit has an obligation on its user, and keeps a scoreboard. Every item pushe
 number in its queue, so a pop that returns another number is a lost, duplicated or reordered
 item. One item, chosen freely in reset by its queue and number, also keeps its payload, which must
 come out unchanged. A proof starts in reset, and the reset is free afterwards, so every property
-also holds across a reset under traffic. All proofs but the migration proof use ABC's
-property-directed reachability and are unbounded. The migration proof is bounded (see Migration
-proof below).
+also holds across a reset under traffic. All proofs but the migration proofs use ABC's
+property-directed reachability and are unbounded. The migration properties are proved unbounded by
+induction, and the bound on each slot to a depth (see Migration proof below).
 
 .. list-table::
    :header-rows: 1
@@ -1550,14 +1550,19 @@ proof below).
        cancelled by a demand request before its commit never commits (``cancel_honoured``). Every
        victim report and OP_CMD_DONE is claimed (``victim_claimed``, ``done_claimed``), and a slot
        ends with no lock and no buffered line and the right committed flag (``done_clean``,
-       ``done_commit_flag``).
+       ``done_commit_flag``). The invariants of section Migration proof are proved with them.
+     - smtbmc yices
+     - pass, unbounded (induction over 4 steps)
+     - 55
+   * - ``cm_locator_migration_bmc`` (as above)
+     - The same properties and invariants, and the bound on each slot (``slot_bound``).
      - smtbmc bitwuzla
      - pass, depth 15
-     - 128
+     - 49
    * - ``cm_locator_migration_deep`` (as above, in ``make formal-long``)
-     - The same properties.
+     - The same properties as ``cm_locator_migration_bmc``.
      - abc bmc3
-     - pass, depth 18
+     - pass, depth 18, before the invariants were added
      - 383
 
 The seconds are the wall time of one ``make -j2 formal`` on a shared machine at a load average of
@@ -1716,24 +1721,90 @@ of slot 1. The random runs of ``formal_locator_migration`` (seeds 1 to 4) did no
 Once in every FAIR cycles (4) every neighbour serves: the command port is ready, every credit is
 available, the table is free, one bank sends its oldest answer, the engine takes the lock answers
 and reports one locked slot, and the lookup takes and decides a start. Under this assumption a
-start taken by the lookup must end, with its done or its refusal, within BOUND cycles (48,
-``slot_bound``). The proof is bounded below BOUND, so it cannot fail ``slot_bound``, and the bound
-is checked in simulation only. The longest slot in ``formal_locator_migration`` seeds 1 to 16 took
-36 cycles, and each run made about 760 swaps, 400 moves and 5,800 cancellations.
+start taken by the lookup should end, with its done or its refusal, within BOUND cycles (48,
+``slot_bound``).
 
-The shortest migration that commits and ends takes 14 cycles after reset (``commit_ended``,
-found by a SymbiYosys cover run of the same harness to depth 24, which has no make target). Depth
-15 therefore holds one migration from reset to its done, and two migrations that overlap in part. The proof took 128 s of wall time and 37 s of CPU
-time in a run of ``make -j2 formal`` under load, in which the six proofs took 266 s of wall time
-and 130 s of CPU time together, before the held-way refusal was added. With the refusal, alone
-(``make formal.cm_locator_migration``), it took 25 s of wall time and 25 s of CPU time. The same
-harness runs to depth 18 in ``make formal-long``, outside CI, because that took 383 s of wall
-time and 317 s of CPU time (``make formal.cm_locator_migration_deep`` with the refusal). ``formal_locator_migration`` runs in
-``make test``.
+``cm_locator_migration`` proves every property but ``slot_bound`` by induction over 4 steps. Its
+script defines ``CM_FORMAL_SAFETY``, which leaves ``slot_bound`` out. The induction holds with the
+invariants below, which read the unit's slot registers through hierarchical names and tie them
+to the harness's engine, banks and answer queues. They are assertions like the properties, proved
+in the same run and checked by ``formal_locator_migration`` in simulation.
 
-The lookup pipeline, the table RAM, the conflict queue, the miss registers and parity reports of
-the locator are not part of this proof. The harness stands in for the first three and drives
-neither miss registers nor parity reports.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Invariants
+     - What they state
+   * - ``slot_phase_known``, ``slot_free_clean``, ``slot_start_clean``, ``slot_start_busy``,
+       ``slot_lookup_clean``, ``slot_taken_idle``, ``slot_done_pending``, ``slot_active``,
+       ``slot_unused_idle``
+     - A slot is free, in the engine's start register, in the lookup, taken, locking, ending, or
+       idle with its done on the port. Only the registers of its phase are set, an active slot
+       names a line of the set, its source bank and way and the other bank, and slots 2 and 3 stay
+       idle.
+   * - ``slot_taken_state``, ``slot_locking_state``, ``slot_ending_state``,
+       ``slot_not_committed``
+     - The flags of each phase: a taken slot has sent nothing, a locking slot has sent its Lock,
+       its LockVictim or neither and holds the victim choice until its report, and an ending slot
+       is locked and reported and sends the commit or unlock sequence of its flags.
+   * - ``slot_lock_answers``, ``slot_victim_report``, ``slot_one_choice``,
+       ``slot_destination_way_known``
+     - Each lock answer is on its way to the engine, in the engine or reported, the lock report
+       matches the answers, and a Nack leaves the slot cancelled. The victim report is queued
+       exactly while the slot holds a victim way and has no report, and its fields match the way.
+       At most one slot holds a victim choice, because two banks share every choice.
+   * - ``slot_lock_copies``, ``slot_source_held``, ``slot_ending_copies``, ``slot_buffer_line``,
+       ``way_line_known``
+     - A slot holds a line buffer exactly while it holds the way the line came from and that way
+       has not yet taken its Install or Unlock, and the buffer and the way hold the same line.
+   * - ``slot_ending_waits``, ``answer_queues``
+     - An ending slot waits on a way exactly while its command is unsent or its OP_CMD_DONE is
+       queued, with at most one answer per slot in each bank and at most two in a queue.
+   * - ``way_owner_claim``, ``way_locked_table``
+     - A locked way is the source or victim way of its owner. Its table entry is the way's own
+       content before the owner's commit and the content after the swap from the commit on.
+   * - ``slot_claims_apart``, ``slot_start_clear``, ``slot_moving_apart``
+     - The two slots never hold or wait on one way, except that a victim way may be locked while
+       the other slot's OP_CMD_DONE for it is ahead of the victim report in the bank's queue. A
+       start that has not sent its Lock meets another slot's way only while that slot holds it,
+       and a taken slot that is not cancelled still finds its line in its source way. Active
+       slots move different lines.
+   * - ``sequence_slot``, ``sequence_install_open``, ``sequence_read``
+     - The sequencer serves a slot in the matching phase, the first Install flit leaves the
+       second due, and the engine read register, or the held word while the port waits, holds
+       the beat that the next Install flit carries.
+
+``slot_bound`` is not proved. ``cm_locator_migration_bmc`` checks the same harness to depth 15
+and ``cm_locator_migration_deep`` to depth 18, both below BOUND, so neither can fail it. An ABC
+PDR run of ``slot_bound`` alone, with every other property and invariant assumed (the harness
+defines ``CM_FORMAL_BOUND`` for this), failed at step 109: slot 0 ended 49 cycles after the lookup
+took it. Slot 1 held the victim choice of both banks while it locked, so slot 0 stayed taken
+through the whole lock and commit of slot 1, with the command port and the answers served once
+in four cycles, and only then ran its own. This wait is what the design intends, so BOUND (48) is
+too small rather than the unit at fault. No bound has been proved (see Known issues). The longest
+slot in ``formal_locator_migration`` seeds 1 to 16 took 36 cycles.
+
+Without the held-way refusal the bounded proof fails ``done_claimed`` at step 17, which only the
+depth-18 run reaches. Slot 0 starts a line, is cancelled and sends its Unlock, slot 1 takes the
+same line and way, is cancelled and sends its Unlock, and the one OP_CMD_DONE for slot 0 also ends
+the wait of slot 1. The random runs of ``formal_locator_migration`` (seeds 1 to 4) did not reach
+that case. The shortest migration that commits and ends takes 14 cycles after reset
+(``commit_ended``, found by a SymbiYosys cover run of the same harness to depth 24, which has no
+make target). The deliberate faults of the migration slots are run against
+``cm_locator_migration_bmc``, because a fault that needs more than 4 steps leaves the induction
+undecided rather than failed.
+
+Alone (``make formal.NAME``, on a loaded machine), ``cm_locator_migration`` took 55 s of wall
+time and 55 s of CPU time and ``cm_locator_migration_bmc`` 49 s and 47 s. Both run in ``make
+formal``. ``cm_locator_migration_deep`` runs in ``make formal-long``, outside CI, because it took
+383 s of wall time and 317 s of CPU time, and it has not been run since the invariants were
+added. ``formal_locator_migration`` runs in ``make test``.
+
+The proof holds the migration slot unit alone. The lookup pipeline, the table RAM, the conflict
+queue, the miss registers and the parity reports of the locator are not part of it. The harness
+stands in for the first three and drives neither miss registers nor parity reports (see Known
+issues).
 
 The proofs cover these six units and the locator's migration slots alone. There is no proof of
 the rest of the locator (its miss registers in particular), the bank, the migration engine or the coherence protocol at the RTL

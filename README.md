@@ -83,7 +83,7 @@ small build runs their tests in CI.
 | `make regs` | prints the C register header `sw/include/cm_l2_regs.h` from `cm_reg_pkg` with `sw/cm_l2_regs_gen.sv` |
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of every build in the table below, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer, the core port's reorder buffer at 2 slots and the locator's credit unit, all unbounded, and the locator's migration slots to depth 15), one result line per proof |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer, the core port's reorder buffer at 2 slots, the locator's credit unit and the safety of the locator's migration slots, all unbounded, and the migration slots with their bound to depth 15), one result line per proof |
 | `make formal-long` | the proof of the locator's migration slots to depth 18, outside CI for its run time |
 | `make formal-faults` | each deliberate fault of `dv/formal/faults.tsv` on a copy of the RTL against its proof and simulation test, outside CI |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points over the small-build runs of `dv/coverage.list`, which are also runs of `make test` |
@@ -155,8 +155,9 @@ Results are listed with the target that measured them.
 | cover points hit by those runs | 56 of 56 | every point | `make coverage` |
 | CPU time that coverage adds to CI (instrumented small build, its runs and mutants, two more runs, the report), against the same part without coverage | about 10 minutes (build, runs and report 1,540 s against 1,039 s without coverage) | the whole of `.ci/run` under 30 minutes on 8 cores and under 100 on 2 | `make test coverage` of the small build, `scripts/mutants_run.sh run 30 1` |
 | SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter, mesh VC buffer, reorder buffer and locator credit unit | 7 of 7 pass, all unbounded, 133 s of CPU time | every proof passes | `make formal` |
-| SymbiYosys proof of the locator's migration slots (two banks, three lines, two slots) | pass to depth 15, 128 s of wall time and 37 s of CPU time | every proof passes | `make formal` |
-| the same proof to depth 18 | pass, 310 s of wall time and 305 s of CPU time | every proof passes | `make formal-long` |
+| SymbiYosys proof of the safety of the locator's migration slots (two banks, three lines, two slots) | pass, unbounded by induction, 55 s of wall time and 55 s of CPU time | every proof passes | `make formal` |
+| the same harness with the bound on each slot, to depth 15 | pass, 49 s of wall time and 47 s of CPU time (the bound lies beyond the depth) | every proof passes | `make formal` |
+| the same harness to depth 18 | pass, 310 s of wall time and 305 s of CPU time, before the invariants were added | every proof passes | `make formal-long` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
