@@ -1604,8 +1604,11 @@ properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
 runs the row's proof and simulation test on the copy. The rows are deliberate test bugs, at least
-one per proof, and never part of the product. Each was caught by both the proof and the simulation
-test in one run of ``make formal-faults`` (185 s of wall time), which the table gives.
+one per harness, and never part of the product. Rows 1 to 16 were each caught by both the proof
+and the simulation test in one run of ``make formal-faults`` (185 s of wall time). Rows 17 to 23,
+the migration slots, were run with ``scripts/formal.sh fault`` against
+``cm_locator_migration_bmc`` after the invariants were added, and each was caught by both, at
+about 90 s of wall time a row. The table gives the first failures.
 
 .. list-table::
    :header-rows: 1
@@ -1681,20 +1684,32 @@ test in one run of ``make formal-faults`` (185 s of wall time), which the table 
      - ``credits_owed_valid``
    * - 17
      - the locator sends OP_RELEASE to X in a swap instead of installing the victim
-     - ``table_matches_bank`` at step 12
+     - ``table_matches_bank``, ``slot_ending_waits`` and ``slot_source_held`` at step 12
      - ``command_owned_way``
    * - 18
      - the locator ignores the cancellation of a migration by a demand request
-     - ``cancel_honoured`` at step 9
-     - ``cancel_honoured``
+     - ``slot_active`` at step 6
+     - ``slot_active``
    * - 19
      - a move rewrites the table as if it were a swap
-     - ``line_one_entry`` at step 10
+     - ``line_one_entry`` and ``way_locked_table`` at step 10
      - ``line_one_entry``
    * - 20
      - an Install flit that waits for the command port takes the next word of the line buffer
      - ``install_data`` at step 10
      - the unit's ``migration_cmd_stable`` first
+   * - 21
+     - an Unlock or Install to the victim bank names the source way
+     - ``command_owned_way`` at step 9
+     - ``command_owned_way``
+   * - 22
+     - a slot that starts its Lock and LockVictim never takes the victim choice
+     - ``slot_lock_answers`` at step 6
+     - ``slot_lock_answers``
+   * - 23
+     - the done port always reports a slot as not committed
+     - ``done_commit_flag`` and ``slot_done_pending`` at step 14
+     - ``done_commit_flag``
 
 Migration proof
 ~~~~~~~~~~~~~~~
