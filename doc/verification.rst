@@ -1792,8 +1792,8 @@ in the same run and checked by ``formal_locator_migration`` in simulation.
 
 ``slot_bound`` is not proved. ``cm_locator_migration_bmc`` checks the same harness to depth 15
 and ``cm_locator_migration_deep`` to depth 18, both below BOUND, so neither can fail it. An ABC
-PDR run of ``slot_bound`` alone, with every other property and invariant assumed (the harness
-defines ``CM_FORMAL_BOUND`` for this), failed at step 109: slot 0 ended 49 cycles after the lookup
+PDR run of ``slot_bound`` alone, with every other property and invariant assumed (as the harness
+does when ``CM_FORMAL_BOUND`` is defined, which no make target does), failed at step 109: slot 0 ended 49 cycles after the lookup
 took it. Slot 1 held the victim choice of both banks while it locked, so slot 0 stayed taken
 through the whole lock and commit of slot 1, with the command port and the answers served once
 in four cycles, and only then ran its own. This wait is what the design intends, so BOUND (48) is
