@@ -52,9 +52,8 @@ Features not complete
        proved: the proofs at depth 15 (``make formal``) and 18 (``make formal-long``) lie below
        it, and a PDR run found a slot that ends after 49 cycles, one more than BOUND (48), through
        a wait that the design intends. A larger BOUND has been neither proved nor refuted, and
-       ``formal_locator_migration`` still checks 48. The depth-18 run has not been repeated since
-       the invariants were added. The lookup, the table, the banks and the engine are models in
-       the harness.
+       ``formal_locator_migration`` still checks 48. The lookup, the table, the banks and the
+       engine are models in the harness.
    * - Locator proof with its lookup
      - The proof asked for covers the lookup, the miss registers, the conflict queue and the
        migration slots of one locator together, against two abstract banks. Only the migration

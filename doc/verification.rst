@@ -1562,8 +1562,8 @@ induction, and the bound on each slot to a depth (see Migration proof below).
    * - ``cm_locator_migration_deep`` (as above, in ``make formal-long``)
      - The same properties as ``cm_locator_migration_bmc``.
      - abc bmc3
-     - pass, depth 18, before the invariants were added
-     - 383
+     - pass, depth 18
+     - 32
 
 The seconds are the wall time of one ``make -j2 formal`` on a shared machine at a load average of
 20 to 30 on 8 processors. The seven proofs took 133 s of processor time together and 438 s of
@@ -1813,8 +1813,8 @@ undecided rather than failed.
 Alone (``make formal.NAME``, on a loaded machine), ``cm_locator_migration`` took 55 s of wall
 time and 55 s of CPU time and ``cm_locator_migration_bmc`` 49 s and 47 s. Both run in ``make
 formal``. ``cm_locator_migration_deep`` runs in ``make formal-long``, outside CI, because it took
-383 s of wall time and 317 s of CPU time, and it has not been run since the invariants were
-added. ``formal_locator_migration`` runs in ``make test``.
+383 s of wall time and 317 s of CPU time before the invariants were added. With them it took 32 s
+of wall time and 33 s of CPU time in one run, so it could join ``make formal``. ``formal_locator_migration`` runs in ``make test``.
 
 The proof holds the migration slot unit alone. The lookup pipeline, the table RAM, the conflict
 queue, the miss registers and the parity reports of the locator are not part of it. The harness

@@ -157,7 +157,7 @@ Results are listed with the target that measured them.
 | SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter, mesh VC buffer, reorder buffer and locator credit unit | 7 of 7 pass, all unbounded, 133 s of CPU time | every proof passes | `make formal` |
 | SymbiYosys proof of the safety of the locator's migration slots (two banks, three lines, two slots) | pass, unbounded by induction, 55 s of wall time and 55 s of CPU time | every proof passes | `make formal` |
 | the same harness with the bound on each slot, to depth 15 | pass, 49 s of wall time and 47 s of CPU time (the bound lies beyond the depth) | every proof passes | `make formal` |
-| the same harness to depth 18 | pass, 310 s of wall time and 305 s of CPU time, before the invariants were added | every proof passes | `make formal-long` |
+| the same harness to depth 18 | pass, 32 s of wall time and 33 s of CPU time (310 s and 305 s before the invariants were added) | every proof passes | `make formal-long` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue.
