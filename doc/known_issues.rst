@@ -51,7 +51,8 @@ Features not complete
        set of two banks, three lines and two of the four slots. The bound on each slot is not
        proved: the proofs at depth 15 (``make formal``) and 18 (``make formal-long``) lie below
        it, and a PDR run found a slot that ends after 49 cycles, one more than BOUND (48), through
-       a wait that the design intends. A larger BOUND has been neither proved nor refuted, and
+       a wait that the design intends. A PDR run with BOUND 64 did not finish within 1,200 s, so a
+       larger bound has been neither proved nor refuted, and
        ``formal_locator_migration`` still checks 48. The lookup, the table, the banks and the
        engine are models in the harness.
    * - Locator proof with its lookup

@@ -1797,7 +1797,8 @@ does when ``CM_FORMAL_BOUND`` is defined, which no make target does), failed at 
 took it. Slot 1 held the victim choice of both banks while it locked, so slot 0 stayed taken
 through the whole lock and commit of slot 1, with the command port and the answers served once
 in four cycles, and only then ran its own. This wait is what the design intends, so BOUND (48) is
-too small rather than the unit at fault. No bound has been proved (see Known issues). The longest
+too small rather than the unit at fault. The same run with BOUND 64 reached frame 58 and did not
+finish within its 1,200 s time-out, so no bound has been proved (see Known issues). The longest
 slot in ``formal_locator_migration`` seeds 1 to 16 took 36 cycles.
 
 Without the held-way refusal the bounded proof fails ``done_claimed`` at step 17, which only the
