@@ -49,18 +49,17 @@ Features not complete
    * - Migration proof
      - The safety properties of the migration slots are proved unbounded by induction, with one
        set of two banks, three lines and two of the four slots. The bound on each slot is not
-       proved: the proofs at depth 15 (``make formal``) and 18 (``make formal-long``) lie below
+       proved. The proofs at depth 15 (``make formal``) and 18 (``make formal-long``) lie below
        it, and a PDR run found a slot that ends after 49 cycles, one more than BOUND (48), through
-       a wait that the design intends. A PDR run with BOUND 64 did not finish within 1,200 s, so a
-       larger bound has been neither proved nor refuted, and
-       ``formal_locator_migration`` still checks 48. The lookup, the table, the banks and the
-       engine are models in the harness.
+       a wait that the design intends. A PDR run with BOUND 64 did not finish within 1,200 s, so
+       no larger bound has been proved or refuted, and ``formal_locator_migration`` still checks
+       48. The lookup, the table, the banks and the engine are models in the harness.
    * - Locator proof with its lookup
-     - The proof asked for covers the lookup, the miss registers, the conflict queue and the
-       migration slots of one locator together, against two abstract banks. Only the migration
-       slots are inside a proof. ``cm_locator_lookup``, ``cm_locator_mshr`` and
-       ``cm_locator_conflict`` are not, and their part is played by a model of the lookup in the
-       harness that drives neither miss registers nor parity reports.
+     - There is no proof of the locator's lookup, miss registers, conflict queue and migration
+       slots together against two abstract banks. Only the migration slots are inside a proof.
+       ``cm_locator_lookup``, ``cm_locator_mshr`` and ``cm_locator_conflict`` are not, and a
+       model of the lookup in the harness plays their part and drives neither miss registers nor
+       parity reports.
    * - ``make synth``
      - Thirteen of the thirteen units are measured (Implementation chapter), and one of them misses
        333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other
