@@ -309,8 +309,11 @@ endclass
 
 // reset in the middle of a flush under traffic, and a start in the first cycle after reset
 class tb_test_maint_reset extends tb_test_maint_base;
+  // Requests start in the first cycle after each reset, before a placement write could land, so
+  // the run keeps the reset value of the policy.
   function new(tb_env env);
     super.new(env);
+    lines_by_static_bank = 0;
   endfunction
 
   virtual function void configure();
