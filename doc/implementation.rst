@@ -608,7 +608,7 @@ the count for each unit, measured by ``make pnr-synth PNR_UNIT=<unit>``.
      - Layout
    * - ``maint``
      - 16,503
-     - not run
+     - see below, fails on hold at BC
    * - ``mesh_endpoint``
      - 17,573
      - see below
@@ -650,9 +650,23 @@ cells in ``make synth`` and were not synthesized by the flow.
      - +632.1
      - +5.0
      - ``make pnr``
+   * - ``maint``
+     - 19,370
+     - 2,660
+     - 0
+     - +575.9
+     - +1.1
+     - +796.7
+     - -0.5
+     - ``make pnr PNR_UNIT=maint``
 
 Cells count the standard cells of the final layout without tap and filler cells, and DRC counts
-the violations left by the router. Every net of ``mesh_endpoint`` is routed. Its worst setup path
+the violations left by the router. ``maint`` was routed completely with no DRC violation, but
+misses hold at BC by 0.5 ps on the path from its event input to ``u_counters.event_q[56]``, so
+``make pnr`` fails for it. Its first run was stopped by the machine's out-of-memory handler during
+detailed routing (5,211 violations after the first iteration), and the second run took 65
+minutes of wall time for routing and the report at a load average of 8 to 30. The layout was made
+from the RTL before the PLACEMENT register was added to ``cm_maint``. Every net of ``mesh_endpoint`` is routed. Its worst setup path
 at WC ends at the flit output to its client (``rx_flit_o``), and its worst hold path at both
 corners is the reset input to the read pointer of its ejection buffer. The router needed five
 iterations, with 3,949 violations after the first. The stages took the wall times below with two

@@ -66,8 +66,11 @@ Features not complete
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
    * - ``make pnr``
-     - ``mesh_endpoint`` passes (Implementation chapter, section Layout). ``maint`` (16,503
-       cells) and ``migration`` (27,583 cells) fit under 40,000 cells and were not laid out. The
+     - ``mesh_endpoint`` passes (Implementation chapter, section Layout). ``maint`` is routed
+       with no DRC violation and meets setup at both corners, but misses hold at BC by 0.5 ps at
+       an event input register, so ``make pnr PNR_UNIT=maint`` fails. ``migration`` (27,583
+       cells) fits under 40,000 cells and was not laid out. The yard bank at 32 KiB with its
+       macros was not laid out. The
        gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed netlist
        passed the reset check, and only the synthesized netlist ran in ``tb_top``.
    * - ``make model``
