@@ -876,8 +876,9 @@ in random banks, and resets at random cycles in mid-traffic. Uncorrectable data 
 the directed tests, because an L1 may keep a clean S copy of a line whose L2 copy a Downgrade's
 data has just poisoned, which the reference model cannot tell from a stale copy. Migration runs
 with its reset settings, and with migration disabled. Fill placement runs with its reset value,
-local placement, and with the static policy in ``random_small_placement_static`` and
-``random_default_placement_static`` and their long forms under ``make regress``. The option
+local placement, and with the static policy in ``random_small_placement`` and
+``random_default_placement`` and the long forms ``regress_random_small_placement`` and
+``regress_random_default_placement_static`` under ``make regress``. The option
 ``+placement=static`` is read by the environment, so any test can take it. The test
 ``migration_random`` runs the same traffic with both thresholds at 1 and a token every eight
 cycles, in the default build, the small build, the build with three banksets and the build
