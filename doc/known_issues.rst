@@ -76,8 +76,9 @@ Features not complete
    * - ``make model``
      - With fill forwarding, local placement and the core waits added to the message model, 16
        of the 17 runs passed. The pipeline model's locator run stopped on its 300 s processor
-       time limit after about 1,340,000 states under a load average of 25 to 40 (it passed earlier
-       with 1,411,435 states at a load near 10). The runs were made with ``make -k
+       time limit after about 1,340,000 states under a load average of 25 to 40, and again after
+       about 1,350,000 states at a load near 8 (it passed earlier with 1,411,435 states). It runs
+       close to the five-minute limit of a model run and must be cut down. The runs were made with ``make -k
        WALL_FACTOR=8`` after a first ``make model`` stopped on the wall-clock limit of the
        evictions run, and took 88 minutes. The counterexample runs give_once, fill_id, wb_credit,
        inv_ordered and sharer_unique were made again and fail as required, the inv_ordered run on
@@ -100,8 +101,9 @@ Features not complete
        directed runs of ``dv/regress.list`` were not made. Of the runs added for the placement
        policy, ``payoff_apache_static`` and ``payoff_ocean_static`` pass (seed 1),
        ``bandwidth_static`` fails as expected (see Failing tests) and
-       ``regress_random_small_placement`` and ``regress_random_small_placement_switch`` were not
-       made. Every long run above was made before local placement and the read at allocation.
+       ``regress_random_small_placement``, ``regress_random_small_placement_switch`` and
+       ``regress_random_default_placement_static`` were not made. Every long run above was made
+       before the memory bandwidth changes of design review rows R15 to R19.
 
 Targets not met
 ---------------
@@ -114,224 +116,123 @@ Targets not met
      - Required
      - Best measured
      - Measured by
-   * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory
-       (default build)
+   * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory, every
+       bank set full of valid lines so that every fill evicts (default build)
      - at least 85%
-     - 78.6% (port 0), 78.6% (port 1)
-     - ``make run.bandwidth.1``
-   * - The same stream with the static placement policy (``bandwidth_static``)
+     - 75.3% (port 0), 74.8% (port 1)
+     - ``make run.bandwidth_full.1``
+   * - The same stream into empty ways with the static placement policy (``bandwidth_static``)
      - at least 85%
-     - 54.5% (port 0), 54.5% (port 1)
+     - 54.5% (port 0), 54.5% (port 1), measured before the fixes of design review rows R16, R17
+       and R19
      - ``make LIST=regress run.bandwidth_static.1``
    * - Step ``allocation to AR handshake`` of ``make run.bandwidth.1``, against its budget in
        design review row R18
      - 3 cycles
-     - 3.3 mean, 4 at the 90th percentile
+     - 3.4 mean, 4 at the 90th percentile
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
      - ``hub_switch`` -210
      - ``make synth``
 
-The best figure comes from local placement with the read at allocation (``make run.bandwidth.1``,
-seed 1), without the other fixes of design review rows R16 to R19. A locator then has 13.0 of its
-16 miss registers in use, 0.86 misses wait for one, a register is held 81.9 cycles from allocation
-to reuse, and a load takes 159.9 cycles from acceptance to release (199 at the 90th percentile).
-The steps that queue most are the fill flit from the first R beat to the bank (27.5 cycles), the
-in-order release at the adapter (22.7), the hub answer (24.8 after acceptance) and the last R
-beat to FillSent (9.4). The read reaches the memory interface 1.2 cycles after allocation on
-average, against 1 at the least, because a read that follows another in the next cycle waits for
-the read wire's rate of one every other cycle and a few wait for a fill buffer. The memory
-interface adds 2.1 cycles to the AR handshake against 2 at the least. The paragraphs below give
-the figures measured before local placement.
-
-Before local placement the best figure came from the integrated RTL, with two local ports at every
-edge router and the hub switch's turn registers and choice per class. There a locator had
-9.8 of its 16 miss registers in use, a load takes 216.9 cycles from acceptance to completion, and
-the steps that queue most are the fill flit from the first R beat to the bank (27.7 cycles), the
-install at the bank (21.5), the yard and hub answers (20.0 and 30.0 after acceptance) and the
-in-order release at the adapter (36.3). A locator's response output is still held by the fabric
-in 62% of cycles. The figures below were measured on the two local ports alone, before the hub
-switch change.
-
-The miss registers do not limit the bandwidth. In the bandwidth test each locator has 8.6 of its
-16 registers in use on average, 0.04 misses wait for one, and a register is held 66.5 cycles from
-allocation to free. A load takes 233.7 cycles from acceptance to completion. The reorder buffer
-holds 29.9 of its 32 entries on average. The L1 keeps at most 16 loads in flight, so at least 13.9
-of those entries are Evicts and WriteBacks, which also finish in request order. Each core keeps
-about 15 loads in flight and the load latency sets the figure. Reaching 85% needs it near 140
-cycles. The test splits every load into the steps below (``make run.bandwidth.1``, loads accepted
-in its 6,000-cycle window, far request credits at 4, two local ports at every edge router). The
-column Before gives the figures with one local port.
+With local placement, the command credit in the victim report, the locator's two switch sources,
+the read at allocation, fill forwarding, the second adapter intake and the balanced switch ports,
+the stream into empty ways reaches 98.4% and 98.3% (``make run.bandwidth.1``), and a load takes
+126.5 cycles from acceptance to release. This is the first design with all of these changes.
+When every fill evicts a valid line (``bandwidth_full``), a locator has 13.8 of its 16 miss
+registers in use, and 1.94 of them wait for a write-back credit before their Allocate can leave,
+so the Allocate leaves 13.9 cycles after allocation against 1.4 in the stream into empty ways.
+The locator intakes are then the busiest points of the fabric. The steps of a load and the ten
+busiest points of that run are given below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 14 14 14 14
+   :widths: 60 20 20
 
-   * - Step
+   * - Step of a load (``make run.bandwidth_full.1``)
      - Mean
      - 90th percentile
-     - Before
-     - Budget
    * - acceptance to near probe sent
-     - 10.7
-     - 37
-     - 10.0
-     - 1
-   * - acceptance to yard answer
-     - 23.9
-     - 62
-     - 22.1
+     - 2.7
      - 6
-   * - acceptance to hub answer
-     - 42.9
-     - 84
-     - 41.3
+   * - acceptance to yard answer
+     - 8.3
      - 13
+   * - acceptance to hub answer
+     - 25.1
+     - 39
    * - later near answer to far request sent
-     - 16.7
-     - 49
-     - 21.6
-     -
+     - 4.7
+     - 11
    * - far request sent to locator input queue
-     - 23.0
-     - 48
-     - 19.5
-     -
+     - 15.0
+     - 27
    * - input queue to lookup
-     - 0.9
-     - 2
-     - 1.8
-     -
+     - 0.5
+     - 1
    * - lookup to miss register allocation
-     - 2.6
-     - 3
-     - 2.6
-     - 3
+     - 10.9
+     - 28
    * - allocation to AR handshake
-     - 8.2
-     - 15
-     - 8.8
-     - 3
+     - 3.5
+     - 4
    * - AR to first R beat
-     - 50.4
-     - 51
-     - 50.3
-     - 50
+     - 51.4
+     - 54
    * - first R beat to fill flit at the bank
-     - 21.7
-     - 43
-     - 14.0
-     -
-   * - fill flit at the bank to install (data response sent)
-     - 19.4
-     - 44
-     - 19.6
-     -
-   * - install to first beat at the adapter
-     - 10.8
-     - 19
-     - 11.0
-     -
+     - 26.1
+     - 52
+   * - fill at the bank to install
+     - 3.5
+     - 5
    * - arrival at the adapter to release in order
-     - 31.6
-     - 83
-     - 49.4
-     -
+     - 25.9
+     - 66
    * - acceptance to release
-     - 231.5
-     - 324
-     - 243.8
-     - about 110
-   * - Evict or WriteBack, acceptance to release
-     - 222.5
-     - 317
-     - 234.7
-     -
-   * - far request credit, request sent to OP_CREDIT back
-     - 55.6
-     - 99
-     - 68.3
-     -
+     - 166.7
+     - 213
+   * - far request credit, request sent to credit back
+     - 21.5
+     - 33
 
-The fabric is the step that queues, and two attempts were made at this target. The first raised
-the far request credits from 2 to 4. It cut the wait for a credit from 41.2 to 22.4 cycles, but the
-near probes and the far requests waited longer in the fabric, and the load latency fell only from
-245.8 to 239.1 cycles in runs before later changes of other units, where 4 credits measured 50.2%
-on both ports and 2 credits 49.9% and 49.7%. With one local port at each edge router, the hub copy
-of every near probe, the far requests and the yard banks' data responses, credits and victim
-reports shared that port, 0.63 of its requesters were refused in every cycle, the adapter's
-request register was held 29% of cycles and a yard bank's response output 22%.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
 
-The second attempt gave every edge router a second local port, with the request class on one
-and the snoop and response classes on the other (Architecture chapter, section Edge node). It
-raised the occupancy from 49.8% and 49.6% to 51.9% on both ports and cut the load latency from
-245.9 to 233.7 cycles, and it was kept. The requesters refused at the two ports fell to 0.49 per
-cycle, the locator's response output is held 57% of cycles instead of 65% and the far request
-credit comes back after 55.6 cycles instead of 68.3, and the in-order release wait fell from 49.4
-to 31.6 cycles. The near probe still waits 10.7 cycles and the far request 23.0 cycles on its way
-to the locator, and the adapter's request register is still held 28% of cycles although its class
-now has a port of its own. Neither the yard intake (0.004 requesters refused per yard bank and
-cycle) nor the few request-class flits of the yard banks explain that wait, which leaves the
-request credits of the router's local input, so the request flits wait beyond the edge router, on
-their way through the center router and the hub switch to the hub sub-banks and the locators.
-This is inferred from the figures and was not traced, because the refusals were not counted per
-port and cause. A locator then sent its bank commands and its far request credits through one
-source of the hub switch. Its response output was held 57% of cycles and its request output 35%.
-The locator now sends its request class and its snoop and response classes on two sources of the
-hub switch (Architecture chapter, section Hub switch), and every source of the switch moves one
-flit per cycle. On that RTL ``make run.bandwidth.1`` gives 54.3% on both ports against 55.8% and
-55.7% on the RTL just before the change. The locator's request output is held 7.0% of cycles
-instead of 17.2%, its response output 13.2% instead of 61.6%, and the far request credit comes
-back after 26.9 cycles instead of 48.6. The load latency grew from 216.9 to 225.7 cycles, the far
-request from sent to the locator input queue from 11.4 to 17.9 cycles and the allocation to AR
-handshake from 8.0 to 10.0, and misses waiting for a write-back credit or a fill buffer rose from
-0.18 to 0.38 and 0.32 per locator. The cause of the longer far request step was not traced. The
-eight switch ports carry 0.47 to 0.57 flits per cycle into the hub and 0.36 to 0.41 out of it. No
-flit reaches a memory corner over the mesh in this run (no victim is dirty and the miss reads use
-the sideband), so the run does not load the corner ports that the side table balances. Two steps grew with the second port. The fill flit now takes
-21.7 cycles from the first R beat to the bank instead of 14.0, and a yard bank's response output is
-held 26% of cycles instead of 22%. Their cause was not traced. A router's output arbiter is
-round robin over its inputs, so an edge node with two local inputs now takes a larger share of the
-links that the fills from the memory corners cross on their way along the first row and column,
-which may explain the longer fill step.
-
-The adapter now takes the flits of the mesh and of its own yard banks on two intakes of one flit
-per cycle each (Architecture chapter, section Edge node). In a run of ``make run.bandwidth.1``
-on the RTL before that change, its one intake was busy 61.6% of cycles and 0.31 of its requesters
-were refused in every cycle, at 55.8% and 55.7% occupancy and 216.9 cycles from acceptance to
-completion. On the current RTL, with the two intakes and the router change of the
-Implementation chapter (center routers give a bypassing local flit an output only when no stored
-flit asks for it), the same run gives 54.3% and 54.0% occupancy and 225.5 cycles from acceptance
-to completion. The mesh intake is busy 44.7% of cycles and the local intake 15.2%, both in 6.9%,
-and the refused requesters fell from 0.31 to 0.028 and 0.014 per cycle. The far request credit
-comes back after 37.5 cycles instead of 48.6, and a locator's response output is held 46% of
-cycles instead of 62%. The in-order release at the adapter grew from 36.3 to 42.8 cycles, the
-install at the bank from 21.5 to 23.8 and the yard answer from 20.0 to 21.7, which outweighs those
-gains. The two changes were measured together only, and the cause of the longer steps was not
-traced.
-
-The bandwidth test now also counts the flits of every link, port and intake (Verification
-chapter, section Fabric load). In ``make run.bandwidth.1`` the locator intakes carry 0.774 flits
-per cycle, the busiest edge-to-center link 0.722 and the busiest adapter intake 0.636, at 0.557
-lines per cycle. Scaled to 0.85 lines per cycle that is 1.18, 1.10 and 0.97, against at most about
-0.65 that the latency budget allows, so with fills in the static bank the locator intake and the
-links into the center cannot carry the target rate whatever the other units do. Two hub switch
-center ports carry 0.768 and 0.767 while two others carry 0.230 and 0.239. When every fill
-evicts (``make run.bandwidth_full.1``) the occupancy falls to 44.2% and 44.5%, and 3.6 of a
-locator's 12.7 busy miss registers wait for a write-back credit.
-
-The ``locator`` meets 333 MHz with +165 ps on the current RTL, after its copy error selection was
-given two stages of its own and its hit and wait encodes were written as OR reductions. The
-``migration`` engine meets it with +282 ps since the locator presents the read address of its line
-buffers one cycle ahead and the engine registers the word (``make synth.migration``
-and ``make synth.locator``).
-
-The ``hub_switch`` misses 333 MHz by 210 ps (``make synth.hub_switch``) since every source chooses
-one class per cycle, which cut it from 607,339 to 354,085 cells. The path runs from the destination
-of a hub source's flit through the source's eligibility check and class choice to the arbiter and
-flit selection of a center port (Implementation chapter, section Timing changes). The form with a
-flit selection per class met the clock with +94.5 ps.
+   * - Busiest point (``make run.bandwidth_full.1``)
+     - Flits per cycle
+     - Scaled to 0.85 lines per cycle
+   * - locator 2 intake
+     - 0.757
+     - 0.857
+   * - locator 0 intake
+     - 0.756
+     - 0.857
+   * - locator 1 intake
+     - 0.751
+     - 0.850
+   * - locator 3 intake
+     - 0.750
+     - 0.850
+   * - link from core 1 (2,0) to center (2,1)
+     - 0.679
+     - 0.769
+   * - link from core 5 (1,3) to center (1,2)
+     - 0.679
+     - 0.769
+   * - link from core 0 (1,0) to center (1,1)
+     - 0.677
+     - 0.767
+   * - link from core 4 (2,3) to center (2,2)
+     - 0.670
+     - 0.759
+   * - link from memory 0 (0,0) to core 0 (1,0)
+     - 0.652
+     - 0.738
+   * - link from memory 1 (3,3) to core 4 (2,3)
+     - 0.643
+     - 0.728
 
 Failing tests
 -------------
@@ -342,7 +243,7 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``bandwidth``, ``bandwidth_full``
+   * - ``bandwidth_full``
      - The target above is missed.
    * - ``bandwidth_static``
      - The target above is missed under the static placement policy, which cannot carry the

@@ -130,27 +130,29 @@ Results are listed with the target that measured them.
 |---|---|---|---|
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
-| eight cores sending ReadUnique to one line, worst completion (default build) | 297 cycles | at most 600 | `make test`, test `bounded_wait` |
-| the same with the migration registers at their reset values (default build) | 298 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
-| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 45.3 and 24.9 cycles, 45.1% lower | at least 20% lower | `make test`, test `payoff_apache` |
-| Equation 1 of the reference document for the same two runs | 18.5 and 11.9 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
-| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 27.3 and 17.9 cycles, 34.4% lower | reported without a threshold | `make test`, test `payoff_ocean` |
-| Equation 1 for the ocean-shaped runs | 10.7 and 8.1 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
-| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build, local placement) | 78.6% and 78.6% | at least 85% (missed) | `make run.bandwidth.1` |
-| miss register lifetime from allocation to reuse in that run | 81.9 cycles | about 75 for 85% | `make run.bandwidth.1` |
-| miss registers in use per locator in that run, and misses waiting for one | 13.0 of 16, 0.86 | | `make run.bandwidth.1` |
-| miss register allocation to AR handshake in that run | 3.3 cycles (4 at the 90th percentile) | 3 (missed) | `make run.bandwidth.1` |
-| load latency from request accepted to release in that run | 159.9 cycles | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
-| busiest fabric points in that run at 0.557 lines per cycle: locator intake, switch center port (from center router (1,2) local port 0), edge-to-center link (core 0), adapter intake (core 4) | 0.774, 0.768, 0.722 and 0.636 flits per cycle, about 1.18, 1.17, 1.10 and 0.97 scaled to 0.85 lines per cycle | at most about 0.65 at 0.85 lines per cycle | `make run.bandwidth.1` |
-| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 2,657 of 2,657, 44.2% and 44.5% | every fill, at least 85% (missed) | `make run.bandwidth_full.1` |
+| eight cores sending ReadUnique to one line, worst completion (default build) | 295 cycles | at most 600 | `make test`, test `bounded_wait` |
+| the same with the migration registers at their reset values (default build) | 296 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 43.2 and 24.2 cycles, 43.9% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 18.1 and 11.9 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 28.5 and 17.5 cycles, 38.7% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 11.2 and 8.1 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build, local placement) | 98.4% and 98.3% | at least 85% | `make run.bandwidth.1` |
+| miss register lifetime from allocation to reuse in that run | 65.1 cycles | about 75 for 85% | `make run.bandwidth.1` |
+| miss registers in use per locator in that run, and misses waiting for one | 14.9 of 16, 1.23 | | `make run.bandwidth.1` |
+| miss register allocation to AR handshake in that run | 3.4 cycles (4 at the 90th percentile) | 3 (missed) | `make run.bandwidth.1` |
+| load latency from request accepted to release in that run | 126.5 cycles (140 at the 90th percentile) | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| busiest fabric points in that run at 0.983 lines per cycle: edge-to-center link (core 4), locator intakes, memory corner to edge link | 0.742, 0.737 to 0.738, 0.737 flits per cycle | each at most about 0.65 at 0.85 lines per cycle (0.642, 0.638 and 0.637 scaled) | `make run.bandwidth.1` |
+| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 4,500 of 4,500, 75.3% and 74.8% | every fill, at least 85% (missed) | `make run.bandwidth_full.1` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | all 13 units meet, from +74 ps (`bank_yard`) to +690 ps (`maint`), `router_center` +84 ps | 0 ps or more | `make synth`, `make synth.router_center` |
+| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, `router_center` +84 ps and `core_port` +168 ps after their changes; `hub_switch` -210 ps after its rework (missed). `bank_yard`, `hub_subbank`, `locator`, `maint` and `mem_if` were not synthesized again after the changes of this release | 0 ps or more | `make synth` |
+| cells of the hub switch, default build, before and after its rework to one flit per source and cycle | 607,339 and 354,085 (58%) | a fraction of the earlier count | `make synth.hub_switch` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
+| `maint` of the small build laid out at 333 MHz (19,370 cells, RTL before the PLACEMENT register): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +575.9 and +1.1 ps at WC, +796.7 and -0.5 ps at BC (hold missed) | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=maint` |
 | the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
 | the same netlist in Icarus Verilog, every register unknown at the start, control outputs during and after reset | every control output known | every control output known | `make gates-reset` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds, runs, proofs and layouts used the other six cores (load average 9 to 36) | 60.8 minutes (107 minutes of user and 11 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed, 44 mutants (42 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
@@ -169,25 +171,26 @@ Verification chapter (section Fabric load) gives the load of every link, port an
 
 | step of a load | mean | 90th percentile | measured by |
 |---|---|---|---|
-| acceptance to near probe sent | 3.7 | 9 | `make run.bandwidth.1` |
-| acceptance to yard answer | 20.0 | 50 | `make run.bandwidth.1` |
-| acceptance to hub answer | 30.0 | 49 | `make run.bandwidth.1` |
-| later near answer to far request sent | 8.9 | 26 | `make run.bandwidth.1` |
-| far request sent to locator input queue | 11.4 | 21 | `make run.bandwidth.1` |
-| input queue to lookup | 0.6 | 1 | `make run.bandwidth.1` |
-| lookup to miss register allocation | 2.8 | 2 | `make run.bandwidth.1` |
-| allocation to AR handshake | 8.0 | 16 | `make run.bandwidth.1` |
-| AR to first R beat | 50.5 | 52 | `make run.bandwidth.1` |
-| first R beat to fill flit at the bank | 27.7 | 58 | `make run.bandwidth.1` |
-| fill flit at the bank to install | 21.5 | 48 | `make run.bandwidth.1` |
-| install to first beat at the adapter | 11.1 | 19 | `make run.bandwidth.1` |
-| arrival at the adapter to release in order | 36.3 | 90 | `make run.bandwidth.1` |
-| acceptance to release | 214.7 | 275 | `make run.bandwidth.1` |
-| Evict or WriteBack, acceptance to release | 206.5 | 269 | `make run.bandwidth.1` |
-| far request credit, request sent to credit back | 48.6 | 93 | `make run.bandwidth.1` |
+| acceptance to near probe sent | 1.5 | 3 | `make run.bandwidth.1` |
+| acceptance to yard answer | 6.3 | 8 | `make run.bandwidth.1` |
+| acceptance to hub answer | 23.9 | 33 | `make run.bandwidth.1` |
+| later near answer to far request sent | 2.7 | 4 | `make run.bandwidth.1` |
+| far request sent to locator input queue | 12.0 | 20 | `make run.bandwidth.1` |
+| input queue to lookup | 0.8 | 2 | `make run.bandwidth.1` |
+| lookup to miss register allocation | 7.0 | 15 | `make run.bandwidth.1` |
+| allocation to AR handshake | 3.4 | 4 | `make run.bandwidth.1` |
+| AR to first R beat | 52.3 | 54 | `make run.bandwidth.1` |
+| first R beat to fill flit at the bank | 14.7 | 21 | `make run.bandwidth.1` |
+| fill at the bank to install | 3.3 | 4 | `make run.bandwidth.1` |
+| install to first beat at the adapter (the beats are forwarded before the install) | 0.0 | 0 | `make run.bandwidth.1` |
+| arrival at the adapter to release in order | 6.3 | 16 | `make run.bandwidth.1` |
+| acceptance to release | 126.5 | 140 | `make run.bandwidth.1` |
+| Evict or WriteBack, acceptance to release | 122.6 | 138 | `make run.bandwidth.1` |
+| far request credit, request sent to credit back | 19.4 | 28 | `make run.bandwidth.1` |
 
-The miss register rows and the step table above were measured before the second adapter intake
-and the router change. The same run on the current RTL is described in the Known issues chapter.
+In that run the fills find empty ways. With every bank set full, so that every fill evicts a
+valid line (`make run.bandwidth_full.1`), the occupancy falls to 75.3% and 74.8%, and the Known
+issues chapter gives its step and load tables.
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
 Multiprocessors" (Section III) and are described in the Verification chapter. Their mean latency
