@@ -144,7 +144,7 @@ Architecture
      - Local placement: a miss fills the requester's own yard bank, where the bank picks the victim
        as for any fill. The static bank stays as a second policy, selected by PLACEMENT.STATIC,
        whose reset value selects local placement.
-     - top-level test ``bandwidth`` in the default build (target still missed, see Known Issues),
+     - top-level test ``bandwidth`` in the default build (98.4% and 98.3%),
        ``payoff_apache`` and ``payoff_ocean`` with local placement and their ``_static`` runs
        under ``make regress``, random runs with either policy and with a change under traffic,
        the locator unit test with both policies, and ``bandwidth_full``, in which every fill of

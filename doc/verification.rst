@@ -1332,23 +1332,23 @@ Targets
      - all eight cores send ReadUnique to one line, and every request completes within 600 cycles
      - ``make test``, tests ``bounded_wait`` (migration disabled) and ``bounded_wait_migration``
        (migration registers at their reset values)
-     - 297 cycles, and 298 with migration enabled (seed 1)
+     - 295 cycles, and 296 with migration enabled (seed 1)
    * - memory bandwidth
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
-     - ``make run.bandwidth.1``
-     - 78.6% and 78.6%, missed
+     - ``make run.bandwidth.1``, and ``make run.bandwidth_full.1`` with every fill evicting
+     - 98.4% and 98.3%, and 75.3% and 74.8% with every fill evicting (missed)
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 45.3 cycles disabled and 24.9 enabled, 45.1% lower (seed 1)
+     - 43.2 cycles disabled and 24.2 enabled, 43.9% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
-     - 27.3 cycles disabled and 17.9 enabled, 34.4% lower (seed 1)
+     - 28.5 cycles disabled and 17.5 enabled, 38.7% lower (seed 1)
 
 The bandwidth test also prints where a miss register spends its life, from the locators, the
 memory interfaces and the AXI ports, and how full the locators are. It prints the flits per cycle
@@ -1510,7 +1510,8 @@ occupancy, step and load figures as ``bandwidth``, and checks the same 85% targe
 ``bandwidth_full_small`` runs it in the small build with ``+target=0``, which prints the
 occupancy without checking the target, because four miss registers per locator cannot reach it.
 
-In ``make run.bandwidth_full.1`` (default build, seed 1) all 576 bank sets that the streams touch
+Before the memory bandwidth changes of design review rows R15 to R19, in ``make
+run.bandwidth_full.1`` (default build, seed 1) all 576 bank sets that the streams touch
 (16 sets of nine banks in four banksets) were full after 25,568 cycles, 1,733 lines per core, and
 all 2,657 fills allocated in the window evicted a valid line. Every report paired with its
 command. The ports delivered 44.2% and 44.5% read data occupancy, below the 55.8% and 55.7% of
@@ -1518,7 +1519,8 @@ command. The ports delivered 44.2% and 44.5% read data occupancy, below the 55.8
 not yet issued, 3.6 of those waiting for a write-back credit, and a load took 280.8 cycles from
 acceptance to release. The run took 93 s of CPU time on a machine with a load average near 30.
 In ``bandwidth_full_small`` (seed 1) the 160 bank sets were full after 24,864 cycles and all 797
-fills in the window evicted.
+fills in the window evicted. On the present RTL, 512 bank sets filled and all 4,500 fills of the
+window evicted a valid line, the ports delivered 75.3% and 74.8%, and a load took 168.4 cycles.
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from
@@ -1590,8 +1592,8 @@ every far hit takes, so it lies below the measured mean. One simulation of eithe
 
 Both runs use local placement, the reset value of PLACEMENT, so a line starts in the yard of the
 core that first missed on it, and every other core reaches it as a far hit until migration moves
-it. With local placement and seed 1, 52.1% of the apache reads without migration were hits in the
-own yard and 47.9% far hits, and with migration 35.0% own yard and 65.0% hub hits. Before local
+it. With local placement and seed 1, 53.8% of the apache reads without migration were hits in the
+own yard and 46.2% far hits, and with migration 34.5% own yard and 65.5% hub hits. Before local
 placement, when a miss filled the line's static bank, the same tests measured 54.0 and 24.8
 cycles (apache, 54.0% lower) and 59.7 and 19.3 cycles (ocean), so the payoff shrinks with local
 placement because the run without migration already finds private lines in their user's yard.
