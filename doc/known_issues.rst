@@ -279,6 +279,10 @@ Failing tests
 Weaknesses
 ----------
 
+- Mutant row 16 (the command port's preference between the lookup and the Allocate of a miss,
+  ``cm_locator_cmd``) survives the locator testbench since the Allocate waits for its read and
+  its credits, and is waived. It is a real fault that lets lookups hold off an Allocate, and no
+  test holds a stream of lookups against a waiting Allocate long enough to show it.
 - Most directed top-level tests pick their lines by static bank and run with the static policy.
   At the top level, local placement, the reset value, is exercised by the random tests, the target
   tests, ``smoke``, ``alias``, ``regs``, ``counters``, ``migration_config`` and the reset tests,
