@@ -156,8 +156,8 @@ Results are listed with the target that measured them.
 | the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
 | the same netlist in Icarus Verilog, every register unknown at the start, control outputs during and after reset | every control output known | every control output known | `make gates-reset` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds, runs, proofs and layouts used the other six cores (load average 9 to 36) | 60.8 minutes (107 minutes of user and 11 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed, 44 mutants (42 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
-| `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 18.7 minutes (130 minutes of user and 15 of system CPU time), 164 runs passed, 4 failed (all known issues), 8 proofs passed, 44 mutants (43 killed, 1 waived), coverage 99.3% of lines, 99.0% of branches and 56 of 56 cover points, lint failed (see below) | under 30 on 8 cores | `.ci/run` |
-| RTL lines and branches hit by the small-build runs of `dv/coverage.list` | 99.3% and 99.0% | at least 90% | `make coverage` |
+| `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 22.3 minutes, 177 runs passed, 3 failed (all known issues), 9 proofs passed, 50 mutants (48 killed, 1 waived, 1 not killed, see below), coverage 99.3% of lines, 98.4% of branches and 56 of 56 cover points, lint and elaboration passed | under 30 on 8 cores | `.ci/run` |
+| RTL lines and branches hit by the small-build runs of `dv/coverage.list` | 99.3% and 98.4% | at least 90% | `make coverage` |
 | cover points hit by those runs | 56 of 56 | every point | `make coverage` |
 | CPU time that coverage adds to CI (instrumented small build, its runs and mutants, two more runs, the report), against the same part without coverage | about 10 minutes (build, runs and report 1,540 s against 1,039 s without coverage) | the whole of `.ci/run` under 30 minutes on 8 cores and under 100 on 2 | `make test coverage` of the small build, `scripts/mutants_run.sh run 30 1` |
 | SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter, mesh VC buffer, reorder buffer and locator credit unit | 7 of 7 pass, all unbounded, 133 s of CPU time | every proof passes | `make formal` |
@@ -205,14 +205,12 @@ The 2-core run was made on the previous release, pinned to two cores by `taskset
 other builds, test runs, proofs and layouts kept the other six cores busy and at times used all
 but 1 GB of the memory. It kept the two front-end slots of its own build folder.
 
-The 8-core run was made on the released RTL and testbench, with coverage in the first make and
-the proofs in the second, on a machine with no other build running. Its lint of four builds failed
-on a cast in the bank's parity report counter that is useless where the queue count already has
-the counter's width. The counter now takes a zero-extended copy of the count, `make lint` passes
-in every build, and the two mutant rows below it (17 and 19) were moved by five lines and killed
-again with `make mutant.17 mutant.19`. The landed commit differs from the tested one in that
-statement, those two rows and the documents. The 2-core run above was made on the previous
-release, before coverage joined CI and before this release's proofs and tests were added.
+The 8-core run was made on this release's RTL and testbench, with coverage in the first make and
+the proofs in the second, on a machine with no other build running. Mutant row 16 survived it and
+is now waived with its reason (Known issues chapter), and the summary of the same run's mutant
+verdicts with that waiver gives 48 killed and 2 waived. The landed commit differs from the tested
+one in the waiver and the documents. The 2-core run above was made on an earlier release, before
+coverage joined CI and before this release's proofs and tests were added, and was not repeated.
 
 ## Build and simulation speed
 
