@@ -28,8 +28,9 @@ for unit in "$@"; do
   }
 done
 
-echo
-echo "ten worst setup paths (slack in ps, unit, start, end)"
 for unit in "$@"; do
-  grep "^path " "$dir/$unit.summary"
-done | sort -g -k3 | head -10 | awk '{ printf "%10s  %-14s %s -> %s\n", $3, $2, $4, $5 }'
+  echo
+  echo "ten worst setup paths of $unit (slack in ps, start, end)"
+  grep "^path " "$dir/$unit.summary" | sort -g -k3 | head -10 |
+    awk '{ printf "%10s  %s -> %s\n", $3, $4, $5 }'
+done
