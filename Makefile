@@ -158,7 +158,7 @@ model:
 
 # SymbiYosys proofs of dv/formal, one job each, and their deliberate faults outside CI
 # proofs too slow for CI run in make formal-long
-FORMAL_LONG := cm_locator_migration_deep
+FORMAL_LONG := cm_locator_migration_deep cm_locator_deep cm_locator_bound
 FORMAL_PROOFS := $(filter-out $(FORMAL_LONG),$(sort $(basename $(notdir $(wildcard dv/formal/*.sby)))))
 
 .PHONY: $(addprefix formal.,$(FORMAL_PROOFS) $(FORMAL_LONG)) formal-long
