@@ -42,8 +42,8 @@ Features not complete
        The reorder buffer is proved at 2 slots and simulated at 4, and the proof at 4 slots did
        not finish within its 900 s time-out. Its harness never lowers a grant or takes a snoop,
        and its progress bounds count only cycles in which the core is ready and no snoop waits.
-       There is no proof of the rest of the locator, the bank, the migration engine or the coherence
-       protocol at the RTL level. The VC buffer proof checks the fields that its sender sets
+       The whole locator is proved to a depth only (see Locator proof with its lookup). There is
+       no proof of the bank, the migration engine or the coherence protocol at the RTL level. The VC buffer proof checks the fields that its sender sets
        rather than every bit of a flit, and the arbiter's bound holds only for a user that
        advances it.
    * - Migration proof
@@ -55,11 +55,19 @@ Features not complete
        no larger bound has been proved or refuted, and ``formal_locator_migration`` still checks
        48. The lookup, the table, the banks and the engine are models in the harness.
    * - Locator proof with its lookup
-     - There is no proof of the locator's lookup, miss registers, conflict queue and migration
-       slots together against two abstract banks. Only the migration slots are inside a proof.
-       ``cm_locator_lookup``, ``cm_locator_mshr`` and ``cm_locator_conflict`` are not, and a
-       model of the lookup in the harness plays their part and drives neither miss registers nor
-       parity reports.
+     - The whole locator (lookup, table, miss registers, conflict queue, migration slots and the
+       units around them) is proved against two abstract banks to depth 12 in ``make formal`` and
+       to depth 13 in ``make formal-long``, not unbounded. That depth reaches the first misses
+       but no migration, so the migrating-line part of the properties is checked only by
+       ``formal_locator`` in simulation and, for the slots alone, by the migration proof.
+       Induction over 4 steps fails on ``read_for_yard`` with an unreachable start state, and no
+       strengthening invariants exist for this harness. The request bound (BOUND 128) is neither
+       proved nor refuted, because ``cm_locator_bound`` (ABC PDR) did not finish within its 600 s time-out, so deliberate fault row 25
+       (a request that never replays) is caught by the simulation test alone and ``make
+       formal-faults`` reports it missed. The harness leaves out dirty victims, tag parity
+       reports, maintenance, static placement and requests from other cores, and the proof runs
+       with two table sets, below the product's range (Verification chapter, section Locator
+       proof).
    * - ``make synth``
      - Thirteen of the thirteen units are measured (Implementation chapter), and two of them miss
        333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other

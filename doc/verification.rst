@@ -1718,9 +1718,10 @@ the unit has an obligation on its user, and keeps a scoreboard. Every item pushe
 number in its queue, so a pop that returns another number is a lost, duplicated or reordered
 item. One item, chosen freely in reset by its queue and number, also keeps its payload, which must
 come out unchanged. A proof starts in reset, and the reset is free afterwards, so every property
-also holds across a reset under traffic. All proofs but the migration proofs use ABC's
-property-directed reachability and are unbounded. The migration properties are proved unbounded by
-induction, and the bound on each slot to a depth (see Migration proof below).
+also holds across a reset under traffic. All proofs but the migration and locator proofs use
+ABC's property-directed reachability and are unbounded. The migration properties are proved
+unbounded by induction, and the bound on each slot to a depth (see Migration proof below). The
+locator proof is bounded (see Locator proof below).
 
 .. list-table::
    :header-rows: 1
@@ -1829,6 +1830,31 @@ induction, and the bound on each slot to a depth (see Migration proof below).
      - abc bmc3
      - pass, depth 18
      - 32
+   * - ``cm_locator`` (the whole locator with two sets and two miss registers, against core 0,
+       two abstract banks with two ways each, the memory interface and the engine, three lines)
+     - Exactly one valid table entry names a line at most (``line_one_entry``), a line that the
+       table names has exactly one copy (``line_not_lost``), no line has two copies
+       (``line_not_duplicated``) and no two miss registers hold one line (``line_one_miss``). An
+       unlocked way and its table entry agree (``table_matches_bank``). Commands, reads and
+       responses name modelled lines, banks, ways and transactions (``command_known``,
+       ``allocate_for_yard``, ``read_for_yard``, ``responses_known``, ``served_known``), Install,
+       Release and Unlock go only to a way locked by their own slot (``command_owned_way``) and
+       an Install carries its slot's buffered line (``install_data``). See Locator proof below.
+     - smtbmc yices
+     - pass, depth 12
+     - 151
+   * - ``cm_locator_deep`` (as above, in ``make formal-long``)
+     - The same properties as ``cm_locator``.
+     - smtbmc yices
+     - pass, depth 13
+     - 899
+   * - ``cm_locator_bound`` (as above, in ``make formal-long``)
+     - Every request that the locator takes is answered by an OP_REQ_FWD, an OP_ALLOCATE or an
+       OP_RSP_ACK within BOUND (128) cycles (``request_bound``), with the properties of
+       ``cm_locator`` assumed.
+     - abc pdr
+     - time-out (600 s), no result
+     - 601
 
 The seconds are the wall time of one ``make -j2 formal`` on a shared machine at a load average of
 20 to 30 on 8 processors. The seven proofs took 133 s of processor time together and 438 s of
@@ -1867,7 +1893,7 @@ Every property of a harness is written once, as a concurrent assertion
 SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
 stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
 ``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass``, ``formal_rob``,
-``formal_locator_credits`` and ``formal_locator_migration``) for 200,000 cycles with a rare reset under traffic, with the harness
+``formal_locator_credits``, ``formal_locator_migration`` and ``formal_locator``) for 200,000 cycles with a rare reset under traffic, with the harness
 properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
@@ -1876,7 +1902,9 @@ one per harness, and never part of the product. Rows 1 to 16 were each caught by
 and the simulation test in one run of ``make formal-faults`` (185 s of wall time). Rows 17 to 23,
 the migration slots, were run with ``scripts/formal.sh fault`` against
 ``cm_locator_migration_bmc`` after the invariants were added, and each was caught by both, at
-about 90 s of wall time a row. The table gives the first failures.
+about 90 s of wall time a row. Rows 24 and 25, the locator, were run with ``scripts/formal.sh
+fault``. Row 24 was caught by both. Row 25 was caught by the simulation test alone, because
+``cm_locator_bound`` does not finish (see Locator proof below). The table gives the first failures.
 
 .. list-table::
    :header-rows: 1
@@ -1978,6 +2006,14 @@ about 90 s of wall time a row. The table gives the first failures.
      - the done port always reports a slot as not committed
      - ``done_commit_flag`` and ``slot_done_pending`` at step 14
      - ``done_commit_flag``
+   * - 24
+     - the lookup does not treat the line of a miss allocated in its act stage as transient
+     - ``line_one_miss`` at step 8
+     - ``line_one_miss``
+   * - 25
+     - the conflict queue never wakes an entry whose transient state has ended
+     - none, ``cm_locator_bound`` timed out after 600 s
+     - ``request_bound``
 
 Migration proof
 ~~~~~~~~~~~~~~~
@@ -2087,11 +2123,111 @@ of wall time and 33 s of CPU time in one run, so it could join ``make formal``. 
 
 The proof holds the migration slot unit alone. The lookup pipeline, the table RAM, the conflict
 queue, the miss registers and the parity reports of the locator are not part of it. The harness
-stands in for the first three and drives neither miss registers nor parity reports (see Known
-issues).
+stands in for the first three and drives neither miss registers nor parity reports. The locator
+proof below holds them all, to a depth.
 
-The proofs cover these six units and the locator's migration slots alone. There is no proof of
-the rest of the locator (its miss registers in particular), the bank, the migration engine or the coherence protocol at the RTL
+Locator proof
+~~~~~~~~~~~~~
+
+The harness of ``cm_locator`` instantiates the whole locator (``cm_locator``) and meets it at its
+ports. Inside the proof are ``cm_locator`` with its table (``cm_locator_table``), lookup
+(``cm_locator_lookup``), miss-status registers (``cm_locator_mshr``), conflict queue
+(``cm_locator_conflict``), migration slots (``cm_locator_migration``), credit unit
+(``cm_locator_credits``), command port (``cm_locator_cmd``), parity and maintenance units
+(``cm_locator_parity``, ``cm_locator_maint`` and their ``cm_locator_slots``), input queue and the
+FIFOs and arbiters they use. The parameters are NUM_CORES 4, NUM_BANKSETS 2, BANK_KB 2 and
+NUM_MSHRS 2. BANK_KB 2 gives a table of two sets, below the product's range, with a tag of 32 bits
+that is wider than MAX_TAG_W. The three lines of the harness have tags 1 to 3, so no tag bit is
+lost. The conflict queue keeps its 16 entries, the input queue its 17 and the migration unit its
+four slots, because these sizes are package constants. ``formal_locator`` runs the same harness in
+simulation with BANK_KB 32 and NUM_MSHRS 4, the smallest build that the units' own parameter
+checks accept.
+
+The proof script ties to zero the table entries of the yard banks of cores 1 to 3 and of ways 2 to
+15 in the two modelled banks. The harness asserts that no table write reaches them
+(``table_write_modelled``), so up to the first failure the cut design behaves exactly as the whole
+one. With the cut the proof model has 6,921 cells.
+
+Core 0 sends every request, with placement local, so every fill goes to its yard bank (bank 0).
+Migrations move lines between that bank and the hub bank. The three lines share set 0 of
+bankset 0, and each of the two banks has two ways in the model. The harness plays these neighbours.
+
+* Core 0 sends ReadShared, ReadUnique, Upgrade, WriteBack or Evict for any line with transaction
+  numbers 0 to 3, while it holds a request credit (four at reset) and the number is free. The
+  number is free again when the locator answers it, or when the bank answers a forwarded request
+  with Retry.
+* The banks act on each command when they take it. A forwarded request is served when the way
+  holds the line valid and unlocked or is allocated to the line's fill, and otherwise retried. An
+  Allocate locks an unlocked way (an invalid one first, otherwise either) and reports it, or parks
+  when both ways are locked, returns its command credit at once and reports a way, without a
+  credit, once one is free. A valid fill victim ends its write-back after any delay with
+  OP_VICTIM_DONE. A fill installs once its data is in and its victim has left, and returns its
+  fill buffer. A Lock locks its way when the way holds the line valid and unlocked, unless the
+  bank answers OP_NACK (any Lock may). A LockVictim locks an unlocked way (invalid first) or
+  answers OP_NACK. Install, Release and Unlock act as the Protocol chapter describes and are
+  answered with OP_CMD_DONE. Every command returns one command credit, in its OP_VICTIM or in an
+  OP_CREDIT.
+* Answers to the locator leave in order per bank, after any delay, one a cycle on the locator's
+  one input, which requests share.
+* The memory interface answers each read after any delay with FillSent and the fill data.
+* The engine starts any line from either bank and way on slots 0 and 1, its lock answers arrive
+  after any delay, and it reports a slot locked once both are in.
+
+The model leaves out dirty victims (so the memory interface returns no write-back credit), tag
+parity reports, maintenance operations, static placement, requests from other cores and the data
+forwarded to the core. In ``cm_locator`` and ``cm_locator_deep`` every neighbour may wait for any
+time, because the fairness counter (FAIR 16) never forces service within the depth. In
+``cm_locator_bound`` every neighbour serves at least once in every FAIR (4) cycles.
+
+A line counts as one copy in a valid way that no migration holds locked, in a way allocated to its
+fill, and in a line buffer of the engine from its lock data until its Install or Unlock is taken.
+A victim keeps its copy in its way until its write-back ends. The table lags the banks by the
+answers still on their way, so ``line_not_lost`` and ``table_matches_bank`` exclude a way whose
+victim report has not yet been written to the table (two cycles after the locator receives it).
+
+``cm_locator`` passes to depth 12 in ``make formal`` and ``cm_locator_deep`` to depth 13 in
+``make formal-long``. Alone (``make formal.NAME``, at a load average of about 17 on 8 processors),
+``cm_locator`` took 151 s of wall time and 49 s of CPU time, and ``cm_locator_deep`` 899 s and
+332 s. In CI the proof adds those 49 s of CPU time to ``make formal``, and ``formal_locator``
+adds about 28 s of compile and 17 to 28 s of run CPU time to ``make test``.
+
+At that depth the properties hold for the first misses only. A line is resident at the earliest
+after its first miss has been reported (the counterexample of fault row 24 reaches a second miss at step 8),
+and a migration needs at least its lookup, Lock, LockVictim, commit and Install after that (its
+shortest commit takes 14 cycles from a filled bank in the migration proof). The migration part of
+the properties is therefore checked only in simulation, where ``formal_locator`` (seed 1) reaches
+about 400 fills, 600 swaps, 1,200 moves and 1,000 retried forwards in 200,000 cycles, and for the
+migration slots alone by the unbounded migration proof. On a loaded machine the last step of the
+depth-12 run took 70 to 90 s of wall time and the last step of the depth-13 run about 10 minutes,
+so a deeper run does not fit ``make formal-long``.
+
+The proof does not close unbounded. Induction over 4 steps (the script of ``cm_locator`` in prove
+mode, which has no make target) passed its base case and failed its induction step on
+``read_for_yard``, from a start state that no reset reaches, in which a miss read does not agree
+with the reads in flight and fill buffers of the harness. An ABC PDR run of the safety properties
+(the same script with the engine ``abc pdr``) reached frame 21 and had not finished when its
+2,400 s time-out ended it. No strengthening invariants have been written for this harness. They would have to tie the answer queues, the
+engine and the bank model to the lookup stages, the conflict queue entries and their waits, the
+miss registers and their flags, the command FIFOs and the migration slots, as the roughly 30
+invariants of the migration proof do for the slots alone.
+
+BOUND (128) bounds the cycles from the locator taking a request to its OP_REQ_FWD, OP_ALLOCATE or
+stale OP_RSP_ACK. It allows a request to wait behind the three other requests that core 0's
+credits allow, for a miss of its line (read, Allocate, victim report, write-back and FillSent,
+each served within FAIR cycles) and for a migration of its line, whose slot took 49 cycles in the
+longest wait that the migration proof found, and still leaves margin. It is a target, not a
+proved figure. ``cm_locator_bound`` (ABC PDR, with the safety properties assumed, although they are proved only
+to depth 13) reached frame 12 and had not finished when its 600 s time-out ended it, so the bound is
+neither proved nor refuted, and the bounded runs lie far below it and cannot fail it. In
+``formal_locator`` (seeds 1 to 4) the oldest request waited 33 cycles. A request that never
+replays (fault row 25) fails ``request_bound`` there after 226 cycles of simulation.
+
+No run of ``formal_locator`` (seeds 1 to 4) parked an Allocate, because with two ways in the
+yard bank one is nearly always unlocked, so the parked path of the bank model is unexercised in
+simulation.
+
+The proofs cover these six units, the locator's migration slots, and the whole locator to a depth.
+There is no proof of the bank, the migration engine or the coherence protocol at the RTL
 level. The protocol is model-checked by the
 Murphi models of ``make model`` instead. The mesh VC buffer proof checks the header fields and
 data bit that the sender sets, not every bit of the flit, and the arbiter bound counts

@@ -85,8 +85,8 @@ small build runs their tests in CI.
 | `make regs` | prints the C register header `sw/include/cm_l2_regs.h` from `cm_reg_pkg` with `sw/cm_l2_regs_gen.sv` |
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests.list` |
 | `make elab` | Yosys elaboration of every build in the table below, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer, the core port's reorder buffer at 2 slots, the locator's credit unit and the safety of the locator's migration slots, all unbounded, and the migration slots with their bound to depth 15), one result line per proof |
-| `make formal-long` | the proof of the locator's migration slots to depth 18, outside CI for its run time |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (FIFO, credit counter, round-robin arbiter, both forms of the mesh VC buffer, the core port's reorder buffer at 2 slots, the locator's credit unit and the safety of the locator's migration slots, all unbounded, the migration slots with their bound to depth 15, and the whole locator against two abstract banks to depth 12), one result line per proof |
+| `make formal-long` | the proof of the locator's migration slots to depth 18, the whole locator to depth 13 and its request bound, outside CI for their run time |
 | `make formal-faults` | each deliberate fault of `dv/formal/faults.tsv` on a copy of the RTL against its proof and simulation test, outside CI |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points over the small-build runs of `dv/coverage.list`, which are also runs of `make test` |
 | `make model` | the Murphi protocol models in `model/`, outside CI (see below) |
@@ -164,6 +164,9 @@ Results are listed with the target that measured them.
 | SymbiYosys proof of the safety of the locator's migration slots (two banks, three lines, two slots) | pass, unbounded by induction, 55 s of wall time and 55 s of CPU time | every proof passes | `make formal` |
 | the same harness with the bound on each slot, to depth 15 | pass, 49 s of wall time and 47 s of CPU time (the bound lies beyond the depth) | every proof passes | `make formal` |
 | the same harness to depth 18 | pass, 32 s of wall time and 33 s of CPU time (310 s and 305 s before the invariants were added) | every proof passes | `make formal-long` |
+| SymbiYosys proof of the whole locator (lookup, table, miss registers, conflict queue, migration slots) against two abstract banks: no line lost or duplicated | pass to depth 12, 151 s of wall time and 49 s of CPU time, not unbounded | every proof passes, unbounded | `make formal` |
+| the same harness to depth 13 | pass to depth 13, 899 s of wall time and 332 s of CPU time, not unbounded | every proof passes, unbounded | `make formal-long` |
+| the same harness with every request answered within 128 cycles | not proved: ABC PDR did not finish within its 600 s time-out; 33 cycles at most in simulation (`formal_locator`, seeds 1 to 4) | every proof passes | `make formal-long` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue, and the
