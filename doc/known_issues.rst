@@ -59,11 +59,11 @@ Features not complete
        units around them) is proved against two abstract banks to depth 12 in ``make formal`` and
        to depth 13 in ``make formal-long``, not unbounded. That depth reaches the first misses
        but no migration, so the migrating-line part of the properties is checked only by
-       ``formal_locator`` in simulation and, for the slots alone, by the migration proof.
-       Induction over 4 steps fails on ``read_for_yard`` with an unreachable start state, and no
+       ``formal_locator`` and ``formal_locator_one_way`` in simulation and, for the slots alone,
+       by the migration proof. Induction over 4 steps fails on ``read_for_yard`` with an unreachable start state, and no
        strengthening invariants exist for this harness. The request bound (BOUND 128) is neither
-       proved nor refuted, because ``cm_locator_bound`` (ABC PDR) did not finish within its 600 s time-out, so deliberate fault row 25
-       (a request that never replays) is caught by the simulation test alone and ``make
+       proved nor refuted, because ``cm_locator_bound`` (ABC PDR) did not finish within its
+       600 s time-out, so deliberate fault row 25 (a request that never replays) is caught by the simulation test alone and ``make
        formal-faults`` reports it missed. The harness leaves out dirty victims, tag parity
        reports, maintenance, static placement and requests from other cores, and the proof runs
        with two table sets, below the product's range (Verification chapter, section Locator

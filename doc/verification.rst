@@ -1893,7 +1893,8 @@ Every property of a harness is written once, as a concurrent assertion
 SymbiYosys and Verilator accept. ``make test`` runs each harness in Verilator under a random
 stimulus top (``cm_formal_sim``, tests ``formal_fifo``, ``formal_credit_counter``,
 ``formal_rr_arbiter``, ``formal_vc_buffer``, ``formal_vc_buffer_bypass``, ``formal_rob``,
-``formal_locator_credits``, ``formal_locator_migration`` and ``formal_locator``) for 200,000 cycles with a rare reset under traffic, with the harness
+``formal_locator_credits``, ``formal_locator_migration``, ``formal_locator`` and
+``formal_locator_one_way``) for 200,000 cycles with a rare reset under traffic, with the harness
 properties and the units' own assertions on.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` to a copy of ``rtl/`` and
@@ -2189,7 +2190,8 @@ victim report has not yet been written to the table (two cycles after the locato
 ``make formal-long``. Alone (``make formal.NAME``, at a load average of about 17 on 8 processors),
 ``cm_locator`` took 151 s of wall time and 49 s of CPU time, and ``cm_locator_deep`` 899 s and
 332 s. In CI the proof adds those 49 s of CPU time to ``make formal``, and ``formal_locator``
-adds about 28 s of compile and 17 to 28 s of run CPU time to ``make test``.
+and ``formal_locator_one_way`` each add about 25 s of compile and 17 to 28 s of run CPU time to
+``make test``.
 
 At that depth the properties hold for the first misses only. A line is resident at the earliest
 after its first miss has been reported (the counterexample of fault row 24 reaches a second miss at step 8),
@@ -2223,8 +2225,10 @@ neither proved nor refuted, and the bounded runs lie far below it and cannot fai
 replays (fault row 25) fails ``request_bound`` there after 226 cycles of simulation.
 
 No run of ``formal_locator`` (seeds 1 to 4) parked an Allocate, because with two ways in the
-yard bank one is nearly always unlocked, so the parked path of the bank model is unexercised in
-simulation.
+yard bank one is nearly always unlocked. ``formal_locator_one_way`` runs the same harness with one
+way in each bank (``CM_FORMAL_ONE_WAY``), where seed 1 reaches about 7,600 fills, 800 parked
+Allocates, 970 swaps and 40 moves in 200,000 cycles, and the oldest request of seeds 1 to 4
+waited 51 cycles. The proofs keep two ways, so that a victim choice has an alternative.
 
 The proofs cover these six units, the locator's migration slots, and the whole locator to a depth.
 There is no proof of the bank, the migration engine or the coherence protocol at the RTL

@@ -1,6 +1,13 @@
 `include "cm_formal.svh"
 
 // The bound is left out of the safety proofs and checked on its own.
+// one way per bank in simulation makes fills evict and Allocates park often
+`ifdef CM_FORMAL_ONE_WAY
+`define CM_LOCATOR_WAYS 1
+`else
+`define CM_LOCATOR_WAYS 2
+`endif
+
 `ifdef CM_FORMAL_BOUND
 `define CM_LOCATOR_CHECK assume
 `else
@@ -16,7 +23,7 @@ module cm_locator_formal
     parameter  int unsigned NUM_BANKSETS = 2,
     parameter  int unsigned BANK_KB      = 32,
     parameter  int unsigned NUM_MSHRS    = 4,
-    parameter  int unsigned MODEL_WAYS   = 2,
+    parameter  int unsigned MODEL_WAYS   = `CM_LOCATOR_WAYS,
     parameter  int unsigned FAIR         = 4,
     parameter  int unsigned BOUND        = 128,
     localparam int unsigned TAG_W        = tag_w(NUM_BANKSETS, BANK_KB),

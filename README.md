@@ -166,7 +166,7 @@ Results are listed with the target that measured them.
 | the same harness to depth 18 | pass, 32 s of wall time and 33 s of CPU time (310 s and 305 s before the invariants were added) | every proof passes | `make formal-long` |
 | SymbiYosys proof of the whole locator (lookup, table, miss registers, conflict queue, migration slots) against two abstract banks: no line lost or duplicated | pass to depth 12, 151 s of wall time and 49 s of CPU time, not unbounded | every proof passes, unbounded | `make formal` |
 | the same harness to depth 13 | pass to depth 13, 899 s of wall time and 332 s of CPU time, not unbounded | every proof passes, unbounded | `make formal-long` |
-| the same harness with every request answered within 128 cycles | not proved: ABC PDR did not finish within its 600 s time-out; 33 cycles at most in simulation (`formal_locator`, seeds 1 to 4) | every proof passes | `make formal-long` |
+| the same harness with every request answered within 128 cycles | not proved: ABC PDR did not finish within its 600 s time-out; 33 cycles at most in simulation (`formal_locator`, seeds 1 to 4) and 51 with one way per bank (`formal_locator_one_way`) | every proof passes | `make formal-long` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue, and the
