@@ -734,8 +734,10 @@ address. The sub-banks of a hub bank share the bank's endpoint, and their write-
 interleave in the mesh.
 
 A write-back credit comes back in one of three ways. The locator returns it to its own pool when
-the answer to its command shows that no write-back was sent, which is a victim report with
-``valid_line`` = 0, a VictimDone with ``dirty`` = 0, or a command completion with ``dirty`` = 0.
+the answer to its command shows that no write-back can follow. That answer is a victim report
+with ``valid_line`` = 0, a victim report of a line that is clean in the bank and that no L1 holds
+in E or M (``dirty`` = 0, ``state`` I or S), a VictimDone with ``dirty`` = 0 whose report returned
+no credit, or a command completion with ``dirty`` = 0.
 Otherwise the memory interface returns it on the sideband when the entry's data leaves the buffer
 after its last W beat. When a second write-back replaces data still held in the buffer, the memory
 interface returns one credit at once, because the replacement takes no new entry.

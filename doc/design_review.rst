@@ -49,9 +49,10 @@ Architecture
        is reported clean. Its write-back credit is reused, and the back-invalidation then returns
        dirty data with no buffer entry for it.
      - critical
-     - A write-back credit returns early only for an invalid victim, or with a VictimDone that
-       reports no write-back. Otherwise it returns when the data leaves the buffer.
-     - top-level test ``silent_victim``, bank unit test
+     - A write-back credit returns early only for an invalid victim, for a victim that the report
+       shows clean and held by no L1 in E or M (R20), or with a VictimDone that reports no
+       write-back. Otherwise it returns when the data leaves the buffer.
+     - top-level test ``silent_victim``, bank unit test, message model run wb_credit
    * - R4
      - A read served from the write-back buffer returns its fill while the Allocate waits behind a
        blocked command. The fill has nowhere to go and the line hangs.
@@ -211,6 +212,24 @@ Architecture
        unit test ``core_port`` (ordering cases on both intakes and in one cycle), proof
        ``cm_core_port_rob`` with an answer per intake, and the step and load tables of
        ``bandwidth``
+   * - R20
+     - With every fill evicting a valid line, an Allocate keeps its write-back credit until the
+       VictimDone even when the victim is clean and no L1 owns it, so the credit is held through
+       the probe fence. A locator's seven credits for misses then run out at about 0.19 misses
+       per cycle. In ``bandwidth_full`` 1.94 of a locator's miss registers waited for a credit,
+       the Allocate left 13.9 cycles after allocation, and the VictimDone came 6.5 cycles after
+       FillSent on average, which lengthened every register's life.
+     - major
+     - The credit of a valid victim that the report shows clean and held by no L1 in E or M
+       returns with the victim report, as the rule of R3 allows. Its locked way can gain no owner
+       and no dirty data before it leaves, and its VictimDone returns no credit. The locator
+       keeps a bit per miss register for such a victim and asserts that its VictimDone never
+       reports a write-back.
+     - message model runs evictions (covers of both outcomes), displaced, victim and
+       maint_victim, counterexample run wb_credit, locator unit test (reports of clean, owned and
+       dirty victims), assertion ``mshr_clean_victim_written_back``, top-level tests
+       ``silent_victim`` and ``bandwidth_full`` (1.94 to 0.35 registers waiting for a credit,
+       occupancy 75.3% and 74.8% to 75.6% and 75.4%, still below the target)
 
 Unit protocol
 -------------

@@ -119,7 +119,7 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory, every
        bank set full of valid lines so that every fill evicts (default build)
      - at least 85%
-     - 75.3% (port 0), 74.8% (port 1)
+     - 75.6% (port 0), 75.4% (port 1)
      - ``make run.bandwidth_full.1``
    * - The same stream into empty ways with the static placement policy (``bandwidth_static``)
      - at least 85%
@@ -140,11 +140,34 @@ With local placement, the command credit in the victim report, the locator's two
 the read at allocation, fill forwarding, the second adapter intake and the balanced switch ports,
 the stream into empty ways reaches 98.4% and 98.3% (``make run.bandwidth.1``), and a load takes
 126.5 cycles from acceptance to release. This is the first design with all of these changes.
-When every fill evicts a valid line (``bandwidth_full``), a locator has 13.8 of its 16 miss
-registers in use, and 1.94 of them wait for a write-back credit before their Allocate can leave,
-so the Allocate leaves 13.9 cycles after allocation against 1.4 in the stream into empty ways.
-The locator intakes are then the busiest points of the fabric. The steps of a load and the ten
-busiest points of that run are given below.
+When every fill evicts a valid line (``bandwidth_full``), the ports reach 75.6% and 75.4%, and a
+load takes 166.4 cycles from acceptance to release against 126.5 in the stream into empty ways.
+Every adapter's reorder buffer holds 31.0 of its 32 entries, half of them loads and half the
+Evicts that the full L1s send with them, so a core keeps about 16 loads in flight, and 85% needs
+a load to take at most about 150 cycles. The steps that grow against the stream into empty ways
+are the fill's way from the memory interface to the bank (28.3 cycles from the first R beat
+against 14.7), the wait for older responses in the reorder buffer (23.6 against 6.3), the far
+request's trip to the locator (16.6 against 12.0) and the wait for a miss register (8.2 against
+7.0). The memory corners' local ports are held by the fabric in 30% and 31% of cycles, and a line
+waits 11.6 cycles from its last R beat to FillSent against 2.7 into empty ways. Every miss sends
+four flits into its locator (the far request, the victim report, the VictimDone and the
+fill-buffer credit) against three into empty ways, and the four locator intakes are the busiest
+points of the fabric at 0.753 to 0.757 flits per cycle, 0.85 when scaled to the target. The
+locator's flits of the response class share the center routers' buffers with the fills that
+cross the hub region (those of cores 4 and 5 from memory port 0 and of cores 0 and 1 from memory
+port 1), which is the likely way from the locator intake to the corner waits. That link was read
+from the loads and was not traced flit by flit.
+
+The write-back credit of a clean victim that no L1 holds in E or M now returns with the victim
+report (design review row R20). Before that change a locator's 16 miss registers held 1.94 misses
+waiting for a write-back credit, an Allocate left 13.9 cycles after allocation and the VictimDone
+came 6.5 cycles after FillSent on average. With it these are 0.35 misses, 3.6 cycles and 3.2
+cycles, and a miss waits 8.2 cycles for a register against 10.9, but the occupancy moved only from
+75.3% and 74.8% to 75.6% and 75.4%, because the load latency is held by the fabric. A further
+change must take a flit per miss off the locator intake, for example a victim report that also
+says done when the victim needs neither snoops nor a write-back, sent once its probe fence is
+answered. None was made. The steps of a load and the ten busiest points of
+``make run.bandwidth_full.1`` on the present RTL are given below.
 
 .. list-table::
    :header-rows: 1
@@ -154,47 +177,68 @@ busiest points of that run are given below.
      - Mean
      - 90th percentile
    * - acceptance to near probe sent
-     - 2.7
+     - 2.8
      - 6
    * - acceptance to yard answer
      - 8.3
      - 13
    * - acceptance to hub answer
-     - 25.1
-     - 39
+     - 26.4
+     - 41
    * - later near answer to far request sent
-     - 4.7
+     - 4.5
      - 11
    * - far request sent to locator input queue
-     - 15.0
-     - 27
+     - 16.6
+     - 29
    * - input queue to lookup
-     - 0.5
+     - 0.4
      - 1
    * - lookup to miss register allocation
-     - 10.9
-     - 28
+     - 8.2
+     - 22
    * - allocation to AR handshake
-     - 3.5
+     - 3.4
      - 4
    * - AR to first R beat
-     - 51.4
+     - 51.5
      - 54
    * - first R beat to fill flit at the bank
-     - 26.1
-     - 52
+     - 28.3
+     - 55
    * - fill at the bank to install
      - 3.5
-     - 5
+     - 4
    * - arrival at the adapter to release in order
-     - 25.9
-     - 66
+     - 23.6
+     - 63
    * - acceptance to release
-     - 166.7
-     - 213
+     - 166.4
+     - 216
    * - far request credit, request sent to credit back
-     - 21.5
-     - 33
+     - 23.2
+     - 36
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Part of the miss register lifetime (``make run.bandwidth_full.1``)
+     - Cycles
+   * - allocation to Allocate issue
+     - 3.6
+   * - allocation to the memory interface, and AR issue
+     - 1.4 and 2.1
+   * - memory, AR to last R beat
+     - 53.2
+   * - last R beat to FillSent
+     - 11.6
+   * - FillSent to free, all of it waiting for VictimDone
+     - 3.2
+   * - free to reuse by the next miss
+     - 13.2
+   * - allocation to reuse
+     - 84.7
 
 .. list-table::
    :header-rows: 1
@@ -205,34 +249,34 @@ busiest points of that run are given below.
      - Scaled to 0.85 lines per cycle
    * - locator 2 intake
      - 0.757
-     - 0.857
+     - 0.852
    * - locator 0 intake
      - 0.756
-     - 0.857
+     - 0.851
    * - locator 1 intake
-     - 0.751
-     - 0.850
+     - 0.754
+     - 0.848
    * - locator 3 intake
-     - 0.750
-     - 0.850
+     - 0.753
+     - 0.848
+   * - link from core 5 (1,3) to center (1,2)
+     - 0.691
+     - 0.777
+   * - link from core 0 (1,0) to center (1,1)
+     - 0.682
+     - 0.767
    * - link from core 1 (2,0) to center (2,1)
      - 0.679
-     - 0.769
-   * - link from core 5 (1,3) to center (1,2)
-     - 0.679
-     - 0.769
-   * - link from core 0 (1,0) to center (1,1)
-     - 0.677
-     - 0.767
+     - 0.764
    * - link from core 4 (2,3) to center (2,2)
-     - 0.670
-     - 0.759
-   * - link from memory 0 (0,0) to core 0 (1,0)
-     - 0.652
-     - 0.738
+     - 0.678
+     - 0.763
    * - link from memory 1 (3,3) to core 4 (2,3)
-     - 0.643
-     - 0.728
+     - 0.655
+     - 0.737
+   * - link from memory 0 (0,0) to core 0 (1,0)
+     - 0.655
+     - 0.737
 
 Failing tests
 -------------

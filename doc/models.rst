@@ -179,16 +179,16 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - two lines, a miss fills either bank
      - three requests, cores 1 and 2 with one open request
      - miss, departure, buffer, forward, overlap
-     - 2,751,313
-     - 9,415,675
-     - 504 s
+     - 2,753,649
+     - 9,421,043
+     - 771 s
    * - displaced
      - two lines, line 0 starts in the yard outside its static bank, line 1 absent
      - one parity error, three requests, core 2 reads only
      - miss, departure
-     - 2,300,671
-     - 8,609,557
-     - 279 s
+     - 2,300,836
+     - 8,609,928
+     - 531 s
    * - parity
      - one line, static in the hub
      - one parity error, four requests, core 2 reads only, core waits
@@ -216,7 +216,7 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - miss, victim
      - 515,124
      - 1,752,814
-     - 161 s
+     - 169 s
    * - slots
      - two lines resident at start, one in each bank
      - two migration slots, two migrations, one request, core 2 reads only
@@ -242,9 +242,9 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - two lines static in the hub, line 0 resident at start
      - one maintenance operation, two requests, no migration
      - miss, maint, drain
-     - 444,749
-     - 1,497,711
-     - 227 s
+     - 446,109
+     - 1,501,231
+     - 129 s
    * - repair
      - one line
      - one tag fault on a valid line or an empty way, three requests, no migration, core 2 reads
@@ -575,9 +575,10 @@ replaced rule in the configuration named and fails unless the checker reports th
    * - parity Invalidate sent in the snoop class
      - inv_ordered
      - the Invalidate overtakes the dataless M grant of an Upgrade, and the core is granted M without the line (assertion)
-   * - write-back credit returned with the report of a clean victim
+   * - write-back credit returned with the report of a clean victim that an L1 holds in E or M
      - wb_credit
-     - the credit is returned with the victim report and again when the data leaves the buffer (assertion)
+     - the owner returns dirty data, and the VictimDone reports a write-back whose credit has
+       already returned (assertion)
    * - no probe fence on a migration
      - migration_fence
      - the delayed yard probe hits the moved line and answers the request a second time (assertion)
@@ -728,6 +729,23 @@ again through their own Makefile targets with ``WALL_FACTOR=8``. Each failed as 
 after 11 steps, wb_credit after 18, inv_ordered after 23 on the invariant that every cached copy
 has its sharer bit set, and sharer_unique after 21 steps in a deadlock. The other counterexample
 runs were not made again.
+
+The early return of the write-back credit of a clean victim with no E or M owner (design review
+row R20) changed the locator's victim report rule and added the victim's owner to the report. The
+evictions, displaced, victim and maint_victim runs were made again after it with
+``TIME_LIMIT=900 WALL_FACTOR=4`` (the victim run with the default limits) and passed with the
+figures in the table above, at a load average of 16 to 18 on 8 processors. The evictions run keeps
+two covers of the rule, a clean victim that returns its credit with the report and a clean victim
+owned by an L1 that keeps it, and reached both. Its first attempt with the default limits
+finished the state search without an error and stopped on the 300 s processor time limit in its
+liveness check, so that run now needs more than the five minutes of a run and must be cut down.
+The displaced run also took more than 300 s of wall time, and its processor time was not
+recorded. The counterexample run wb_credit, with the replaced rule returning the credit of every
+clean victim, failed after 18 steps on the assertion that a VictimDone with a write-back never
+follows a credit returned with its report. The coherence, lines, parity, migration, swap, slots,
+maint, cancel, repair and repair_move runs, the other counterexample runs and the pipeline model
+were not made again, because by their settings no miss in them can evict a valid line, which
+was read from the settings and not checked by a cover, and the pipeline model is unchanged.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.

@@ -541,10 +541,14 @@ fill then runs as follows.
 #. The locator clears the pending victim choice of that bank and set and checks the victim against
    its miss-status registers and migration slots. A migration that moves the victim line is
    cancelled. A valid victim becomes transient until VictimDone. A victim with ``valid_line`` = 0
-   also counts as VictimDone, and its write-back credit returns at once. In the same cycle the
-   locator writes the new line's tag into the victim's way in its table. The new line stays
-   transient behind its miss-status register, so no lookup forwards to it before step 7, and a
-   lookup in that cycle treats the victim line as transient.
+   also counts as VictimDone, and its write-back credit returns at once. A valid victim that the
+   report shows clean (``dirty`` = 0) and held by no L1 in E or M (``state`` I or S) can produce
+   no write-back, so its credit also returns with the report, and its VictimDone returns none. The
+   way is locked from its choice on, so no request can give the line an owner or make it dirty
+   before it leaves, and an L1 that holds it in S answers the Invalidate without data. In the
+   same cycle the locator writes the new line's tag into the victim's way in its table. The
+   new line stays transient behind its miss-status register, so no lookup forwards to it before
+   step 7, and a lookup in that cycle treats the victim line as transient.
 #. For a valid victim the bank fences, for the victim line, the adapters that near-probe it (the
    core of a yard bank, every core for a hub bank) and waits for every fence answer. It then sends
    OP_SNP_INVALIDATE to every sharer, with owner set for an E or M owner, and collects the answers

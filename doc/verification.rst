@@ -966,8 +966,8 @@ port, because both of them need a parity eviction within the same stall.
 
 ``full.miss_registers`` needs every miss-status register of one locator to hold an AXI read at
 once. Each locator of the default build has 8 write-back credits, one of them kept, and every miss
-takes one until its victim report or VictimDone shows no write-back, so 16 misses in flight need
-at least 9 with an empty or clean victim. Before read stalls, the runs of the builds with 16 miss
+takes one until its victim report or VictimDone shows that no write-back can follow, so 16 misses
+in flight need at least 9 with an empty or clean victim. Before read stalls, the runs of the builds with 16 miss
 registers had at most 8 to 12 reads of one bankset outstanding. The option ``+read_stalls=N``
 holds the read address channel or the read data of each port for N/2 to N cycles at a time. Only
 a held R channel lets accepted reads pile up, because reads are counted from their AR handshake
@@ -1337,7 +1337,7 @@ Targets
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
      - ``make run.bandwidth.1``, and ``make run.bandwidth_full.1`` with every fill evicting
-     - 98.4% and 98.3%, and 75.3% and 74.8% with every fill evicting (missed)
+     - 98.4% and 98.3%, and 75.6% and 75.4% with every fill evicting (missed)
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
@@ -1363,22 +1363,23 @@ of the memory corners, which give the port loads of design review row R16. The f
    * - Part of the miss register lifetime
      - Cycles
    * - allocation to the memory interface (miss read sideband)
-     - 1.2
+     - 1.3
    * - read queue and AR issue
      - 2.1
    * - memory, AR to last R beat
-     - 53.7
+     - 54.4
    * - last R beat to FillSent
-     - 9.4
+     - 2.7
    * - FillSent to free (victim report still on its way)
      - 0.0
    * - free to reuse by the next miss
-     - 15.4
+     - 4.7
    * - allocation to reuse
-     - 81.9
+     - 65.1
 
-The Allocate leaves 3.4 cycles after allocation on average and no longer delays the read. A
-locator holds 13.0 of its 16 registers on average, and 0.86 misses wait for one. The test
+The Allocate leaves 1.4 cycles after allocation on average and does not delay the read. A
+locator holds 14.85 of its 16 registers on average, and 1.23 misses wait for one. The same
+figures for ``bandwidth_full`` are in the Known issues chapter. The test
 also follows every load from its acceptance at the adapter to its release from the reorder buffer,
 through the near answers, the far request, the lookup, the AXI read, the fill, the install and the
 response, and prints the mean and the 90th percentile of each step. It samples the queues on that
@@ -1519,8 +1520,12 @@ command. The ports delivered 44.2% and 44.5% read data occupancy, below the 55.8
 not yet issued, 3.6 of those waiting for a write-back credit, and a load took 280.8 cycles from
 acceptance to release. The run took 93 s of CPU time on a machine with a load average near 30.
 In ``bandwidth_full_small`` (seed 1) the 160 bank sets were full after 24,864 cycles and all 797
-fills in the window evicted. On the present RTL, 512 bank sets filled and all 4,500 fills of the
-window evicted a valid line, the ports delivered 75.3% and 74.8%, and a load took 168.4 cycles.
+fills in the window evicted. Before the early write-back credit of design review row R20, 512
+bank sets filled and all 4,500 fills of the window evicted a valid line, the ports delivered
+75.3% and 74.8%, and a load took 168.4 cycles. On the present RTL, 512 bank sets were full after
+9,056 cycles (1,200 lines per core), all 4,531 fills of the window evicted a valid line and
+paired with their commands, the ports delivered 75.6% and 75.4%, and a load took 168.2 cycles
+from presentation to completion at the L1 agent.
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from

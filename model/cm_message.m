@@ -249,6 +249,7 @@ type
     valid_line : boolean;
     line : Line;
     dirty : boolean;
+    owned : boolean;
   end;
 
   VictimDone : record
@@ -1168,6 +1169,7 @@ begin
     if way.valid then
       victim_report[b].line := way.line;
       victim_report[b].dirty := way.dir.dirty;
+      victim_report[b].owned := way.dir.state = MESI_E | way.dir.state = MESI_M;
       way.job := JOB_EVICT;
       start_fences(b, w, FIX_VICTIM_FENCE);
       snoop_sharers(b, w, OP_SNP_INVALIDATE);
@@ -2119,7 +2121,11 @@ ruleset b : Bank do
           end;
           cancel_migrations(r.line);
         end;
-        if !FIX_WB_CREDIT & !r.dirty then
+        -- A clean victim with no E or M owner can produce no write-back, so its credit returns
+        -- now. The replaced rule also returns it for a clean victim that an L1 owns.
+        cover "buffer: clean victim returns its credit with the report" !r.dirty & !r.owned;
+        cover "buffer: clean victim owned by an L1 keeps its credit" !r.dirty & r.owned;
+        if !r.dirty & (!r.owned | !FIX_WB_CREDIT) then
           e.credit_back := true;
           return_wb_credit();
         end;
@@ -2200,6 +2206,7 @@ ruleset m : Mshr do
       locator.evicting[e.victim_line] := false;
       undefine locator.table[e.bank][e.way];
       locator.table[e.bank][e.way].valid := false;
+      assert !(victim_done[m].dirty & e.credit_back) "write-back of a victim whose credit returned";
       if !victim_done[m].dirty & !e.credit_back then
         e.credit_back := true;
         return_wb_credit();

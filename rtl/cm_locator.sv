@@ -74,6 +74,7 @@ module cm_locator
     cm_credit_e credit;
     logic       valid_line;
     logic       dirty;
+    logic       owned;
   } response_t;
 
   logic rx_enable_q;
@@ -100,6 +101,8 @@ module cm_locator
   logic victim_done;
   logic parity_report;
   logic cmd_done;
+  logic victim_clean;
+  logic victim_done_clean;
   logic wb_return_own;
   logic [WB_RETURN_W-1:0] wb_return;
   logic fill_sent;
@@ -338,6 +341,7 @@ module cm_locator
       response_q.credit <= rx_hdr.credit;
       response_q.valid_line <= rx_hdr.valid_line;
       response_q.dirty <= rx_hdr.dirty;
+      response_q.owned <= rx_hdr.state == MESI_E || rx_hdr.state == MESI_M;
     end
   end
 
@@ -365,9 +369,12 @@ module cm_locator
   assign parity_report = response_valid_q && response_q.op == OP_PARITY_ERR;
   assign cmd_done = response_valid_q && response_q.op == OP_CMD_DONE;
 
-  // write-back credit returns
-  assign wb_return_own = (victim_alloc && !response_q.valid_line) ||
-      (victim_done && !response_q.dirty) || (maint_done_match && !response_q.dirty);
+  // A victim that is clean in the bank and has no E or M owner can produce no write-back, so
+  // its credit returns with the report and not again with its VictimDone.
+  assign victim_clean = response_q.valid_line && !response_q.dirty && !response_q.owned;
+  assign wb_return_own = (victim_alloc && (!response_q.valid_line || victim_clean)) ||
+      (victim_done && !response_q.dirty && !victim_done_clean) ||
+      (maint_done_match && !response_q.dirty);
   assign wb_return = WB_RETURN_W'(wb_credit_i) + WB_RETURN_W'(wb_return_own);
 
   assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == bankset_i;
@@ -579,10 +586,13 @@ module cm_locator
       .victim_i           (victim_alloc),
       .victim_mshr_i      (response_q.mshr),
       .victim_valid_line_i(response_q.valid_line),
+      .victim_clean_i     (victim_clean),
       .victim_addr_i      (response_q.addr),
       .victim_bank_i      (response_q.bank),
       .victim_done_i      (victim_done),
       .victim_done_mshr_i (response_q.mshr),
+      .victim_done_dirty_i(response_q.dirty),
+      .victim_done_clean_o(victim_done_clean),
       .fill_sent_i        (fill_sent),
       .fill_sent_mshr_i   (fill_sent_i.mshr),
       .free_event_o       (mshr_free_event),

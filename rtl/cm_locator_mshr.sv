@@ -56,15 +56,18 @@ module cm_locator_mshr
     input  logic                         issue_ready_i,
 
     // events from banks and the memory interface
-    input logic      victim_i,
-    input cm_mshr_t  victim_mshr_i,
-    input logic      victim_valid_line_i,
-    input cm_laddr_t victim_addr_i,
-    input cm_bank_t  victim_bank_i,
-    input logic      victim_done_i,
-    input cm_mshr_t  victim_done_mshr_i,
-    input logic      fill_sent_i,
-    input cm_mshr_t  fill_sent_mshr_i,
+    input  logic      victim_i,
+    input  cm_mshr_t  victim_mshr_i,
+    input  logic      victim_valid_line_i,
+    input  logic      victim_clean_i,
+    input  cm_laddr_t victim_addr_i,
+    input  cm_bank_t  victim_bank_i,
+    input  logic      victim_done_i,
+    input  cm_mshr_t  victim_done_mshr_i,
+    input  logic      victim_done_dirty_i,
+    output logic      victim_done_clean_o,
+    input  logic      fill_sent_i,
+    input  cm_mshr_t  fill_sent_mshr_i,
 
     // transient ends
     output logic [NUM_MSHRS-1:0] free_event_o,
@@ -91,6 +94,8 @@ module cm_locator_mshr
   mask_t          victim_active_d;
   mask_t          victim_done_q;
   mask_t          victim_done_d;
+  mask_t          victim_clean_q;
+  mask_t          victim_clean_d;
   mask_t          fill_sent_q;
   mask_t          fill_sent_d;
   cm_loc_op_t     op_q             [NUM_MSHRS];
@@ -257,6 +262,7 @@ module cm_locator_mshr
     reported_d = reported_q;
     victim_active_d = victim_active_q;
     victim_done_d = victim_done_q;
+    victim_clean_d = victim_clean_q;
     fill_sent_d = fill_sent_q;
     victim_end_event_o = '0;
 
@@ -268,6 +274,7 @@ module cm_locator_mshr
       reported_d[victim_slot] = 1'b1;
       if (victim_valid_line_i) begin
         victim_active_d[victim_slot] = 1'b1;
+        victim_clean_d[victim_slot]  = victim_clean_i;
       end else begin
         victim_done_d[victim_slot] = 1'b1;
       end
@@ -290,6 +297,7 @@ module cm_locator_mshr
     reported_d = reported_d & ~free_event;
     victim_active_d = victim_active_d & ~free_event;
     victim_done_d = victim_done_d & ~free_event;
+    victim_clean_d = victim_clean_d & ~free_event;
     fill_sent_d = fill_sent_d & ~free_event;
   end
 
@@ -303,6 +311,7 @@ module cm_locator_mshr
       reported_q <= '0;
       victim_active_q <= '0;
       victim_done_q <= '0;
+      victim_clean_q <= '0;
       fill_sent_q <= '0;
     end else begin
       valid_q <= valid_d;
@@ -311,6 +320,7 @@ module cm_locator_mshr
       reported_q <= reported_d;
       victim_active_q <= victim_active_d;
       victim_done_q <= victim_done_d;
+      victim_clean_q <= victim_clean_d;
       fill_sent_q <= fill_sent_d;
     end
   end
@@ -331,6 +341,9 @@ module cm_locator_mshr
       end
     end
   end
+
+  // the write-back credit of a clean victim went back with its report
+  assign victim_done_clean_o = victim_clean_q[victim_done_slot];
 
   assign valid_o = valid_q;
   assign victim_active_o = victim_active_q;
@@ -372,6 +385,9 @@ module cm_locator_mshr
                                    op_q[victim_slot].addr, NUM_BANKSETS, BANK_KB)))
   `CM_ASSERT(mshr_victim_done_matches,
              victim_done_i |-> (valid_q[victim_done_slot] && victim_active_q[victim_done_slot]))
+  `CM_ASSERT_NEVER(mshr_clean_victim_written_back,
+                   victim_done_i && victim_done_dirty_i && victim_clean_q[victim_done_slot])
+  `CM_COVER(mshr_clean_victim_done, victim_done_i && victim_clean_q[victim_done_slot])
   `CM_ASSERT(
       mshr_fill_sent_matches,
       fill_sent_i |-> (valid_q[fill_sent_slot] && read_q[fill_sent_slot] && !fill_sent_q[fill_sent_slot]))
@@ -385,7 +401,7 @@ module cm_locator_mshr
     `CM_ASSERT(mshr_flags_only_when_valid,
                !valid_q[entry] |-> !(read_q[entry] || issued_q[entry] || reported_q[entry] ||
                                      victim_active_q[entry] || victim_done_q[entry] ||
-                                     fill_sent_q[entry]))
+                                     victim_clean_q[entry] || fill_sent_q[entry]))
     `CM_ASSERT_NEVER(mshr_victim_is_live_line,
                      victim_i && victim_valid_line_i && valid_q[entry] &&
                      (op_q[entry].addr == victim_addr_i ||

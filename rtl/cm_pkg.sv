@@ -189,7 +189,8 @@ package cm_pkg;
   // ReadShared and M for a ReadUnique, which the fill bank gives with every forwarded fill beat.
   // OP_VICTIM carries credit = CREDIT_BANK_CMD when it returns the command credit of its Allocate
   // or LockVictim. An Allocate that parks returns its credit at once in an OP_CREDIT, and its
-  // later victim report carries any other credit value.
+  // later victim report carries any other credit value. The state and dirty bit of a valid victim
+  // in OP_VICTIM tell the locator whether its write-back credit can return with the report.
   typedef struct packed {
     cm_class_e cls;
     cm_router_t route;

@@ -545,7 +545,12 @@ class loc_env;
       slot.evict_line = slot.line;
       slot.evict_alloc = alloc;
       hdr.addr = slot.line;
-      hdr.state = MESI_S;
+      // the bank's view of the victim, which decides whether a write-back can follow
+      alloc.victim_dirty = chance(dirty_percent);
+      alloc.victim_owned = chance(50);
+      hdr.dirty = alloc.victim_dirty;
+      if (alloc.victim_owned) hdr.state = alloc.victim_dirty && chance(50) ? MESI_M : MESI_E;
+      else hdr.state = chance(50) ? MESI_S : MESI_I;
     end
     hdr.way = cm_way_t'(chosen);
     hdr.mshr = cm_mshr_t'(alloc.mshr);
@@ -587,7 +592,8 @@ class loc_env;
     slot.departed.push_back(alloc);
     if (slot.departed.size() > 8) void'(slot.departed.pop_front());
     go_absent(alloc.victim_line);
-    dirty = chance(dirty_percent);
+    // an owner may return dirty data, a victim that is clean and unowned never writes back
+    dirty = alloc.victim_dirty || (alloc.victim_owned && chance(dirty_percent));
     hdr = response(OP_VICTIM_DONE, alloc.bank, alloc.victim_line);
     hdr.way = cm_way_t'(alloc.way);
     hdr.mshr = cm_mshr_t'(alloc.mshr);

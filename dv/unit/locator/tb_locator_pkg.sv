@@ -147,6 +147,8 @@ package tb_locator_pkg;
     longint     allocate_at;
     bit         processed;
     bit         victim_valid;
+    bit         victim_dirty;
+    bit         victim_owned;
     cm_laddr_t  victim_line;
     bit         report_sent;
     longint     victim_delivered_at;

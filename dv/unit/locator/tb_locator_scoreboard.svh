@@ -297,14 +297,16 @@ class loc_scoreboard;
     key = alloc.bank * int'(cfg.sets) + alloc.set;
     alloc.victim_delivered_at = env.now;
     pending_choice[key]--;
-    if (!hdr.valid_line) wb_outstanding--;
+    if (!hdr.valid_line || (!hdr.dirty && hdr.state != MESI_E && hdr.state != MESI_M)) begin
+      wb_outstanding--;
+    end
     release_check(alloc);
   endfunction
 
   function void victim_done_delivered(loc_alloc alloc, cm_hdr_t hdr);
     alloc.done_delivered = 1'b1;
     alloc.done_delivered_at = env.now;
-    if (!hdr.dirty) wb_outstanding--;
+    if (!hdr.dirty && (alloc.victim_dirty || alloc.victim_owned)) wb_outstanding--;
     release_check(alloc);
   endfunction
 

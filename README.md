@@ -142,7 +142,7 @@ Results are listed with the target that measured them.
 | miss register allocation to AR handshake in that run | 3.4 cycles (4 at the 90th percentile) | 3 (missed) | `make run.bandwidth.1` |
 | load latency from request accepted to release in that run | 126.5 cycles (140 at the 90th percentile) | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
 | busiest fabric points in that run at 0.983 lines per cycle: edge-to-center link (core 4), locator intakes, memory corner to edge link | 0.742, 0.737 to 0.738, 0.737 flits per cycle | each at most about 0.65 at 0.85 lines per cycle (0.642, 0.638 and 0.637 scaled) | `make run.bandwidth.1` |
-| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 4,500 of 4,500, 75.3% and 74.8% | every fill, at least 85% (missed) | `make run.bandwidth_full.1` |
+| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 4,531 of 4,531, 75.6% and 75.4% | every fill, at least 85% (missed) | `make run.bandwidth_full.1` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
@@ -189,7 +189,7 @@ Verification chapter (section Fabric load) gives the load of every link, port an
 | far request credit, request sent to credit back | 19.4 | 28 | `make run.bandwidth.1` |
 
 In that run the fills find empty ways. With every bank set full, so that every fill evicts a
-valid line (`make run.bandwidth_full.1`), the occupancy falls to 75.3% and 74.8%, and the Known
+valid line (`make run.bandwidth_full.1`), the occupancy falls to 75.6% and 75.4%, and the Known
 issues chapter gives its step and load tables.
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
