@@ -278,7 +278,11 @@ from about 1 minute (``migration``) to 29 minutes (``hub_switch``). ``router_edg
 ``router_center``, ``router_corner``, ``core_port`` and ``edge_node`` were run again on the
 current RTL, one ``make synth.UNIT`` at a time, at a load average of about 30. The other units
 read none of the logic that changed since: the router input buffer keeps its logic at its default
-parameters, and the package only gained constants.
+parameters, and the package only gained constants. ``locator`` was run again after the early write-back
+credit of a clean victim (design review row R20), at a load average of about 17. It measured
+123,282 cells, 63,570 um2 and +165 ps before that change, which adds the victim's owner bit to the
+registered response, a bit per miss register and the credit return terms, and the unit now has
+2,220 more cells.
 
 .. list-table::
    :header-rows: 1
@@ -369,11 +373,11 @@ parameters, and the package only gained constants.
      - ``rx_flit_i[323]`` to ``u_line_buffer.g_beat[0].u_column.g_flop.memory_q[3][208]_reg/D``
      - ``make synth.hub_subbank``
    * - ``locator``
-     - 123,282
+     - 125,502
      - 144
-     - 63,570
-     - +165
-     - ``response_q[55]_reg/Q`` to ``u_lookup.s2_wait_q[0]_reg/D``
+     - 63,796
+     - +145
+     - ``response_q[56]_reg/Q`` to ``u_lookup.s2_wait_q[2]_reg/D``
      - ``make synth.locator``
    * - ``hub_switch``
      - 354,085

@@ -85,7 +85,12 @@ Features not complete
        another property than the one the Models chapter names (section Findings). Neither model
        holds the far request credits (LOC_REQ_CREDITS, 4), because the message model takes a far
        request into the locator without a credit or a queue limit and the pipeline model takes
-       arrivals at the lookup as inputs.
+       arrivals at the lookup as inputs. After the early write-back credit of design review row
+       R20 the evictions run passed only with ``TIME_LIMIT=900``. With the default limit it
+       stopped in its liveness check after a state search without an error, so it exceeds the
+       five minutes of a run and must be cut down. Only the evictions, displaced, victim and
+       maint_victim runs and the wb_credit counterexample were made after that change (Models
+       chapter).
    * - ``make regress``
      - Not run as a whole. Every long random run (``regress_random_*``, ``regress_migration_*``
        and ``regress_parity_data_quad``) was made on the RTL before the parity report order of design
