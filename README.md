@@ -142,14 +142,14 @@ Results are listed with the target that measured them.
 | miss register allocation to AR handshake in that run | 3.4 cycles (4 at the 90th percentile) | 3 (missed) | `make run.bandwidth.1` |
 | load latency from request accepted to release in that run | 126.5 cycles (140 at the 90th percentile) | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
 | busiest fabric points in that run at 0.983 lines per cycle: edge-to-center link (core 4), locator intakes, memory corner to edge link | 0.742, 0.737 to 0.738, 0.737 flits per cycle | each at most about 0.65 at 0.85 lines per cycle (0.642, 0.638 and 0.637 scaled) | `make run.bandwidth.1` |
-| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 4,500 of 4,500, 75.3% and 74.8% | every fill, at least 85% (missed) | `make run.bandwidth_full.1` |
+| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 4,531 of 4,531, 75.6% and 75.4% | every fill, at least 85% (missed) | `make run.bandwidth_full.1` |
 | AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, `router_center` +84 ps and `core_port` +168 ps after their changes; `hub_switch` -210 ps after its rework (missed). `bank_yard`, `hub_subbank`, `locator`, `maint` and `mem_if` were not synthesized again after the changes of this release | 0 ps or more | `make synth` |
+| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, `router_center` +84 ps and `core_port` +168 ps after their changes; `hub_switch` -210 ps after its rework (missed). `bank_yard`, `hub_subbank`, `maint` and `mem_if` were not synthesized again after the changes of this release, and `locator` was run again after the early write-back credit (+145 ps, 125,502 cells) | 0 ps or more | `make synth` |
 | cells of the hub switch, default build, before and after its rework to one flit per source and cycle | 607,339 and 354,085 (58%) | a fraction of the earlier count | `make synth.hub_switch` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
 | `maint` of the small build laid out at 333 MHz (19,370 cells, RTL before the PLACEMENT register): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +575.9 and +1.1 ps at WC, +796.7 and -0.5 ps at BC (hold missed) | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=maint` |
@@ -192,7 +192,7 @@ Verification chapter (section Fabric load) gives the load of every link, port an
 | far request credit, request sent to credit back | 19.4 | 28 | `make run.bandwidth.1` |
 
 In that run the fills find empty ways. With every bank set full, so that every fill evicts a
-valid line (`make run.bandwidth_full.1`), the occupancy falls to 75.3% and 74.8%, and the Known
+valid line (`make run.bandwidth_full.1`), the occupancy falls to 75.6% and 75.4%, and the Known
 issues chapter gives its step and load tables.
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
