@@ -503,10 +503,12 @@ Hub switch
 
 The hub switch joins the four center routers, with two local ports each, to the hub sub-banks,
 the locators and the migration engines. A core enters and leaves the hub region through the center
-router beside its edge router, so every hub bank is one mesh hop from every core. The switch has
-no register stage on the hub-hit path. It decodes in the cycle between the center router's output
-register and the sub-bank's tag macro, which registers the address. Without the switch, a core
-would be up to three hops from the hub bank of its line and the hub-hit target could not be met.
+router beside its edge router, so every hub bank is one mesh hop from every core. A flit from a
+center router passes the switch without a register. It is decoded in the cycle between the center
+router's output register and the sub-bank's tag macro, which registers the address. A flit from a
+hub endpoint waits one cycle in the switch, in an output register of its center port or in a turn
+register. Without the switch, a core would be up to three hops from the hub bank of its line and
+the hub-hit target could not be met.
 
 Every source of the switch moves at most one flit per cycle. The sources are the eight center
 ports, each sub-bank, each migration engine and two for each locator. The locator's request class
@@ -533,22 +535,33 @@ it is, so a ready input that falls costs one idle cycle of that endpoint and nev
 Each hub endpoint takes one flit per cycle, chosen by round robin among the center ports and the
 turn registers of its group that offer it a flit. Each center port sends one flit per cycle into
 its center router, chosen by round robin among the hub sources of its side that offer it a flit,
-and takes the credit of that flit's class. The snoop class keeps only the fields of a router's
-snoop entry through the class choice and the turn registers (see Router buffers), and an assertion
-checks every snoop that a hub source sends.
+and takes the credit of that flit's class. The chosen flit is held in the port's output register
+for one cycle, because the choice starts from the destination of a hub endpoint's flit, which
+arrives late in the cycle, and the center router's local input leaves too little of the cycle to
+pass it on. The snoop class keeps only the fields of a router's snoop entry through the class
+choice and the turn registers (see Router buffers), and an assertion checks every snoop that a hub
+source sends.
 
 A flit that turns inside a hub group waits one cycle in the turn register of its source, one
-register for each source, which the source fills only when it is empty at the start of a cycle. A
-stream of one source to its own group therefore moves at most one flit every other cycle. Traffic
-between the locator and the sub-banks of its bankset spends one cycle in the switch, while the
-hub-hit path from a center router to a sub-bank and back passes the switch without a register.
+register for each source. The source fills an empty register through its class choice. A full
+register whose flit leaves in a cycle is refilled in the same cycle when the source has chosen no
+other class, so a stream of one source to its own group moves one flit per cycle. The choice of the
+other classes does not wait for that refill, because the turn register learns late in the cycle
+whether its flit has left.
+
+Each arbiter whose grant selects a flit (the class choice of a source and of a center port, the
+intake of a hub endpoint and the output of a center port) has a second copy with the same requests
+and pointer, whose grant only selects the flit. The handshakes and the credits are taken from the
+first copy and do not wait behind the buffer tree that spreads the grant over every bit of the
+flit. Assertions check that both copies agree in every cycle.
 
 Every class of a source reaches a given destination through one center port or through its one
 turn register, and every center port and router buffer is a FIFO, so delivery stays in order for
 each source, destination and class. The switch carries assertions on every source channel
 (handshake, class and source fields), on the single class moved by a source per cycle, on the
-turn registers (no overwrite, no pop when empty, one target), on the credits of every center port
-and on every flit it delivers (destination, sub-bank, ready input).
+turn registers (no overwrite, no pop when empty, one target, a refill only when no other class
+moves), on the credits of every center port and on every flit it delivers (destination, sub-bank,
+ready input).
 
 Local port sides
 ~~~~~~~~~~~~~~~~
@@ -827,15 +840,18 @@ cycle that drives the first data beat to the core:
    * - 8
      -
      - ECC correction, response register
-   * - 9 to 12
+   * - 9
      -
-     - switch and center router, link, edge router, adapter
-   * - 13
+     - switch to the output register of its center port
+   * - 10 to 13
+     -
+     - center router, link, edge router, adapter
+   * - 14
      -
      - adapter drives the first beat
    * - budget
      - 6 of 10
-     - 13 of 14
+     - 14 of 14
 
 A far hit takes a near probe, a trip to the locator and a forward, about 40 cycles.
 

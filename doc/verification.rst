@@ -1582,7 +1582,7 @@ the cycles from acceptance to the first data beat, timed by the testbench at the
 hop count of a read is taken from the ``served`` and ``node`` fields of its response: zero for the
 own yard, one for the hub, and the XY distance between the two edge routers of the mesh node map
 for another core's yard. A read served from memory has no hop count. Equation 1 is evaluated with
-T_b = 6 cycles and δ = 3.5 cycles, the uncontended yard hit and half the extra cycles of a hub hit
+T_b = 6 cycles and δ = 4 cycles, the uncontended yard hit and half the extra cycles of a hub hit
 one hop away in the latency budget of the Architecture chapter. P_p, P_s and P_ws are the fractions
 of the window's hits that read private lines, read shared lines and are ReadUniques to shared
 lines, and N_p and N_s their mean hop counts. Equation 1 counts neither queueing, nor the wait for

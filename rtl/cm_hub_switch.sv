@@ -279,6 +279,7 @@ module cm_hub_switch
   for (genvar port = 0; port < CENTER_PORTS; port++) begin : g_center_in
     target_mask_t head_target[NUM_CLASSES];
     class_mask_t eligible;
+    class_mask_t select_class;
     cm_flit_t class_flits[NUM_CLASSES];
 
     cm_mesh_vc_buffer #(
@@ -311,6 +312,9 @@ module cm_hub_switch
       end
     end
 
+    // Every arbiter whose grant selects a flit has a second copy with the same requests, whose
+    // grant drives only the selection. The control signals then do not wait behind the buffer
+    // tree that spreads a grant over every bit of the flit.
     cm_rr_arbiter #(
         .N(NUM_CLASSES)
     ) u_class_arbiter (
@@ -321,12 +325,22 @@ module cm_hub_switch
         .advance_i(center_taken[port])
     );
 
+    cm_rr_arbiter #(
+        .N(NUM_CLASSES)
+    ) u_class_select_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(eligible),
+        .grant_o(select_class),
+        .advance_i(center_taken[port])
+    );
+
     cm_flit_select #(
         .N(NUM_CLASSES)
     ) u_class_select (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .select_i(center_class[port]),
+        .select_i(select_class),
         .flit_i(class_flits),
         .flit_o(center_chosen_flit[port])
     );
@@ -355,6 +369,7 @@ module cm_hub_switch
     end
 
     `CM_ASSERT_ONEHOT0(center_in_chosen_target, center_target[port])
+    `CM_ASSERT(center_in_copies_agree, select_class == center_class[port])
     `CM_ASSERT(center_in_taken_chosen, center_taken[port] |-> center_class[port] != '0)
   end
 
@@ -377,41 +392,66 @@ module cm_hub_switch
     localparam cm_endpoint_mask_t OWN_GROUP = group_mask(cm_bankset_t'(BANKSET));
     localparam cm_center_masks_t VIA_CENTER = center_masks(CENTER_OF, cm_bankset_t'(BANKSET));
 
+    localparam cm_ep_t OWN_HUB = ep_hub(cm_bankset_t'(BANKSET));
+    localparam cm_ep_t OWN_LOCATOR = ep_locator(cm_bankset_t'(BANKSET));
+    localparam cm_ep_t OWN_MIGRATION = ep_migration(cm_bankset_t'(BANKSET));
+
     logic [NUM_CLASSES-1:0] direct;
     slot_mask_t slot[NUM_CLASSES];
     logic [CENTERS-1:0] via[NUM_CLASSES];
     cm_flit_t routed_flit[NUM_CLASSES];
     class_mask_t eligible;
+    class_mask_t select_class;
+    class_mask_t refill_request;
+    class_mask_t refill_pick;
+    class_mask_t refill_class;
+    class_mask_t moving_class;
+    slot_mask_t target_ready[NUM_CLASSES];
     slot_mask_t own_ready[NUM_CLASSES];
+    logic [CENTERS-1:0] center_credit[NUM_CLASSES];
+    cm_endpoint_mask_t open_to[NUM_CLASSES];
+    logic [HUB_SUBBANKS-1:0] subbank_open[NUM_CLASSES];
+
+    // destinations that can take each class at once
+    always_comb begin
+      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+        for (int unsigned target = 0; target < GROUP_SIZE; target++) begin
+          target_ready[vc][target] = intake_ready_q[BANKSET*GROUP_SIZE+target][vc];
+          own_ready[vc][target] = !turn_valid_q[source] && target_ready[vc][target];
+        end
+        open_to[vc] = '0;
+        for (int unsigned center = 0; center < CENTERS; center++) begin
+          center_credit[vc][center] = credit_available[center*MAX_LOCAL+SIDE][vc];
+          if (center_credit[vc][center]) begin
+            open_to[vc] = open_to[vc] | VIA_CENTER[center];
+          end
+        end
+        open_to[vc][OWN_LOCATOR] = own_ready[vc][GROUP_LOCATOR];
+        open_to[vc][OWN_MIGRATION] = own_ready[vc][GROUP_MIGRATION];
+        subbank_open[vc] = own_ready[vc][HUB_SUBBANKS-1:0];
+      end
+    end
 
     // A class is offered only when it can move at once: a credit at its center port, or an empty
     // turn register and a target that was ready. So the class that is chosen waits at most for
-    // the round-robin of its port or target, and never behind a class that is held.
+    // the round-robin of its port or target, and never behind a class that is held. The
+    // destination only selects a bit of the open mask, because it arrives late in the cycle.
     always_comb begin
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         cm_ep_t dst;
+        cm_subbank_t subbank;
         dst = source_flit[source][vc].hdr.dst;
+        subbank = source_flit[source][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W];
         direct[vc] = OWN_GROUP[dst];
-        slot[vc] = slot_decode(dst, source_flit[source][vc].hdr.addr[SUBBANK_LSB+:SUBBANK_W]);
+        slot[vc] = slot_decode(dst, subbank);
         for (int unsigned center = 0; center < CENTERS; center++) begin
           via[vc][center] = VIA_CENTER[center][dst];
         end
         routed_flit[vc] = source_flit[source][vc];
         routed_flit[vc].hdr.route = ep_in_hub(dst) ? HUB_ROUTER[hub_bankset(dst)] : ROUTER_OF[dst];
         routed_flit[vc] = class_flit(routed_flit[vc], vc);
-        for (int unsigned target = 0; target < GROUP_SIZE; target++) begin
-          own_ready[vc][target] = intake_ready_q[BANKSET*GROUP_SIZE+target][vc];
-        end
-        if (direct[vc]) begin
-          eligible[vc] = !turn_valid_q[source] && (slot[vc] & own_ready[vc]) != '0;
-        end else begin
-          eligible[vc] = 1'b0;
-          for (int unsigned center = 0; center < CENTERS; center++) begin
-            eligible[vc] = eligible[vc] |
-                (via[vc][center] && credit_available[center*MAX_LOCAL+SIDE][vc]);
-          end
-        end
-        eligible[vc] = eligible[vc] && source_valid[source][vc];
+        eligible[vc] = source_valid[source][vc] &&
+            (open_to[vc][dst] || (dst == OWN_HUB && subbank_open[vc][subbank]));
       end
     end
 
@@ -425,12 +465,58 @@ module cm_hub_switch
         .advance_i(source_ready[source] != '0)
     );
 
+    cm_rr_arbiter #(
+        .N(NUM_CLASSES)
+    ) u_class_select_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(eligible),
+        .grant_o(select_class),
+        .advance_i(source_ready[source] != '0)
+    );
+
+    always_comb begin
+      turn_pop[source] = 1'b0;
+      for (int unsigned target = 0; target < GROUP_SIZE; target++) begin
+        turn_pop[source] = turn_pop[source] |
+            (intake_grant[BANKSET*GROUP_SIZE+target][CENTER_PORTS+SLOT] &&
+             intake_deliver[BANKSET*GROUP_SIZE+target]);
+      end
+    end
+
+    // A full turn register that empties in this cycle takes the next flit for the own group at
+    // once, when the source has chosen no other class. The pop is decided late by the intake
+    // arbiters, so the refill class is picked without it and neither choice waits for it.
+    always_comb begin
+      for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+        refill_request[vc] = source_valid[source][vc] && direct[vc] &&
+            (slot[vc] & target_ready[vc]) != '0 && turn_valid_q[source] &&
+            source_class[source] == '0;
+      end
+    end
+
+    cm_rr_arbiter #(
+        .N(NUM_CLASSES)
+    ) u_refill_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(refill_request),
+        .grant_o(refill_pick),
+        .advance_i(turn_pop[source])
+    );
+
+    assign refill_class = turn_pop[source] ? refill_pick : '0;
+
+    // The flit, slot and class of a refill are selected without the pop, because the turn
+    // register takes them only when it loads. The pop then reaches only the load and the ready.
+    assign moving_class = source_class[source] | refill_pick;
+
     cm_flit_select #(
         .N(NUM_CLASSES)
     ) u_class_select (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .select_i(source_class[source]),
+        .select_i(select_class | refill_pick),
         .flit_i(routed_flit),
         .flit_o(source_chosen_flit[source])
     );
@@ -442,8 +528,10 @@ module cm_hub_switch
       for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
         if (source_class[source][vc]) begin
           source_direct[source] = source_direct[source] | direct[vc];
-          source_slot[source] = source_slot[source] | slot[vc];
           source_via[source] = source_via[source] | via[vc];
+        end
+        if (moving_class[vc]) begin
+          source_slot[source] = source_slot[source] | slot[vc];
         end
       end
       source_injected[source] = 1'b0;
@@ -451,17 +539,12 @@ module cm_hub_switch
         source_injected[source] = source_injected[source] |
             inject_grant[center*MAX_LOCAL+SIDE][source];
       end
-      turn_load[source] = source_class[source] != '0 && source_direct[source];
-      turn_pop[source]  = 1'b0;
-      for (int unsigned target = 0; target < GROUP_SIZE; target++) begin
-        turn_pop[source] = turn_pop[source] |
-            (intake_grant[BANKSET*GROUP_SIZE+target][CENTER_PORTS+SLOT] &&
-             intake_deliver[BANKSET*GROUP_SIZE+target]);
-      end
+      turn_load[source] = (source_class[source] != '0 && source_direct[source]) ||
+          refill_class != '0;
     end
 
-    assign source_ready[source] = (turn_load[source] || source_injected[source]) ?
-        source_class[source] : '0;
+    assign source_ready[source] = ((source_class[source] != '0 && source_direct[source]) ||
+                                   source_injected[source]) ? source_class[source] : refill_class;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -475,7 +558,7 @@ module cm_hub_switch
       if (turn_load[source]) begin
         turn_flit_q[source]  <= source_chosen_flit[source];
         turn_slot_q[source]  <= source_slot[source];
-        turn_class_q[source] <= source_class[source];
+        turn_class_q[source] <= moving_class;
       end
     end
 
@@ -503,12 +586,18 @@ module cm_hub_switch
 
       // a destination outside the group names exactly one center router
       `CM_ASSERT(source_one_center, source_valid[source][vc] && !direct[vc] |-> $onehot(via[vc]))
+
+      `CM_ASSERT(source_open_mask,
+                 source_valid[source][vc] |-> eligible[vc] == (direct[vc] ?
+                     (slot[vc] & own_ready[vc]) != '0 : (via[vc] & center_credit[vc]) != '0))
     end
 
     `CM_ASSERT_ONEHOT0(source_one_class, source_ready[source])
     `CM_ASSERT_NEVER(source_ready_idle, (source_ready[source] & ~source_valid[source]) != '0)
     `CM_ASSERT_NEVER(source_twice, turn_load[source] && source_injected[source])
-    `CM_ASSERT_NEVER(turn_overwrite, turn_load[source] && turn_valid_q[source])
+    `CM_ASSERT_NEVER(turn_overwrite, turn_load[source] && turn_valid_q[source] && !turn_pop[source])
+    `CM_ASSERT_NEVER(refill_alone, refill_class != '0 && source_class[source] != '0)
+    `CM_ASSERT(source_copies_agree, select_class == source_class[source])
     `CM_ASSERT_NEVER(turn_pop_empty, turn_pop[source] && !turn_valid_q[source])
     `CM_ASSERT(turn_one_target, turn_valid_q[source] |-> $onehot(turn_slot_q[source]))
   end
@@ -527,6 +616,7 @@ module cm_hub_switch
 
     logic [INTAKE_REQUESTERS-1:0] request;
     logic [INTAKE_REQUESTERS-1:0] ready_now;
+    logic [INTAKE_REQUESTERS-1:0] select_grant;
     cm_flit_t requester_flit[INTAKE_REQUESTERS];
 
     // The choice does not wait for the ready input, which only lets the chosen flit through.
@@ -556,12 +646,22 @@ module cm_hub_switch
         .advance_i(intake_deliver[target])
     );
 
+    cm_rr_arbiter #(
+        .N(INTAKE_REQUESTERS)
+    ) u_select_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(request),
+        .grant_o(select_grant),
+        .advance_i(intake_deliver[target])
+    );
+
     cm_flit_select #(
         .N(INTAKE_REQUESTERS)
     ) u_select (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .select_i(intake_grant[target]),
+        .select_i(select_grant),
         .flit_i(requester_flit),
         .flit_o(intake_flit[target])
     );
@@ -576,6 +676,7 @@ module cm_hub_switch
       `CM_ASSERT_NEVER(hub_rx_subbank, intake_valid[target] && 32'(addr_subbank(
                        intake_flit[target].hdr.addr, NUM_BANKSETS, BANK_KB)) != SLOT)
     end
+    `CM_ASSERT(intake_copies_agree, select_grant == intake_grant[target])
     `CM_ASSERT_NEVER(hub_rx_destination,
                      intake_valid[target] && intake_flit[target].hdr.dst != TARGET_EP)
     `CM_ASSERT_NEVER(hub_rx_not_ready,
@@ -590,9 +691,13 @@ module cm_hub_switch
 
     logic [MEMBERS-1:0] request;
     logic [MEMBERS-1:0] grant;
+    logic [MEMBERS-1:0] select_grant;
     cm_flit_t requester_flit[MEMBERS];
     class_mask_t requester_class[MEMBERS];
     class_mask_t take;
+    cm_flit_t chosen_flit;
+    logic out_valid_q;
+    cm_flit_t out_flit_q;
 
     // the credits are registered and already checked by the class choice of every source
     for (genvar source = 0; source < HUB_SOURCES; source++) begin : g_member
@@ -627,17 +732,42 @@ module cm_hub_switch
         .advance_i(1'b1)
     );
 
+    cm_rr_arbiter #(
+        .N(MEMBERS)
+    ) u_select_arbiter (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(request),
+        .grant_o(select_grant),
+        .advance_i(1'b1)
+    );
+
     cm_flit_select #(
         .N(MEMBERS)
     ) u_select (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .select_i(grant),
+        .select_i(select_grant),
         .flit_i(requester_flit),
-        .flit_o(center_flit_o[port])
+        .flit_o(chosen_flit)
     );
 
-    assign center_valid_o[port] = grant != '0;
+    // The chosen flit is registered before the center router, because the choice starts from
+    // the destination of a source flit, which arrives late. The credit is taken at the choice.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q <= 1'b0;
+      end else begin
+        out_valid_q <= grant != '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      out_flit_q <= chosen_flit;
+    end
+
+    assign center_valid_o[port] = out_valid_q;
+    assign center_flit_o[port]  = out_flit_q;
 
     for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_credit
       logic [COUNT_W-1:0] credit_count;
@@ -658,8 +788,9 @@ module cm_hub_switch
       `CM_ASSERT_NEVER(switch_credit_taken_empty, take[vc] && !credit_available[port][vc])
     end
 
+    `CM_ASSERT(center_out_copies_agree, select_grant == grant)
     `CM_ASSERT(center_out_class_matches,
-               center_valid_o[port] |-> take == class_mask_t'(1) << center_flit_o[port].hdr.cls)
+               grant != '0 |-> take == class_mask_t'(1) << chosen_flit.hdr.cls)
   end
 
 endmodule

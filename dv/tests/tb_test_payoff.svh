@@ -24,7 +24,7 @@ class tb_payoff_result;
   // uncontended yard hit at zero hops and hub hit at one hop, from the latency budget of the
   // Architecture chapter
   localparam real BANK_CYCLES = 6.0;
-  localparam real HOP_CYCLES = 3.5;
+  localparam real HOP_CYCLES = 4.0;
 
   string label;
   longint unsigned reads;

@@ -28,9 +28,10 @@ module tb_mesh_harness
 
   // budget from the accepted near probe, in cycles after the adapter's transfer
   localparam longint unsigned HUB_FORWARD_BUDGET = 4;
-  localparam longint unsigned HUB_RETURN_BUDGET = 3;
+  localparam longint unsigned HUB_RETURN_BUDGET = 4;
   localparam longint unsigned YARD_BUDGET = 0;
   localparam longint unsigned HOP_CYCLES = 2;
+  localparam int unsigned STREAM_FLITS = 16;
 
   typedef struct {
     cm_flit_t flit;
@@ -63,6 +64,8 @@ module tb_mesh_harness
   int unsigned outstanding;
   longint unsigned delivered;
   longint unsigned last_latency[int];
+  longint unsigned first_delivery[int];
+  longint unsigned last_delivery[int];
   cm_ep_t destinations[$];
 
   // mesh-shaped signals
@@ -499,6 +502,10 @@ module tb_mesh_harness
              port, source_port, flit.hdr.cls);
     end
     last_latency[receive_key(port)] = cycle - expected[key][0].sent;
+    if (!first_delivery.exists(receive_key(port))) begin
+      first_delivery[receive_key(port)] = cycle;
+    end
+    last_delivery[receive_key(port)] = cycle;
     void'(expected[key].pop_front());
     outstanding--;
     delivered++;
@@ -601,6 +608,27 @@ module tb_mesh_harness
     latency = last_latency[key];
   endtask
 
+  // back-to-back flits of one source and class on an idle fabric, returns the cycles from the
+  // first delivery to the last
+  task automatic stream(input int unsigned port, input int unsigned cls, input cm_ep_t dst,
+                        input cm_laddr_t addr, input int unsigned key,
+                        output longint unsigned span);
+    for (int unsigned index = 0; index < STREAM_FLITS; index++) begin
+      cm_flit_t flit;
+      flit = random_flit(port, cls);
+      flit.hdr.dst = dst;
+      flit.hdr.addr = addr;
+      pending[port][cls].push_back(flit);
+    end
+    first_delivery.delete();
+    last_delivery.delete();
+    drain();
+    if (!first_delivery.exists(key)) begin
+      $fatal(1, "[%s] no delivery at port %0d", LABEL, key);
+    end
+    span = last_delivery[key] - first_delivery[key];
+  endtask
+
   task automatic check_latency(input string path, input longint unsigned measured,
                                input longint unsigned budget);
     if (measured != budget) begin
@@ -619,6 +647,7 @@ module tb_mesh_harness
     longint unsigned far_max;
     longint unsigned mem_min;
     longint unsigned mem_max;
+    longint unsigned span_worst;
     cm_laddr_t addr;
     mode = MODE_IDLE;
     ready_percent = 100;
@@ -703,6 +732,23 @@ module tb_mesh_harness
       end
     end
     $display("[%s] latency memory corner -> yard bank: %0d to %0d cycles", LABEL, mem_min, mem_max);
+
+    // streams that turn inside a hub group, one flit per cycle
+    span_worst = 0;
+    for (int unsigned bankset = 0; bankset < NUM_BANKSETS; bankset++) begin
+      longint unsigned span;
+      addr = cm_laddr_t'($urandom);
+      addr[bankset_field_w(NUM_BANKSETS)+:SUBBANK_W] = SUBBANK_W'(1);
+      stream(HUB_BASE + bankset * HUB_SUBBANKS, CLASS_RSP, ep_locator(cm_bankset_t'(bankset)),
+             addr, LOCATOR_BASE + bankset, span);
+      check_latency("hub sub-bank stream to its locator", span, STREAM_FLITS - 1);
+      stream(LOCATOR_BASE + bankset, CLASS_REQ, ep_hub(cm_bankset_t'(bankset)), addr,
+             HUB_BASE + bankset * HUB_SUBBANKS + 1, span);
+      check_latency("locator stream to a sub-bank of its group", span, STREAM_FLITS - 1);
+      span_worst = span > span_worst ? span : span_worst;
+    end
+    $display("[%s] streams inside a hub group: %0d flits delivered in %0d cycles at most", LABEL,
+             STREAM_FLITS, span_worst + 1);
   endtask
 
   // credits are all back once the fabric is empty
