@@ -124,7 +124,8 @@ Architecture
      - major
      - The adapter reaches its yard banks over a local path, tag read and compare share one cycle,
        an idle bank passes a request straight to its macros, and the switch decodes in the cycle
-       before the tag macro registers the address. The budget is 6 of 10 and 13 of 14 cycles.
+       before the tag macro registers the address. The budget is 6 of 10 and 14 of 14 cycles, since
+       the center ports of the switch register their flits.
      - top-level test ``latency``
    * - R14
      - Two data rows per line and a tag write on every hit each halve the rate of a one-port

@@ -185,16 +185,76 @@ and each center port among the 12 or 16 hub sources of its side, and a source ke
 register instead of one per class (Architecture chapter, section Hub switch). The switch takes
 354,085 cells and 45,351 um2 (``make synth.hub_switch``). Of those cells 35,404 are flops, about
 25,000 of them in the center input buffers, 72,625 are the fanout buffers of the grants and flop
-outputs, and most of the rest select flits. The switch misses the clock by 210 ps from the
-destination of a hub source's flit to a center port's output. About 480 ps pass from the input
-to the end of the source's eligibility check (the center masks of the destination, the credits
-of its center port, the slot of its own group and the ready of that slot), and the class choice,
-the request to the center port, its arbiter, the grant fanout and the flit selection follow it in
-the same cycle. Two changes would take the class choice off that path, and neither was made: a
-class choice registered in the cycle before, held until its flit leaves and checked again only
-against the registered credit, which adds a cycle to every flit of a hub source including the
-hub-hit answer, or an arbiter per class at each center port with the class chosen there, which
-brings back part of the flit selection per class.
+outputs, and most of the rest select flits. That form missed the clock by 210 ps from the
+destination of a hub source's flit to a center port's output. About 480 ps passed from the input
+to the end of the source's eligibility check, and the class choice, the request to the center
+port, its arbiter, the grant fanout and the flit selection followed it in the same cycle.
+
+Each center port now registers the flit that it chooses and takes its credit at the choice, as
+before (Architecture chapter, section Hub switch). The path from a source flit ends at that
+register, and the center router's local input is driven by a flop. Every flit that a hub endpoint
+sends through a center router takes one cycle more, so the hub hit takes 14 cycles, the whole of
+its target (test ``latency``), and the return budget from a hub sub-bank in the mesh testbench is
+4 cycles. The throughput does not change, because the register empties into the center router in
+every cycle. With this register alone the switch measured -39.0 ps (357,583 cells). The ready
+outputs still depend on the choice at the center port in the same cycle, and the worst path ran
+from the destination of a sub-bank's flit (``hub_tx_flit_i[12262]``) through its class choice and
+the arbiter of its center port to the ready of a locator source on that port
+(``locator_tx_ready_o[6]``). The ready took the grant after two levels of the buffer tree that
+spreads it over the flit selection. A path from a center port into a hub endpoint missed by
+29.5 ps (``center_flit_i[1075]`` to ``migration_rx_flit_o[100]``), with five buffers on the class
+choice of the center port ahead of the intake arbiters. It had been hidden by the worse path.
+
+Every arbiter whose grant selects a flit now has a second copy that drives the selection alone,
+and the destination of a source flit selects one bit of a mask of the destinations that can take
+each class, built from the credits and the turn register state. These copies rely on synthesis
+keeping both registers of an arbiter, which the quick ABC script does. A full turn register is
+also refilled in the cycle in which its flit leaves. A first form of the refill chose its class
+after the pop and measured -248.2 ps (366,436 cells) from a center port's flit through the intake
+arbiter and the pop to the ready outputs (``center_flit_i[1075]`` to ``hub_tx_ready_o[46]``). With
+the refill class chosen before the pop, the switch takes 365,803 cells and 47,404 um2 and misses
+by 78.4 ps (``make synth.hub_switch``). The pop of a turn register is known at about 1,780 ps,
+after the center port's decode, its class choice and the intake arbiter, and the ready outputs
+must leave by 2,010 ps. The ten worst endpoints are all ready outputs on that path. Taking the
+refill out again removes it, and that form was not synthesized.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 50
+
+   * - Slack (ps)
+     - Start
+     - Endpoint
+   * - -78.4
+     - ``center_flit_i[2519]``
+     - ``locator_tx_ready_o[3]``
+   * - -68.8
+     - ``center_flit_i[2519]``
+     - ``locator_tx_ready_o[0]``
+   * - -44.7
+     - ``center_flit_i[1436]``
+     - ``locator_tx_ready_o[7]``
+   * - -44.2
+     - ``center_flit_i[1436]``
+     - ``locator_tx_ready_o[6]``
+   * - -43.5
+     - ``center_flit_i[2519]``
+     - ``hub_tx_ready_o[1]``
+   * - -43.4
+     - ``center_flit_i[2519]``
+     - ``hub_tx_ready_o[10]``
+   * - -43.4
+     - ``center_flit_i[2519]``
+     - ``hub_tx_ready_o[7]``
+   * - -43.4
+     - ``center_flit_i[2519]``
+     - ``hub_tx_ready_o[4]``
+   * - -43.2
+     - ``center_flit_i[2519]``
+     - ``hub_tx_ready_o[2]``
+   * - -43.1
+     - ``center_flit_i[2519]``
+     - ``hub_tx_ready_o[0]``
 
 A hub sub-bank counts a response that leaves its output queues in the same cycle as free room
 when it issues the next pass. That check depends on the endpoint's ready input, which arrives late.
@@ -376,14 +436,14 @@ parameters, and the package only gained constants.
      - ``response_q[55]_reg/Q`` to ``u_lookup.s2_wait_q[0]_reg/D``
      - ``make synth.locator``
    * - ``hub_switch``
-     - 354,085
+     - 365,803
      - 0
-     - 45,351
-     - -210
-     - ``hub_tx_flit_i[15153]`` to ``center_flit_o[1443]``
+     - 47,404
+     - -78
+     - ``center_flit_i[2519]`` to ``locator_tx_ready_o[3]``
      - ``make synth.hub_switch``
 
-``hub_switch`` misses the clock by 210 ps. In the default build the 16 routers take
+``hub_switch`` misses the clock by 78 ps (see Timing changes). In the default build the 16 routers take
 about 1.69 million cells: four center routers, the two memory corners and the eight edge routers
 with two local ports each (``router_corner``), and the maintenance and spare corners with one
 (``router_edge``). Before the second edge port the total was about 1.54 million.

@@ -133,7 +133,7 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_switch`` -210
+     - ``hub_switch`` -78 (365,803 cells), on the refill of a turn register
      - ``make synth``
 
 With local placement, the command credit in the victim report, the locator's two switch sources,
@@ -473,15 +473,15 @@ Weaknesses
 - With random initial values, a flop whose asynchronous reset is already asserted at time zero
   sees no reset edge in simulation and keeps its random value until the first clock edge. The
   port monitors therefore start checking at the second clock edge.
-- A source of the hub switch fills its turn register only when the register is empty at the
-  start of a cycle, so a stream from one hub endpoint to its own group moves at most one flit
-  every other cycle. The lock data of a sub-bank to its migration engine and the commands of a
-  locator to its own sub-banks are such streams. No test measures them.
 - A hub switch source holds its chosen class while that flit waits for the round robin of its
   center port, and moves on when the credit of the class runs out. The response class can
   therefore wait behind the round robin of another class, never behind a class without credit.
   No assertion bounds that wait, and the mesh testbench checks it only through its 2,000-cycle
   delivery bound.
+- The hub switch keeps a second copy of every arbiter whose grant selects a flit. A synthesis
+  flow that merges equivalent registers would merge the copies and undo the timing gain.
+- The hub hit takes 14 cycles, the whole of its target, since the center ports of the hub switch
+  register their flits.
 - The coverage exclusions of ``cm_hub_switch.sv`` were taken from a coverage build of the switch
   alone on an earlier form of the file, which showed that the constant functions of the switch
   have line points and no hits outside elaboration. ``make coverage`` was not run on the present

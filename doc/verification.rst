@@ -1327,7 +1327,7 @@ Targets
    * - hub hit latency
      - at most 14 cycles from request accepted to first data beat, for every core
      - ``make test``, test ``latency``
-     - 13 cycles for every core (seed 1)
+     - 14 cycles for every core (seed 1)
    * - bounded wait
      - all eight cores send ReadUnique to one line, and every request completes within 600 cycles
      - ``make test``, tests ``bounded_wait`` (migration disabled) and ``bounded_wait_migration``

@@ -129,7 +129,7 @@ Results are listed with the target that measured them.
 | result | measured | target | measured by |
 |---|---|---|---|
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
-| read hit in the hub, every core (default build) | 13 cycles | at most 14 | `make test`, test `latency` |
+| read hit in the hub, every core (default build) | 14 cycles | at most 14 | `make test`, test `latency` |
 | eight cores sending ReadUnique to one line, worst completion (default build) | 295 cycles | at most 600 | `make test`, test `bounded_wait` |
 | the same with the migration registers at their reset values (default build) | 296 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
 | mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 43.2 and 24.2 cycles, 43.9% lower | at least 20% lower | `make test`, test `payoff_apache` |
@@ -149,8 +149,8 @@ Results are listed with the target that measured them.
 | full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
 | full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
 | full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, `router_center` +84 ps and `core_port` +168 ps after their changes; `hub_switch` -210 ps after its rework (missed). `bank_yard`, `hub_subbank`, `locator`, `maint` and `mem_if` were not synthesized again after the changes of this release | 0 ps or more | `make synth` |
-| cells of the hub switch, default build, before and after its rework to one flit per source and cycle | 607,339 and 354,085 (58%) | a fraction of the earlier count | `make synth.hub_switch` |
+| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, `router_center` +84 ps and `core_port` +168 ps after their changes; `hub_switch` -78 ps after its center port registers (missed). `bank_yard`, `hub_subbank`, `locator`, `maint` and `mem_if` were not synthesized again after the changes of this release | 0 ps or more | `make synth` |
+| cells of the hub switch, default build, before its rework to one flit per source and cycle and now | 607,339 and 365,803 (60%) | a fraction of the earlier count | `make synth.hub_switch` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
 | `maint` of the small build laid out at 333 MHz (19,370 cells, RTL before the PLACEMENT register): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +575.9 and +1.1 ps at WC, +796.7 and -0.5 ps at BC (hold missed) | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=maint` |
 | the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
