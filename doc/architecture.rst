@@ -380,6 +380,13 @@ two-entry queue holds the beats until the response link takes them. The install 
 victim has left and both beats have been read out, writes the line with the requester as its one
 sharer, and answers the core no more.
 
+Every bank command of a locator leaves through its command port, one per cycle, into a two-entry
+request queue. A migration command goes first. The Allocate of a miss and the command of a lookup
+(a forward, a parity eviction or a maintenance command) take turns, so after an Allocate the next
+lookup command goes first and then the waiting Allocate. No miss issues while a maintenance
+command waits. An Allocate that holds its command and write-back credits therefore waits behind
+at most one lookup command, besides migration commands.
+
 Mesh fabric
 -----------
 

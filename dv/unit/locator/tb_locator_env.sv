@@ -743,26 +743,38 @@ module tb_locator_env
     if (misses != 1) fail($sformatf("burst to one line made %0d misses", misses));
   endtask
 
-  // a miss is issued within a few cycles while the lookup forwards a request in every cycle
+  // A miss is issued within a few cycles while the lookup forwards a request in every cycle.
+  // The command port lets at most one lookup command go ahead of an Allocate that holds its
+  // credits, so besides that one only the two forwards of the request queue may leave between
+  // the miss read and the Allocate. The stream avoids the miss's bank queue to keep its credits
+  // free.
   task automatic directed_issue_under_stream();
+    localparam int AHEAD_BOUND = 3;
     cm_laddr_t  hits      [$];
     int         per_target[int];
     int         target;
+    int         miss_target;
+    cm_laddr_t  miss_line;
     loc_request miss;
     loc_alloc   alloc;
     int         core;
+    int         ahead;
+    int         waited;
+    miss_line = fresh_line(2);
+    miss_target = cfg.target_of(cfg.fill_bank_of(miss_line, 0, cfg.placement_static), miss_line);
     foreach (env.location[line]) begin
       target = cfg.target_of(env.location[line] / (int'(cfg.sets) * WAYS), line);
-      if (hits.size() < 16 && (!per_target.exists(target) || per_target[target] < 3)) begin
+      if (hits.size() < 16 && target != miss_target &&
+          (!per_target.exists(target) || per_target[target] < 3)) begin
         per_target[target] = per_target.exists(target) ? per_target[target] + 1 : 1;
         hits.push_back(line);
       end
     end
-    if (hits.size() < 8) fail("too few resident lines for a forward stream");
+    if (hits.size() < 12) fail("too few resident lines for a forward stream");
     env.ready_percent = 100;
     env.process_percent = 100;
     env.requests_first = 1'b1;
-    miss = env.send(0, REQ_READ_SHARED, fresh_line(2));
+    miss = env.send(0, REQ_READ_SHARED, miss_line);
     core = 1;
     foreach (hits[index]) begin
       loc_request hit;
@@ -776,13 +788,29 @@ module tb_locator_env
       core++;
     end
     wait_alloc(miss.line, alloc);
-    while (alloc.read_at < 0) @(negedge clk_i);
+    waited = 0;
+    while (alloc.read_at < 0) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > 2000) fail($sformatf("no MEM_READ for line %h", miss.line));
+    end
     $display("[%s] MEM_READ %0d cycles after its request behind a forward stream", NAME,
              alloc.read_at - miss.delivered_at);
     if (alloc.read_at - miss.delivered_at > 6) begin
       fail($sformatf(
            "MEM_READ %0d cycles after its request behind a forward stream",
            alloc.read_at - miss.delivered_at
+           ));
+    end
+    ahead = alloc.forwards_at_allocate - alloc.forwards_at_read;
+    $display("[%s] Allocate %0d cycles after its MEM_READ, behind %0d of %0d forwards", NAME,
+             alloc.allocate_at - alloc.read_at, ahead, hits.size());
+    if (ahead > AHEAD_BOUND) begin
+      fail($sformatf(
+           "%0d forwards left between the MEM_READ and the Allocate of line %h, bound %0d",
+           ahead,
+           miss.line,
+           AHEAD_BOUND
            ));
     end
     env.requests_first  = 1'b0;

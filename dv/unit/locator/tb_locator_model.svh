@@ -360,6 +360,7 @@ class loc_env;
         alloc = scoreboard.miss_message(hdr);
         scoreboard.mem_read(hdr, alloc);
         alloc.read_at = now;
+        alloc.forwards_at_read = scoreboard.forwards;
         apply_knobs(alloc);
         if (!alloc.got_allocate) allocs.push_back(alloc);
         begin

@@ -145,6 +145,8 @@ package tb_locator_pkg;
     bit         got_allocate;
     bit         got_read;
     longint     allocate_at;
+    int         forwards_at_read;
+    int         forwards_at_allocate;
     bit         processed;
     bit         victim_valid;
     cm_laddr_t  victim_line;
@@ -159,7 +161,7 @@ package tb_locator_pkg;
     longint     read_at;
     bit         hold_report;
     bit         hold_done;
-    loc_request held                [$];
+    loc_request held                 [$];
 
     function new(int mshr, cm_laddr_t line);
       this.mshr = mshr;
@@ -170,6 +172,8 @@ package tb_locator_pkg;
       done_delivered_at = -1;
       read_at = -1;
       allocate_at = -1;
+      forwards_at_read = -1;
+      forwards_at_allocate = -1;
     endfunction
 
     function bit victim_gone();

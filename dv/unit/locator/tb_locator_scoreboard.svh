@@ -166,6 +166,7 @@ class loc_scoreboard;
            ));
     end
     alloc.allocate_at = env.now;
+    alloc.forwards_at_allocate = forwards;
     outcome(request, 1'b1, "allocate");
     allocations++;
     wb_outstanding++;
