@@ -279,10 +279,9 @@ Failing tests
 Weaknesses
 ----------
 
-- Mutant row 16 (the command port's preference between the lookup and the Allocate of a miss,
-  ``cm_locator_cmd``) survives the locator testbench since the Allocate waits for its read and
-  its credits, and is waived. It is a real fault that lets lookups hold off an Allocate, and no
-  test holds a stream of lookups against a waiting Allocate long enough to show it.
+- The locator testbench bounds the wait of an Allocate behind lookup commands in one directed case,
+  with the Allocate's credits free and no migration command waiting. The wait behind migration
+  commands, which go first at the command port, has no bound, and no test measures it.
 - Most directed top-level tests pick their lines by static bank and run with the static policy.
   At the top level, local placement, the reset value, is exercised by the random tests, the target
   tests, ``smoke``, ``alias``, ``regs``, ``counters``, ``migration_config`` and the reset tests,
@@ -490,10 +489,28 @@ Weaknesses
 Mutants
 -------
 
-Row 28 (reset value of the adapter's response lock) survives its test. The lock register feeds
-only the mask of response sources, where all ones and all zeros both pass every valid source, and
-its next value never depends on itself, so the fault is equivalent. This is argued from the source
-and not proved by eqy, and it takes the only waiver in ``dv/mutants_waived.txt``.
+Two rows survive their tests and are waived in ``dv/mutants_waived.txt``. Both are argued from the
+source and neither is proved by eqy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Fault
+     - Why it is waived
+   * - 28
+     - reset value of the adapter's response lock set to all ones
+     - The lock register feeds only the mask of response sources, where all ones and all zeros
+       both pass every valid source, and its next value never depends on itself, so the fault is
+       equivalent.
+   * - 63
+     - reset value of the read flag of the flop RAM in ``cm_ram_1p`` set to 1
+     - The fault changes only the word shown between a reset and the first read after it, and
+       that read sets the flag and then the hold register as before. The wrapper's output is
+       undefined in that window, because a macro has no reset, and its testbench checks nothing
+       there. The users of the wrapper were not checked one by one for a read of the word before
+       their first read after a reset.
 
 Forwarded fill and the copy check
 ---------------------------------

@@ -2215,6 +2215,182 @@ a mutant of the small build 118 s against about 107 s. With the 143 CPU minutes 
 run of ``.ci/run``, CI then takes about 153 CPU minutes, which is about 90 minutes on 2 cores at
 the rate of the last 2-core run. Neither figure has been measured with ``.ci/run`` itself.
 
+Mutants
+-------
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants.tsv`` names one line of ``rtl/``,
+its text, a faulty form of it and the test that must fail with the fault in. A row is applied to a
+copy of ``rtl/`` by ``scripts/mutants_run.sh``, never to the RTL of the product, after the script
+has checked that the line still holds the old text. The row's test is then built against the copy
+and run on its first seed. A row is killed when the test fails, its cycle watchdog included. A
+build error, a wall-clock time-out or a line that no longer holds its text is not a kill, and a row
+whose test fails unmutated on that seed is reported as skipped. ``make mutants`` runs every row, and
+``UNITS`` selects rows by their unit column. At most two survivors may be waived, each with its
+reason in ``dv/mutants_waived.txt``.
+
+The lines are drawn by ``scripts/mutants_draw.sh``, which picks a line of the given files with
+``shuf`` and applies the first operator of its fixed list that fits the line. The class of a row,
+control or datapath, is given with the draw. Rows 53 to 64 add the class that a unit or shared
+module lacked. Each was drawn from the files of that unit alone, and a draw was repeated when the
+line belonged to the other class or when its text occurs twice in the file, so that the row can
+be found again after the file changes.
+
+Every unit of ``make synth`` and every shared module with logic has at least one row of each class
+that applies to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 17 17 14
+
+   * - Unit
+     - Modules
+     - Control rows
+     - Datapath rows
+     - Test
+   * - ``hub_subbank``
+     - ``cm_bank_subbank``
+     - 53
+     - 20, 21
+     - ``bank``
+   * - ``bank_yard``
+     - ``cm_bank`` and the other ``cm_bank_*`` modules
+     - 17, 18, 19, 45, 49
+     - 22, 48
+     - ``bank``
+   * - ``hub_switch``
+     - ``cm_hub_switch``
+     - 24
+     - 47
+     - ``mesh``
+   * - ``locator``
+     - ``cm_locator`` and ``cm_locator_*``
+     - 11, 12, 13, 39, 40, 41, 50
+     - 14, 15, 16, 42, 44, 46
+     - ``locator``, ``slots`` (42), ``maint_ops_small`` and ``maint_flush_small`` (39 to 41)
+   * - ``migration``
+     - ``cm_migration_engine``
+     - 35, 36
+     - 37, 38
+     - ``migration``
+   * - ``mem_if``
+     - ``cm_mem_if`` and ``cm_mem_if_*``
+     - 5, 6
+     - 7, 8
+     - ``mem_if``
+   * - ``core_port``
+     - ``cm_core_port`` and ``cm_core_port_*``
+     - 28 (waived), 29, 43, 52
+     - 30, 32
+     - ``core_port``, ``states_small`` (28 to 30), ``migration_delayed_probe_small`` (32)
+   * - ``edge_node``
+     - ``cm_edge_node``
+     - 23
+     - 51
+     - ``mesh``
+   * - ``maint``
+     - ``cm_maint`` and ``cm_maint_*``
+     - 9, 33, 34
+     - 10
+     - ``maint``
+   * - ``mesh_endpoint``
+     - ``cm_mesh_endpoint``
+     - 54
+     - 26
+     - ``mesh``
+   * - ``router_*``
+     - ``cm_router``, ``cm_mesh_vc_buffer``
+     - 55
+     - 27
+     - ``mesh``
+   * - shared
+     - ``cm_fifo``
+     - 56
+     - 57
+     - ``infra``
+   * - shared
+     - ``cm_credit_counter``
+     - 1
+     - 58
+     - ``infra``
+   * - shared
+     - ``cm_rr_arbiter``
+     - 2
+     - none, it carries no data
+     - ``infra``
+   * - shared
+     - ``cm_secded_*``
+     - 59
+     - 3
+     - ``infra``
+   * - shared
+     - ``cm_coherence_engine``
+     - 60
+     - 61
+     - ``bank``
+   * - shared
+     - ``cm_flit_select``
+     - none, it only ORs the selected flits
+     - 62
+     - ``mesh``
+   * - shared
+     - ``cm_ram_*`` wrappers
+     - 63 (waived)
+     - 4
+     - ``infra``, ``infra_macro`` (4)
+   * - shared
+     - ``cm_reset_sync``
+     - 64
+     - none, it carries no data
+     - ``infra``
+
+``cm_mesh_tx_check`` holds assertions only and has no row. A row of ``cm_bank_subbank`` counts for
+both bank units, since a yard bank is one sub-bank. Row 53 is killed in the yard bank of the bank
+testbench, which also holds a hub bank.
+
+Row 16 keeps the command port's preference for lookups once it is set, so that after the first
+Allocate every Allocate waits for as long as lookups keep coming. The turn rule of the command
+port (Architecture chapter, section Units) lets at most one lookup command go ahead of an
+Allocate that holds its credits. In the locator testbench, the case ``directed_issue_under_stream``
+sends a miss and then 16 requests that hit resident lines, at most three per bank queue and none
+in the miss's own queue, so that the lookup forwards one request in every cycle while the Allocate
+waits. The testbench counts the forwards that leave between the MEM_READ of the miss and its
+Allocate. The Allocate is ready from the cycle of its MEM_READ, so besides the one lookup command
+only the two entries of the request queue may go ahead of it, and the case fails above three.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Forwards ahead of the Allocate (of 16)
+     - small
+     - default
+     - three
+   * - unmutated, seed 1
+     - 0
+     - 0
+     - 1
+   * - row 16, seed 1
+     - 14 (the run stops)
+     - not reached before the stop
+     - not reached before the stop
+
+Each mutant is applied to its own copy of the RTL and built and run against the test in the test
+column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
+that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to 41 (the
+locator's maintenance walk) are run in the small build with a test that reaches the faulty logic
+within its first few thousand cycles. Rows 28 to 30 and 39 to 41 were also run against the unit
+testbench of the core port or of the locator and survived there (row 28 is waived as equivalent).
+Row 32 (the near-answer wait taken as the AND of the yard and hub waits) survives
+``states_small``, ``migration_probe_race_small`` and ten other small-build tests, because a
+departure fence seldom meets a probe with one near answer in. Its first form only added spaces,
+because the draw ran before the script kept ``&`` literal, and was waived as equivalent. The row
+now holds the fault that its operator names and runs against ``migration_delayed_probe_small``,
+where an assertion of the adapter stops the run.
+
+The edge node's second local port rewrote the statement of row 23 for two ejection buffers
+(``eject_pop[vc]`` became ``eject_pop[port][vc]``), so the row names the rewritten statement with
+the same fault, and it is killed by the mesh testbench as before.
+
 Make targets
 ------------
 
@@ -2245,9 +2421,10 @@ Make targets
        deliberate faults, and ``make formal-long`` the proofs too slow for CI (the migration proof
        to depth 18), both outside CI.
    * - ``mutants``
-     - 30 one-line faults drawn across the units, half in control logic, each applied to a copy of
-       the RTL and run against the test named in the mutant table. A surviving fault gets a new
-       test or is proved equivalent, and at most two are waived, each with its reason.
+     - the deliberate test bugs of ``dv/mutants.tsv`` (section Mutants), 62 one-line faults, 35 in
+       control and 27 in datapath logic, each applied to a copy of the RTL and run against the test
+       named in its row. A surviving fault gets a new test or is proved equivalent, and at most
+       two are waived, each with its reason.
    * - ``regress``
      - the long random runs of ``dv/regress.list``, in the format of ``dv/tests.list``, and the
        full forms of the runs that CI shortens. It runs outside CI.
@@ -2327,23 +2504,6 @@ all, the builds of ``tb_top`` took 2,152, the builds of the 42 mutants 1,920, th
 ``tb_top`` 1,086, the unit testbench builds 628 and the Verilator lint 600. Elaboration was not
 timed in that run. The README gives the wall times, and the Known Issues chapter the CI time
 target.
-
-Each mutant is applied to its own copy of the RTL and built and run against the test in the test
-column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
-that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to 41 (the
-locator's maintenance walk) are run in the small build with a test that reaches the faulty logic
-within its first few thousand cycles. Rows 28 to 30 and 39 to 41 were also run against the unit
-testbench of the core port or of the locator and survived there (row 28 is waived as equivalent).
-Row 32 (the near-answer wait taken as the AND of the yard and hub waits) survives
-``states_small``, ``migration_probe_race_small`` and ten other small-build tests, because a
-departure fence seldom meets a probe with one near answer in. Its first form only added spaces,
-because the draw ran before the script kept ``&`` literal, and was waived as equivalent. The row
-now holds the fault that its operator names and runs against ``migration_delayed_probe_small``,
-where an assertion of the adapter stops the run.
-
-The edge node's second local port rewrote the statement of row 23 for two ejection buffers
-(``eject_pop[vc]`` became ``eject_pop[port][vc]``), so the row names the rewritten statement with
-the same fault, and it is killed by the mesh testbench as before.
 
 CI keeps every test of ``dv/tests.list``. A test whose full length would dominate the run time
 runs a shorter form in CI, set by a plusarg whose default is the full length, and its full form is

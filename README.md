@@ -206,11 +206,12 @@ other builds, test runs, proofs and layouts kept the other six cores busy and at
 but 1 GB of the memory. It kept the two front-end slots of its own build folder.
 
 The 8-core run was made on this release's RTL and testbench, with coverage in the first make and
-the proofs in the second, on a machine with no other build running. Mutant row 16 survived it and
-is now waived with its reason (Known issues chapter), and the summary of the same run's mutant
-verdicts with that waiver gives 48 killed and 2 waived. The landed commit differs from the tested
-one in the waiver and the documents. The 2-core run above was made on an earlier release, before
-coverage joined CI and before this release's proofs and tests were added, and was not repeated.
+the proofs in the second, on a machine with no other build running. Mutant row 16 survived it. A
+later case of the locator testbench kills it (Verification chapter, section Mutants), so its
+waiver was dropped. The RTL is that of the run, but the locator testbench, the mutant table and
+its waivers have changed since and were not run through `.ci/run`. The 2-core run above was made
+on an earlier release, before coverage joined CI and before this release's proofs and tests were
+added, and was not repeated.
 
 ## Build and simulation speed
 
