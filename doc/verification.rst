@@ -2347,6 +2347,12 @@ that applies to it.
 both bank units, since a yard bank is one sub-bank. Row 53 is killed in the yard bank of the bank
 testbench, which also holds a hub bank.
 
+Rows 53 to 64 were each run once against their test on seed 1 (``make mutant.ID``). Eleven are
+killed and row 63 survives and is waived (Known Issues chapter, section Mutants). Their front
+ends, C++ compiles and runs took 493 s of CPU time in all with the compiler cache of the unmutated
+builds, on a machine under a load average of about 16, so they add about that much to ``make
+mutants`` in CI. Rows 54 and 55 of the mesh cost the most, about 110 s each.
+
 Row 16 keeps the command port's preference for lookups once it is set, so that after the first
 Allocate every Allocate waits for as long as lookups keep coming. The turn rule of the command
 port (Architecture chapter, section Units) lets at most one lookup command go ahead of an
@@ -2374,18 +2380,19 @@ only the two entries of the request queue may go ahead of it, and the case fails
      - not reached before the stop
      - not reached before the stop
 
-Each mutant is applied to its own copy of the RTL and built and run against the test in the test
-column of ``dv/mutants.tsv``. A fault in a unit that has a unit testbench is run there, because
-that build is the cheapest. Rows 28, 29, 30 and 32 (core port adapter) and 39 to 41 (the
-locator's maintenance walk) are run in the small build with a test that reaches the faulty logic
-within its first few thousand cycles. Rows 28 to 30 and 39 to 41 were also run against the unit
-testbench of the core port or of the locator and survived there (row 28 is waived as equivalent).
-Row 32 (the near-answer wait taken as the AND of the yard and hub waits) survives
-``states_small``, ``migration_probe_race_small`` and ten other small-build tests, because a
-departure fence seldom meets a probe with one near answer in. Its first form only added spaces,
-because the draw ran before the script kept ``&`` literal, and was waived as equivalent. The row
-now holds the fault that its operator names and runs against ``migration_delayed_probe_small``,
-where an assertion of the adapter stops the run.
+The other rows of the locator testbench (11 to 15, 44, 46 and 50) were run again against the
+changed case and are all killed.
+
+A fault in a unit that has a unit testbench is run there, because that build is the cheapest. Rows
+28, 29, 30 and 32 (core port adapter) and 39 to 41 (the locator's maintenance walk) are run in the
+small build with a test that reaches the faulty logic within its first few thousand cycles. Rows 28
+to 30 and 39 to 41 were also run against the unit testbench of the core port or of the locator and
+survived there (row 28 is waived as equivalent). Row 32 (the near-answer wait taken as the AND of
+the yard and hub waits) survives ``states_small``, ``migration_probe_race_small`` and ten other
+small-build tests, because a departure fence seldom meets a probe with one near answer in. Its first
+form only added spaces, because the draw ran before the script kept ``&`` literal, and was waived as
+equivalent. The row now holds the fault that its operator names and runs against
+``migration_delayed_probe_small``, where an assertion of the adapter stops the run.
 
 The edge node's second local port rewrote the statement of row 23 for two ejection buffers
 (``eject_pop[vc]`` became ``eject_pop[port][vc]``), so the row names the rewritten statement with
