@@ -2375,6 +2375,10 @@ only the two entries of the request queue may go ahead of it, and the case fails
      - 0
      - 0
      - 1
+   * - unmutated, seed 2
+     - 1
+     - 0
+     - 0
    * - row 16, seed 1
      - 14 (the run stops)
      - not reached before the stop
