@@ -2229,7 +2229,7 @@ whose test fails unmutated on that seed is reported as skipped. ``make mutants``
 reason in ``dv/mutants_waived.txt``.
 
 The lines are drawn by ``scripts/mutants_draw.sh``, which picks a line of the given files with
-``shuf`` and applies the first operator of its fixed list that fits the line. The class of a row,
+``shuf`` and tries the operators of its fixed list in random order until one fits the line. The class of a row,
 control or datapath, is given with the draw. Rows 53 to 64 add the class that a unit or shared
 module lacked. Each was drawn from the files of that unit alone, and a draw was repeated when the
 line belonged to the other class or when its text occurs twice in the file, so that the row can
