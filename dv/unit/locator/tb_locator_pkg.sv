@@ -145,6 +145,8 @@ package tb_locator_pkg;
     bit         got_allocate;
     bit         got_read;
     longint     allocate_at;
+    int         forwards_at_read;
+    int         forwards_at_allocate;
     bit         processed;
     bit         victim_valid;
     bit         victim_dirty;
@@ -161,7 +163,7 @@ package tb_locator_pkg;
     longint     read_at;
     bit         hold_report;
     bit         hold_done;
-    loc_request held                [$];
+    loc_request held                 [$];
 
     function new(int mshr, cm_laddr_t line);
       this.mshr = mshr;
@@ -172,6 +174,8 @@ package tb_locator_pkg;
       done_delivered_at = -1;
       read_at = -1;
       allocate_at = -1;
+      forwards_at_read = -1;
+      forwards_at_allocate = -1;
     endfunction
 
     function bit victim_gone();
