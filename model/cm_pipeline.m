@@ -8,7 +8,6 @@ const
   VERSIONS : 3;
   LOOKUPS : 3;
   LOC_LINES : 3;
-  STARTS : 1;
 
   -- false removes one bypass or check
   FIX_DIR_BYPASS : true;
@@ -128,7 +127,6 @@ var
   mshr_count : array [LocLine] of 0..MSHRS;
   migrating : array [LocLine] of boolean;
   answering : array [BankId] of boolean;
-  start_budget : 0..STARTS;
 
 -- bank tag path
 
@@ -217,7 +215,7 @@ end;
 
 function miss_ahead(l : LocLine) : boolean;
 begin
-  return stage_act.valid & stage_act.line = l & stage_act.decision = DECIDE_MISS;
+  return stage_act.valid & stage_act.decision = DECIDE_MISS & stage_act.line = l;
 end;
 
 function replay_line() : 0..LOC_LINES;
@@ -277,7 +275,6 @@ begin
     mshr_count[l] := 0;
     migrating[l] := false;
   end;
-  start_budget := STARTS;
   for b : BankId do
     answering[b] := false;
   end;
@@ -456,23 +453,63 @@ ruleset arrive : 0..2; arrive_line : Line; arrive_open : boolean; close : 0..ENT
   end;
 end;
 
+-- the read stage can take an arrival this cycle
+function read_free(stall : boolean) : boolean;
+begin
+  return !stage_compare.valid | (stage_compare.fresh & (!stage_act.valid | !stall));
+end;
+
+-- input events that the state allows, with which naming an MSHR or a bank
+function event_valid(event : 0..6; which : MshrId) : boolean;
+begin
+  switch event
+  case 1:
+    return mshr[which].valid & !mshr[which].reported;
+  case 2:
+    return mshr[which].valid & mshr[which].victim_active;
+  case 3:
+    return mshr[which].valid & mshr[which].reported & !mshr[which].victim_active;
+  case 4:
+    return entry[which].valid & !migrating[entry[which].line] & !victim_file(entry[which].line);
+  case 5:
+    return exists l : LocLine do migrating[l] end;
+  case 6:
+    return answering[which];
+  else
+    return true;
+  end;
+end;
+
+-- No other state names an MSHR by its index, so the file is kept sorted (valid entries first, by
+-- line) and states that differ only in the order of their MSHRs are one state.
+procedure sort_mshrs();
+var spare : Mshr;
+begin
+  for pass : 1..MSHRS-1 do
+    for m : 0..MSHRS-2 do
+      if (!mshr[m].valid & mshr[m + 1].valid) |
+         (mshr[m].valid & mshr[m + 1].valid & mshr[m].line > mshr[m + 1].line) then
+        spare := mshr[m];
+        mshr[m] := mshr[m + 1];
+        mshr[m + 1] := spare;
+      end;
+    end;
+  end;
+end;
+
 -- one clock of the locator lookup; arrivals, migration starts, victim reports of fills and of
 -- LockVictims, VictimDone, MSHR releases, migration ends, the bank's answers to them and a held
--- command port are inputs
+-- command port are inputs. An arrival that the read stage does not take leads to the same state as
+-- no arrival, so it is offered only in a cycle that takes it.
 ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..6; which : MshrId; stall : boolean do
   rule "locator clock"
     !UNIT_BANK &
-    (arrive = LOC_LINES | (replay_line() = LOC_LINES & lookups() < LOOKUPS)) &
-    (!start | (arrive != LOC_LINES & start_budget > 0)) &
     ((event != 0 & event != 5) | which = 0) &
-    (event != 1 | (mshr[which].valid & !mshr[which].reported)) &
-    (event != 2 | (mshr[which].valid & mshr[which].victim_active)) &
-    (event != 3 | (mshr[which].valid & mshr[which].reported & !mshr[which].victim_active)) &
-    (event != 4 | (entry[which].valid & !migrating[entry[which].line] &
-                   !victim_file(entry[which].line))) &
-    (event != 5 | exists l : LocLine do migrating[l] end) &
-    (event != 6 | answering[which]) &
-    (!stall | (stage_act.valid & stage_act.decision = DECIDE_FORWARD))
+    (!start | arrive != LOC_LINES) &
+    (arrive = LOC_LINES | event != 1) &
+    event_valid(event, which) &
+    (!stall | (stage_act.valid & stage_act.decision = DECIDE_FORWARD)) &
+    (arrive = LOC_LINES | (read_free(stall) & lookups() < LOOKUPS & replay_line() = LOC_LINES))
   ==>
   var written : TableWrite; after : Table; compare : Lookup; advance : boolean;
       found : boolean; l : LocLine; r : 0..LOC_LINES; fetch : Lookup; victim_now : boolean;
@@ -628,7 +665,6 @@ ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..6; which : MshrId; st
         fetch.replay := false;
         fetch.start := start;
         fetch.line := arrive;
-        if start then start_budget := start_budget - 1; end;
       end;
       if fetch.valid then
         -- the RAM returns its contents from before this cycle's write
@@ -640,7 +676,7 @@ ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..6; which : MshrId; st
       cover "locator: a held compare stage misses a read in a write cycle" written.valid;
       fetch := stage_compare;
       fetch.fresh := !written.valid;
-      if !written.valid then fetch.read := entry; end;
+      if written.valid then undefine fetch.read; else fetch.read := entry; end;
     end;
 
     -- end of cycle
@@ -675,9 +711,27 @@ ruleset arrive : 0..LOC_LINES; start : boolean; event : 0..6; which : MshrId; st
     if start_taken then
       migrating[start_line] := true;
     end;
+    sort_mshrs();
     entry := after;
     if !stage_act.valid | act_done then
-      if advance then stage_act := compare; else undefine stage_act; stage_act.valid := false; end;
+      if advance then
+        stage_act := compare;
+
+        -- fields that the act stage does not read
+        undefine stage_act.read;
+        undefine stage_act.fresh;
+        undefine stage_act.replay;
+        undefine stage_act.start;
+        if compare.decision != DECIDE_START then
+          undefine stage_act.bank;
+        end;
+        if compare.decision = DECIDE_FORWARD | compare.decision = DECIDE_REFUSE then
+          undefine stage_act.line;
+        end;
+      else
+        undefine stage_act;
+        stage_act.valid := false;
+      end;
     end;
     stage_compare := fetch;
     if !fetch.valid then
