@@ -9,6 +9,7 @@ TIME_LIMIT ?= 300
 # raised on a machine loaded past three checks per processor
 WALL_FACTOR ?= 3
 MEMORY_LIMIT_MB ?= 4096
+CHECK_TIME ?= /usr/bin/time -f "processor time %U s user, %S s system"
 RUMUR_FLAGS ?= --threads $(THREADS) --deadlock-detection stuck --pack-state off
 
 # one verifier compiles while the previous one checks, and the locks keep it at that with any -j
@@ -149,23 +150,25 @@ $(BUILD_DIR)/pipeline_%.m: $(MODEL_DIR)/cm_pipeline.m $(MODEL_DIR)/Makefile | $(
 # clock limit (WALL_FACTOR times the time limit) only stops a hung check. The shell of make is
 # dash, whose ulimit takes one limit per call. Only the soft time limit is set, so a check that
 # reaches it ends on SIGXCPU (status 152), where a hard limit of the same value would kill it with
-# SIGKILL.
+# SIGKILL. GNU time (CHECK_TIME) writes the processor time of the check to its log.
 verify = \
   { [ $*.c -nt $< ] || { $(COMPILE_LOCK) $(RUMUR) $(RUMUR_FLAGS) --output $*.c.new $< > /dev/null && \
     mv $*.c.new $*.c; }; } && \
   { [ $*.bin -nt $*.c ] || { $(COMPILE_LOCK) $(CC) $(CFLAGS) -o $*.bin.new $*.c -lpthread && \
     mv $*.bin.new $*.bin; }; } && \
   { ulimit -v $$(($(MEMORY_LIMIT_MB) * 1024)) && ulimit -S -t $(TIME_LIMIT) && \
-    $(CHECK_LOCK) timeout $$(($(WALL_FACTOR) * $(TIME_LIMIT))) ./$*.bin; }
+    $(CHECK_LOCK) timeout $$(($(WALL_FACTOR) * $(TIME_LIMIT))) $(CHECK_TIME) ./$*.bin; }
 
 # a passing run explores every state, breaks no property and reaches every cover it keeps
 $(BUILD_DIR)/%.pass: $(BUILD_DIR)/%.m
 	@cd $(BUILD_DIR) && status=0; ($(verify)) > $*.log 2>&1 || status=$$?; \
-	result=$$(grep -E "states, .* rules fired" $(BUILD_DIR)/$*.log | tail -1 | sed 's/^[[:space:]]*//'); \
+	result=$$(grep -E "states, .* rules fired" $(BUILD_DIR)/$*.log | tail -1 | sed 's/^[[:space:]]*//; s/\.$$//'); \
+	cpu=$$(grep "^processor time" $(BUILD_DIR)/$*.log | tail -1); \
 	if [ $$status -ne 0 ] || ! grep -q "No error found" $(BUILD_DIR)/$*.log; then \
 	  grep -A3 -E "error trace for|not hit" $(BUILD_DIR)/$*.log | head -20; \
-	  echo "FAIL $* (exit $$status, $${result:-no state count}, log $(BUILD_DIR)/$*.log)"; exit 1; fi; \
-	echo "pass $*: $$result" | tee $@
+	  echo "FAIL $* (exit $$status, $${result:-no state count}, $${cpu:-no processor time}, log $(BUILD_DIR)/$*.log)"; \
+	  exit 1; fi; \
+	echo "pass $*: $$result, $$cpu" | tee $@
 
 # an unfixed rule passes only if the checker reports a broken property
 $(BUILD_DIR)/%.fail: $(BUILD_DIR)/%.m
