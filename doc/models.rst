@@ -20,7 +20,9 @@ that reaches it ends on SIGXCPU (exit status 152), and a wall-clock limit of ``W
 processor, ``WALL_FACTOR`` must be raised, or a check that stays within its processor time fails
 on the wall clock. The coherence run made with ``MEMORY_LIMIT_MB=64`` stops
 with rumur's out of memory message after about 390,000 states and fails. Runs are not repeated
-while their generated source is unchanged.
+while their generated source is unchanged. A passing run prints its states, its rules fired, the
+wall-clock time of its check and the processor time of its check, which GNU time measures
+(``CHECK_TIME``).
 
 Message model
 -------------
@@ -369,7 +371,8 @@ lookup on the architectural state after this cycle's write: a forward must name 
 the line, with no MSHR for it and not as a victim, and a miss must find neither an MSHR, nor a
 miss ahead, nor the line in the table, nor a victim eviction of the line.
 
-One migration start enters the lookup like a request. A LockVictim report names a resident line
+Migration starts enter the lookup like requests, in any cycle and in any number. A LockVictim
+report names a resident line
 that is not migrating, and that line, like the line of a taken start, stays migrating until a
 migration end, which is an input. At a migration end every bank whose line was migrating waits
 for the answer to its Install, Release or Unlock, whether the migration committed or was
@@ -389,28 +392,66 @@ not migrating, not named by a report of this cycle and not in a bank that waits 
      - sizes
      - checks
      - states
+     - rules fired
      - check time
+     - processor time
    * - bank
      - two lines in one set, three request ids, two queues of two entries, table of two entries
      - directory read equals the reference, no request lost or duplicated, every request completes
      - 131,697
-     - 23 s
+     - 959,202
+     - 28 s
+     - 17 s
    * - locator
-     - three lines, two banks, two MSHRs, one migration start, at most three lookups in flight or
-       queued
+     - three lines, two banks, two MSHRs, migration starts in any number, at most three lookups
+       in flight or queued
      - decision and start safe against the reference, at most one MSHR per line, every lookup
        completes
-     - 1,411,435
-     - 687 s
+     - 262,702
+     - 3,862,858
+     - 132 s
+     - 62 s
 
-The bank row comes from the same invocation as the message model runs, with every cover of the
-unit hit (959,202 rules fired). The locator row is from an earlier measurement of the same model
-through its own Makefile target at a load average of about 10 (711 s of wall time for that run and
-the start_answer counterexample together). In the invocation that measured the message model
-runs, at a load average of about 29, the locator run reached the limit of 300 s of processor time
-after about 1,340,000 states and failed. The pipeline model has not changed since the earlier
-measurement. The locator run is not cut down. It passed at the lower load and failed at the
-higher one.
+Both rows were made through their own Makefile targets (``make -C model pipeline`` in a build
+folder of its own) at a load average of about 19 on 8 processors, and every cover of each unit was
+hit. The locator run uses about a fifth of its limit of 300 s of processor time.
+
+Size of the locator run
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The locator run first allowed one migration start and had 1,411,435 states. It passed once at a
+load average of about 10 and reached its time limit at higher loads. Made again through its own
+target before the changes below, at a load average of 8 to 14, it stopped on the limit of 300 s
+of processor time after 1,340,000 states and 20,931,484 rules fired. Most of the processor time
+went into the guard of the clock rule, which is evaluated for each of its 224 input combinations
+in every state, and into rumur's final liveness pass, which expands again every state from which
+the search tree does not already show every lookup completed. In the present run that pass takes
+about half of the check. Four changes cut the run down, and none of them removes a behavior.
+
+* Fields that a stage does not read are left undefined. The act stage keeps its decision, the
+  line of a miss, a queued lookup or a start, and the bank of a start. A compare stage held in a
+  cycle with a table write drops its table data, which it reads again in the next cycle.
+* An arrival is offered only in a cycle whose read stage takes it, because one that is not taken
+  leads to the same state as no arrival. The guard tests the inputs before it reads the state.
+* The MSHR file is kept sorted, valid entries first and then by line. No other state names an
+  MSHR by its index, so states that differ only in the order of their MSHRs behave alike.
+* Migration starts are not counted. Any number may enter, each as one of the three lookups in
+  flight or queued, so the run now also holds two or more starts. Every state is no longer held
+  twice, once before and once after the one start.
+
+The first two changes were also checked apart from the others, with verifiers generated and
+compiled by hand with the flags of the Makefile. With the idle fields undefined the run had 865,003
+states, and the guard on arrivals left that count unchanged while it cut the rules fired from
+11,754,154 to 10,589,086. The counts with all four changes are those of the table.
+
+The properties are the same before and after: the assertions that check every forward, miss and
+taken start against the reference lookup, the invariant that a line has at most one MSHR, the
+liveness property that every lookup can complete, rumur's deadlock check, and the eight covers of
+the locator (a start taken, a start meeting a LockVictim report in the compare stage and in the
+act stage, a start meeting a fill victim report and a way that waits for an answer, a lookup
+meeting the victim report of its line and a miss one stage ahead, and a held compare stage that
+misses a read in a write cycle). Every cover was hit in the earlier passing run and in the
+present one.
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~

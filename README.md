@@ -56,8 +56,8 @@ verification plan, design review and known issues.
 ## Building and testing
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with ABC
-(`yosys-abc`) and Verible on the PATH, and GNU make. The protocol models need rumur (Debian package `rumur`) and `flock` (util-linux).
-`make model` is not part of CI. Each of its 12 message model runs compiles an 8 MB generated
+(`yosys-abc`) and Verible on the PATH, and GNU make. The protocol models need rumur (Debian package `rumur`), `flock` (util-linux) and GNU time (`/usr/bin/time`, Debian package `time`).
+`make model` is not part of CI. Each of its 14 message model runs compiles an 8 MB generated
 verifier, which takes 2.5 to 4.5 minutes of processor time at `-O2`, and the runs compile one at a
 time, so the compilations alone take at least half an hour. On a machine loaded by other builds the
 target took about 90 minutes.
