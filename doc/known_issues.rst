@@ -74,18 +74,19 @@ Features not complete
        gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed netlist
        passed the reset check, and only the synthesized netlist ran in ``tb_top``.
    * - ``make model``
-     - With fill forwarding, local placement and the core waits added to the message model, 16
-       of the 17 runs passed. The pipeline model's locator run stopped on its 300 s processor
-       time limit after about 1,340,000 states under a load average of 25 to 40, and again after
-       about 1,350,000 states at a load near 8 (it passed earlier with 1,411,435 states). It runs
-       close to the five-minute limit of a model run and must be cut down. The runs were made with ``make -k
-       WALL_FACTOR=8`` after a first ``make model`` stopped on the wall-clock limit of the
-       evictions run, and took 88 minutes. The counterexample runs give_once, fill_id, wb_credit,
-       inv_ordered and sharer_unique were made again and fail as required, the inv_ordered run on
-       another property than the one the Models chapter names (section Findings). Neither model
-       holds the far request credits (LOC_REQ_CREDITS, 4), because the message model takes a far
-       request into the locator without a credit or a queue limit and the pipeline model takes
-       arrivals at the lookup as inputs.
+     - All 16 runs pass. They were made in one ``make -k -j2 -C model WALL_FACTOR=8
+       COMPILE_LOCK= model`` at a load average of 15 to 19, which took 56 minutes together with
+       eleven counterexample runs. The pipeline model's locator run, which had reached its limit of
+       300 s of processor time after about 1,340,000 of its 1,411,435 states, was cut down to
+       262,702 states with the same properties, with migration starts no longer limited to one, and
+       now takes 62 s of processor time (Models chapter, section Size of the locator run). The
+       counterexample runs give_once, fill_id, wb_credit, inv_ordered and sharer_unique and the six
+       pipeline model counterexample runs fail as required, the inv_ordered run on another property than the one the Models chapter names
+       (section Findings), and its trace was not read. The other fifteen message model
+       counterexample runs were not made again. Neither model holds the far request credits
+       (LOC_REQ_CREDITS, 4), because the message model takes a far request into the locator
+       without a credit or a queue limit and the pipeline model takes arrivals at the lookup as
+       inputs.
    * - ``make regress``
      - Not run as a whole. Every long random run (``regress_random_*``, ``regress_migration_*``
        and ``regress_parity_data_quad``) was made on the RTL before the parity report order of design

@@ -169,84 +169,84 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - miss, forward, channel
      - 2,266,125
      - 7,859,165
-     - 250 s
+     - 342 s
    * - lines
      - two lines, one static in each bank
      - three requests, cores 0 and 1 with two open requests
      - miss, lines
      - 876,561
      - 3,134,934
-     - 172 s
+     - 156 s
    * - evictions
      - two lines, a miss fills either bank
      - three requests, cores 1 and 2 with one open request
      - miss, departure, buffer, forward, overlap
      - 2,751,313
      - 9,415,675
-     - 504 s
+     - 355 s
    * - displaced
      - two lines, line 0 starts in the yard outside its static bank, line 1 absent
      - one parity error, three requests, core 2 reads only
      - miss, departure
      - 2,300,671
      - 8,609,557
-     - 279 s
+     - 326 s
    * - parity
      - one line, static in the hub
      - one parity error, four requests, core 2 reads only, core waits
      - miss, departure, parity, channel
      - 1,425,029
      - 5,735,904
-     - 119 s
+     - 216 s
    * - migration
      - one line
      - one migration, three requests, core 2 reads only
      - miss, migration, nack, move, unlock
      - 337,318
      - 1,099,778
-     - 311 s
+     - 37 s
    * - swap
      - two lines resident at start, one in each bank
      - one migration, two requests, core 2 reads only
      - migration, spill, busy
      - 143,596
      - 407,000
-     - 24 s
+     - 20 s
    * - victim
      - two lines static in the hub, line 0 resident at start
      - one migration, two requests, core 2 reads only
      - miss, victim
      - 515,124
      - 1,752,814
-     - 161 s
+     - 96 s
    * - slots
      - two lines resident at start, one in each bank
      - two migration slots, two migrations, one request, core 2 reads only
      - migration, slots
      - 138,273
      - 394,387
-     - 30 s
+     - 20 s
    * - maint
      - one line, starts in the yard outside its static bank
      - one maintenance operation, three requests, no migration
      - maint, departure
      - 161,939
      - 518,317
-     - 29 s
+     - 17 s
    * - cancel
      - one line
      - one migration, one maintenance operation, two requests, core 2 reads only
      - migration, cancel
      - 348,997
      - 1,216,809
-     - 62 s
+     - 39 s
    * - maint_victim
      - two lines static in the hub, line 0 resident at start
      - one maintenance operation, two requests, no migration
      - miss, maint, drain
      - 444,749
      - 1,497,711
-     - 227 s
+     - 99 s
    * - repair
      - one line
      - one tag fault on a valid line or an empty way, three requests, no migration, core 2 reads
@@ -254,25 +254,24 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - miss, repair
      - 204,769
      - 686,382
-     - 30 s
+     - 29 s
    * - repair_move
      - one line
      - one tag fault on an empty way only, one migration, two requests, core 2 reads only
      - migration, repair
      - 197,622
      - 703,818
-     - 18 s
+     - 20 s
 
-Every row was measured with the present rules, compiled with ``-O2 -mcx16``, on a machine shared
-with other builds at a load average of 25 to 40 on 8 processors. The check times in the table are
-wall-clock times under that load, and each check stayed within the limit of 300 s of processor
-time. The coherence, lines and displaced rows come from one ``make model``, which stopped at the
-evictions run when its check reached the wall-clock limit of 900 s. The other rows, and the
-pipeline model's, come from one ``make -k`` of the remaining runs with ``WALL_FACTOR=8``, which
-reused the compiled evictions verifier. The give_once counterexample and the run described in
-section WriteBack data given once shared the locks of the first invocation. From the start of the
-first invocation to the end of the second took 88 minutes, and a verifier took 2 to 7 minutes of
-wall time to compile, waits for the compile lock included. The maint run allows one maintenance
+Every row was measured with the present rules, compiled with ``-O2 -mcx16``, in one
+``make -k -j2 -C model WALL_FACTOR=8 COMPILE_LOCK= model`` that also made eleven counterexample
+runs (section Findings). It ran on a machine shared with other builds at a load average of 15 to
+19 on 8 processors and took 56 minutes. With the compile lock left empty, two verifiers could
+compile at once, while the checks still ran one at a time. The check times in the table are
+wall-clock times under that load, and the longest (evictions, 355 s) stayed within the default
+wall-clock limit of 900 s. The Makefile did not yet report processor time in that invocation, so
+the processor times of these checks were not recorded. A check that reaches the limit of 300 s
+of processor time fails its run, and none did. The maint run allows one maintenance
 operation. The migration run was cut from four to three requests, because with four it had not
 finished its liveness check after 900 s in an earlier run compiled with ``-O0``.
 
@@ -414,7 +413,9 @@ not migrating, not named by a report of this cycle and not in a bank that waits 
 
 Both rows were made through their own Makefile targets (``make -C model pipeline`` in a build
 folder of its own) at a load average of about 19 on 8 processors, and every cover of each unit was
-hit. The locator run uses about a fifth of its limit of 300 s of processor time.
+hit. The locator run uses about a fifth of its limit of 300 s of processor time. The invocation
+that measured the message model runs made both runs again with the same counts of states and rules
+fired (locator 111 s and bank 39 s of wall-clock time).
 
 Size of the locator run
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -762,13 +763,17 @@ failed as listed after 9 steps when made alone.
      - start_victim
      - 7
 
-That run predates fill forwarding and the core waits. Since then the give_once run was added
-and failed as listed after 34 steps, and the runs whose settings come from a changed run (fill_id
-and wb_credit from evictions, inv_ordered from parity, sharer_unique from coherence) were made
-again through their own Makefile targets with ``WALL_FACTOR=8``. Each failed as listed: fill_id
-after 11 steps, wb_credit after 18, inv_ordered after 23 on the invariant that every cached copy
-has its sharer bit set, and sharer_unique after 21 steps in a deadlock. The other counterexample
-runs were not made again.
+That run predates fill forwarding and the core waits. The give_once run was added later, and
+the runs whose settings come from a changed run (fill_id and wb_credit from evictions,
+inv_ordered from parity, sharer_unique from coherence) were made again. The last time, these five
+runs and every pipeline model counterexample were made in the invocation that measured the
+message model runs above, after the locator run was cut down (section Size of the locator run).
+Each failed as listed: give_once after 34 steps on a stale read, fill_id after 11, wb_credit
+after 18, inv_ordered after 23 on the invariant that every cached copy has its sharer bit set,
+sharer_unique after 21 steps in a deadlock, and dir_bypass, drop_behind, mshr_ahead,
+victim_event, start_victim and start_answer after 3, 4, 3, 6, 7 and 9 steps, the lengths that
+they had before the locator run was cut down. The other message model counterexample runs and
+the unchecked run were not made again.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
