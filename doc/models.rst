@@ -20,7 +20,9 @@ that reaches it ends on SIGXCPU (exit status 152), and a wall-clock limit of ``W
 processor, ``WALL_FACTOR`` must be raised, or a check that stays within its processor time fails
 on the wall clock. The coherence run made with ``MEMORY_LIMIT_MB=64`` stops
 with rumur's out of memory message after about 390,000 states and fails. Runs are not repeated
-while their generated source is unchanged.
+while their generated source is unchanged. A passing run prints its states, its rules fired, the
+wall-clock time of its check and the processor time of its check, which GNU time measures
+(``CHECK_TIME``).
 
 Message model
 -------------
@@ -167,14 +169,14 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - miss, forward, channel
      - 2,266,125
      - 7,859,165
-     - 250 s
+     - 342 s
    * - lines
      - two lines, one static in each bank
      - three requests, cores 0 and 1 with two open requests
      - miss, lines
      - 876,561
      - 3,134,934
-     - 172 s
+     - 156 s
    * - evictions
      - two lines, a miss fills either bank
      - three requests, cores 1 and 2 with one open request
@@ -195,21 +197,21 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - miss, departure, parity, channel
      - 1,425,029
      - 5,735,904
-     - 119 s
+     - 216 s
    * - migration
      - one line
      - one migration, three requests, core 2 reads only
      - miss, migration, nack, move, unlock
      - 337,318
      - 1,099,778
-     - 311 s
+     - 37 s
    * - swap
      - two lines resident at start, one in each bank
      - one migration, two requests, core 2 reads only
      - migration, spill, busy
      - 143,596
      - 407,000
-     - 24 s
+     - 20 s
    * - victim
      - two lines static in the hub, line 0 resident at start
      - one migration, two requests, core 2 reads only
@@ -223,21 +225,21 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - migration, slots
      - 138,273
      - 394,387
-     - 30 s
+     - 20 s
    * - maint
      - one line, starts in the yard outside its static bank
      - one maintenance operation, three requests, no migration
      - maint, departure
      - 161,939
      - 518,317
-     - 29 s
+     - 17 s
    * - cancel
      - one line
      - one migration, one maintenance operation, two requests, core 2 reads only
      - migration, cancel
      - 348,997
      - 1,216,809
-     - 62 s
+     - 39 s
    * - maint_victim
      - two lines static in the hub, line 0 resident at start
      - one maintenance operation, two requests, no migration
@@ -252,25 +254,24 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - miss, repair
      - 204,769
      - 686,382
-     - 30 s
+     - 29 s
    * - repair_move
      - one line
      - one tag fault on an empty way only, one migration, two requests, core 2 reads only
      - migration, repair
      - 197,622
      - 703,818
-     - 18 s
+     - 20 s
 
-Every row was measured with the present rules, compiled with ``-O2 -mcx16``, on a machine shared
-with other builds at a load average of 25 to 40 on 8 processors. The check times in the table are
-wall-clock times under that load, and each check stayed within the limit of 300 s of processor
-time. The coherence, lines and displaced rows come from one ``make model``, which stopped at the
-evictions run when its check reached the wall-clock limit of 900 s. The other rows, and the
-pipeline model's, come from one ``make -k`` of the remaining runs with ``WALL_FACTOR=8``, which
-reused the compiled evictions verifier. The give_once counterexample and the run described in
-section WriteBack data given once shared the locks of the first invocation. From the start of the
-first invocation to the end of the second took 88 minutes, and a verifier took 2 to 7 minutes of
-wall time to compile, waits for the compile lock included. The maint run allows one maintenance
+Every row was measured with the present rules, compiled with ``-O2 -mcx16``, in one
+``make -k -j2 -C model WALL_FACTOR=8 COMPILE_LOCK= model`` that also made eleven counterexample
+runs (section Findings). It ran on a machine shared with other builds at a load average of 15 to
+19 on 8 processors and took 56 minutes. With the compile lock left empty, two verifiers could
+compile at once, while the checks still ran one at a time. The check times in the table are
+wall-clock times under that load, and the longest (evictions, 355 s) stayed within the default
+wall-clock limit of 900 s. The Makefile did not yet report processor time in that invocation, so
+the processor times of these checks were not recorded. A check that reaches the limit of 300 s
+of processor time fails its run, and none did. The maint run allows one maintenance
 operation. The migration run was cut from four to three requests, because with four it had not
 finished its liveness check after 900 s in an earlier run compiled with ``-O0``.
 
@@ -369,7 +370,8 @@ lookup on the architectural state after this cycle's write: a forward must name 
 the line, with no MSHR for it and not as a victim, and a miss must find neither an MSHR, nor a
 miss ahead, nor the line in the table, nor a victim eviction of the line.
 
-One migration start enters the lookup like a request. A LockVictim report names a resident line
+Migration starts enter the lookup like requests, in any cycle and in any number. A LockVictim
+report names a resident line
 that is not migrating, and that line, like the line of a taken start, stays migrating until a
 migration end, which is an input. At a migration end every bank whose line was migrating waits
 for the answer to its Install, Release or Unlock, whether the migration committed or was
@@ -389,28 +391,68 @@ not migrating, not named by a report of this cycle and not in a bank that waits 
      - sizes
      - checks
      - states
+     - rules fired
      - check time
+     - processor time
    * - bank
      - two lines in one set, three request ids, two queues of two entries, table of two entries
      - directory read equals the reference, no request lost or duplicated, every request completes
      - 131,697
-     - 23 s
+     - 959,202
+     - 28 s
+     - 17 s
    * - locator
-     - three lines, two banks, two MSHRs, one migration start, at most three lookups in flight or
-       queued
+     - three lines, two banks, two MSHRs, migration starts in any number, at most three lookups
+       in flight or queued
      - decision and start safe against the reference, at most one MSHR per line, every lookup
        completes
-     - 1,411,435
-     - 687 s
+     - 262,702
+     - 3,862,858
+     - 132 s
+     - 62 s
 
-The bank row comes from the same invocation as the message model runs, with every cover of the
-unit hit (959,202 rules fired). The locator row is from an earlier measurement of the same model
-through its own Makefile target at a load average of about 10 (711 s of wall time for that run and
-the start_answer counterexample together). In the invocation that measured the message model
-runs, at a load average of about 29, the locator run reached the limit of 300 s of processor time
-after about 1,340,000 states and failed. The pipeline model has not changed since the earlier
-measurement. The locator run is not cut down. It passed at the lower load and failed at the
-higher one.
+Both rows were made through their own Makefile targets (``make -C model pipeline`` in a build
+folder of its own) at a load average of about 19 on 8 processors, and every cover of each unit was
+hit. The locator run uses about a fifth of its limit of 300 s of processor time. The invocation
+that measured the message model runs made both runs again with the same counts of states and rules
+fired (locator 111 s and bank 39 s of wall-clock time).
+
+Size of the locator run
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The locator run first allowed one migration start and had 1,411,435 states. It passed once at a
+load average of about 10 and reached its time limit at higher loads. Made again through its own
+target before the changes below, at a load average of 8 to 14, it stopped on the limit of 300 s
+of processor time after 1,340,000 states and 20,931,484 rules fired. Most of the processor time
+went into the guard of the clock rule, which is evaluated for each of its 224 input combinations
+in every state, and into rumur's final liveness pass, which expands again every state from which
+the search tree does not already show every lookup completed. In the present run that pass takes
+about half of the check. Four changes cut the run down, and none of them removes a behavior.
+
+* Fields that a stage does not read are left undefined. The act stage keeps its decision, the
+  line of a miss, a queued lookup or a start, and the bank of a start. A compare stage held in a
+  cycle with a table write drops its table data, which it reads again in the next cycle.
+* An arrival is offered only in a cycle whose read stage takes it, because one that is not taken
+  leads to the same state as no arrival. The guard tests the inputs before it reads the state.
+* The MSHR file is kept sorted, valid entries first and then by line. No other state names an
+  MSHR by its index, so states that differ only in the order of their MSHRs behave alike.
+* Migration starts are not counted. Any number may enter, each as one of the three lookups in
+  flight or queued, so the run now also holds two or more starts. Every state is no longer held
+  twice, once before and once after the one start.
+
+The first two changes were also checked apart from the others, with verifiers generated and
+compiled by hand with the flags of the Makefile. With the idle fields undefined the run had 865,003
+states, and the guard on arrivals left that count unchanged while it cut the rules fired from
+11,754,154 to 10,589,086. The counts with all four changes are those of the table.
+
+The properties are the same before and after: the assertions that check every forward, miss and
+taken start against the reference lookup, the invariant that a line has at most one MSHR, the
+liveness property that every lookup can complete, rumur's deadlock check, and the eight covers of
+the locator (a start taken, a start meeting a LockVictim report in the compare stage and in the
+act stage, a start meeting a fill victim report and a way that waits for an answer, a lookup
+meeting the victim report of its line and a miss one stage ahead, and a held compare stage that
+misses a read in a write cycle). Every cover was hit in the earlier passing run and in the
+present one.
 
 Pipeline model and RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -722,13 +764,17 @@ failed as listed after 9 steps when made alone.
      - start_victim
      - 7
 
-That run predates fill forwarding and the core waits. Since then the give_once run was added
-and failed as listed after 34 steps, and the runs whose settings come from a changed run (fill_id
-and wb_credit from evictions, inv_ordered from parity, sharer_unique from coherence) were made
-again through their own Makefile targets with ``WALL_FACTOR=8``. Each failed as listed: fill_id
-after 11 steps, wb_credit after 18, inv_ordered after 23 on the invariant that every cached copy
-has its sharer bit set, and sharer_unique after 21 steps in a deadlock. The other counterexample
-runs were not made again.
+That run predates fill forwarding and the core waits. The give_once run was added later, and
+the runs whose settings come from a changed run (fill_id and wb_credit from evictions,
+inv_ordered from parity, sharer_unique from coherence) were made again. The last time, these five
+runs and every pipeline model counterexample were made in the invocation that measured the
+message model runs above, after the locator run was cut down (section Size of the locator run).
+Each failed as listed: give_once after 34 steps on a stale read, fill_id after 11, wb_credit
+after 18, inv_ordered after 23 on the invariant that every cached copy has its sharer bit set,
+sharer_unique after 21 steps in a deadlock, and dir_bypass, drop_behind, mshr_ahead,
+victim_event, start_victim and start_answer after 3, 4, 3, 6, 7 and 9 steps, the lengths that
+they had before the locator run was cut down. The other message model counterexample runs and
+the unchecked run were not made again.
 
 The early return of the write-back credit of a clean victim with no E or M owner (design review
 row R20) changed the locator's victim report rule and added the victim's owner to the report. The
