@@ -65,6 +65,13 @@ switch $unit {
     budget $client {ep_*}
     budget $sideband {init_done_o ecc_* parity_* inject_i*}
   }
+  bank_data {
+    # The write data comes from the payload multiplexer of the sub-bank and the injected flip
+    # from the armed injection register and the write match. The read data goes on through the
+    # payload multiplexer into the queues of the sub-bank. The address and command come straight
+    # from the stage register and keep the registered budget.
+    budget $sideband {wdata_i* wpoison_i* flip_* rdata_o* rpoison_o* correctable_o uncorrectable_o}
+  }
   hub_subbank {
     # The other ports meet a few gates of the bank around the sub-banks: the event merger, the
     # init-done register and the injection arbiter, which is fed by the armed injection register

@@ -37,3 +37,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Hold is repaired after clock tree synthesis and global routing with estimated parasitics, and
+# detailed routing shifts it by a few picoseconds, so the repair aims 20 ps above zero at both
+# corners. The constraints stay as written.
+export HOLD_SLACK_MARGIN = 20

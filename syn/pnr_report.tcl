@@ -68,21 +68,31 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# standard cells without fillers, tap cells and other physical-only cells
+# standard cells without fillers, tap cells and other physical-only cells, and macros apart
 set physical [find_physical_only_masters]
 set cells 0
 set area 0.0
+set macros 0
+set macro_area 0.0
 foreach instance [$block getInsts] {
   set master [$instance getMaster]
   if {[$master getName] in $physical} {
     continue
   }
-  incr cells
-  set area [expr {$area + [$master getWidth] * [$master getHeight]}]
+  set size [expr {[$master getWidth] * [$master getHeight]}]
+  if {[$master getType] eq "BLOCK"} {
+    incr macros
+    set macro_area [expr {$macro_area + $size}]
+  } else {
+    incr cells
+    set area [expr {$area + $size}]
+  }
 }
 set dbu [$block getDbUnitsPerMicron]
 lappend lines [format "%-28s %d" "cells" $cells]
 lappend lines [format "%-28s %.0f um2" "cell area" [expr {$area / $dbu / $dbu}]]
+lappend lines [format "%-28s %d" "macros" $macros]
+lappend lines [format "%-28s %.0f um2" "macro area" [expr {$macro_area / $dbu / $dbu}]]
 
 set summary $::env(REPORTS_DIR)/cm_summary.txt
 set stream [open $summary w]
