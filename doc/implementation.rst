@@ -588,6 +588,15 @@ so its cell counts differ from those of ``make synth``. Timing repair and the re
 and BC corners. The flit queues of the virtual-channel buffers are flops by design, so
 ``SYNTH_MEMORY_MAX_BITS`` lets the flow keep inferred memories of up to 16,384 bits as flops.
 
+The flow reads the LEF and Liberty views of every SRAM macro that the RAM wrappers can choose
+from the platform. Its macro placer is set to keep a halo of 2 um around each macro, and the
+platform's power grid has macro grids that join the M4 power pins of a macro to the M5 stripes.
+No unit with macros has been laid out yet, so neither has been seen in a layout. Hold is repaired after clock
+tree synthesis and again after global routing, at both corners, until every hold slack is 20 ps or
+more (``HOLD_SLACK_MARGIN``). Detailed routing moves the hold slack by a few picoseconds after the
+last repair, and the margin absorbs that. It applies only to the repair, and the checks of
+``make pnr-report`` still count from 0 ps.
+
 After the flow, ``make pnr`` runs ``make pnr-report``, which loads the final layout with the
 parasitics extracted by OpenRCX. It fails if a signal net has no wire, if the router's DRC report
 (``5_route_drc.rpt``) lists a violation, or if any path group has negative setup or hold slack at
@@ -597,7 +606,8 @@ The small build is laid out unit by unit, because each of its routers takes more
 cells in ``make synth`` (86,727 for ``router_edge``, the smallest). A unit with more than 40,000
 cells after the flow's synthesis is not laid out, and every other unit must pass ``make pnr``.
 ``make pnr-synth`` runs the flow's synthesis alone and prints the cell count. The table gives
-the count for each unit, measured by ``make pnr-synth PNR_UNIT=<unit>``.
+the count for each unit, measured by ``make pnr-synth PNR_UNIT=<unit>``, with macros counted
+among the cells.
 
 .. list-table::
    :header-rows: 1
@@ -606,9 +616,12 @@ the count for each unit, measured by ``make pnr-synth PNR_UNIT=<unit>``.
    * - Unit
      - Cells
      - Layout
+   * - ``bank_data``
+     - 13,282 (12 macros)
+     - not run
    * - ``maint``
-     - 16,503
-     - see below, fails on hold at BC
+     - 16,562
+     - see below, passes
    * - ``mesh_endpoint``
      - 17,573
      - see below
@@ -624,9 +637,20 @@ the count for each unit, measured by ``make pnr-synth PNR_UNIT=<unit>``.
    * - ``mem_if``
      - 60,630
      - over 40,000 cells
+   * - ``bank_yard``
+     - 211,590 (17 macros)
+     - over 40,000 cells, its data array laid out as ``bank_data``
 
-The routers, the banks, the hub sub-bank, the locator and the hub switch all take more than 80,000
-cells in ``make synth`` and were not synthesized by the flow.
+The yard bank of the small build is larger than that of the default build (135,459 cells in
+``make synth``). With 32 sets, the tag array of each of the 16 ways holds less than the 4,096
+bits above which the RAM wrappers choose a macro, so the tags take 15,920 flops and their read
+multiplexers. Only the data array (12 ``fakeram_256x128``) and the directory state rows (5
+``fakeregfile_32x46``) are macros. The data array of one yard bank (``cm_bank_data`` with 32
+sets) is therefore laid out alone as the unit ``bank_data``, which exists for ``make pnr`` only.
+Its write data, injected flips and read data are timed with the sideband budget, because the
+payload multiplexer of the sub-bank stands before and after it. The routers, the hub sub-bank,
+the locator and the hub switch all take more than 80,000 cells in ``make synth`` and were not
+synthesized by the flow.
 
 .. list-table::
    :header-rows: 1
@@ -651,23 +675,24 @@ cells in ``make synth`` and were not synthesized by the flow.
      - +5.0
      - ``make pnr``
    * - ``maint``
-     - 19,370
-     - 2,660
+     - 20,198
+     - 2,718
      - 0
-     - +575.9
-     - +1.1
-     - +796.7
-     - -0.5
+     - +569.5
+     - +44.2
+     - +794.9
+     - +20.1
      - ``make pnr PNR_UNIT=maint``
 
-Cells count the standard cells of the final layout without tap and filler cells, and DRC counts
-the violations left by the router. ``maint`` was routed completely with no DRC violation, but
-misses hold at BC by 0.5 ps on the path from its event input to ``u_counters.event_q[56]``, so
-``make pnr`` fails for it. Its first run was stopped by the machine's out-of-memory handler during
-detailed routing (5,211 violations after the first iteration), and the second run took 65
-minutes of wall time for routing and the report at a load average of 8 to 30. The layout was made
-from the RTL before the PLACEMENT register was added to ``cm_maint``. Every net of ``mesh_endpoint`` is routed. Its worst setup path
-at WC ends at the flit output to its client (``rx_flit_o``), and its worst hold path at both
+Cells count the standard cells of the final layout without tap and filler cells and without
+macros, and DRC counts the violations left by the router. Neither unit has a macro or an unrouted
+net. ``maint`` took 81 minutes of wall time for the whole flow and the report, at a load average
+of about 17 on 8 cores. Its worst hold paths end at the interrupt status register, and its worst
+setup paths at the credit count of its endpoint. A first run without the hold margin missed hold at
+BC by 0.5 ps at an event input register. The ``mesh_endpoint`` row was measured before the hold
+margin was added and has not been run again. ``bank_data`` has not been laid out.
+
+The worst setup path of ``mesh_endpoint`` at WC ends at the flit output to its client (``rx_flit_o``), and its worst hold path at both
 corners is the reset input to the read pointer of its ejection buffer. The router needed five
 iterations, with 3,949 violations after the first. The stages took the wall times below with two
 threads, while the machine ran other builds at a load average of 25 to 35 on 8 cores.

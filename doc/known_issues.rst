@@ -66,11 +66,13 @@ Features not complete
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
    * - ``make pnr``
-     - ``mesh_endpoint`` passes (Implementation chapter, section Layout). ``maint`` is routed
-       with no DRC violation and meets setup at both corners, but misses hold at BC by 0.5 ps at
-       an event input register, so ``make pnr PNR_UNIT=maint`` fails. ``migration`` (27,583
-       cells) fits under 40,000 cells and was not laid out. The yard bank at 32 KiB with its
-       macros was not laid out. The
+     - ``mesh_endpoint`` and ``maint`` pass (Implementation chapter, section Layout). The
+       ``mesh_endpoint`` figures predate the hold repair margin and were not measured again.
+       ``migration`` (27,583 cells) fits under 40,000 cells and was not laid out. The yard bank
+       at 32 KiB takes 211,590 cells with 17 macros after the flow's synthesis, mostly the tag
+       arrays held in flops, and is too large to lay out. Its data array with 12 macros
+       (``bank_data``, 13,282 cells) was synthesized by the flow but not laid out, so the macro
+       placement, the halos and the power grid of the macros have not been checked in a layout. The
        gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed netlist
        passed the reset check, and only the synthesized netlist ran in ``tb_top``.
    * - ``make model``

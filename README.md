@@ -116,9 +116,11 @@ that one Yosys job runs at a time, and `make synth.UNIT` for one unit. The repor
 
 `make pnr` takes the small build (4 cores, 2 banksets, 32 KiB banks) unit by unit, because its
 routers alone exceed 40,000 cells each. Each run takes the unit named by `PNR_UNIT` (a unit of
-`make synth`) through the stock flow from `syn/config.mk` and the same SDC, with two threads, and
-then checks the finished layout (`make pnr-report`). Every unit with fewer than 40,000 cells must
-pass, and the Implementation chapter lists those that were run. `make gates` needs the
+`make synth`, or `bank_data`, the data array of a yard bank with its SRAM macros) through the
+stock flow from `syn/config.mk` and the same SDC, with two threads, and then checks the finished
+layout (`make pnr-report`). Every unit with fewer than 40,000 cells must pass, and the
+Implementation chapter lists those that were run. A layout of about 20,000 cells needs about
+6 GB of memory in detailed routing. `make gates` needs the
 synthesized netlist of a `make pnr` run and a wrapper with the unit's RTL ports in `dv/gates/`,
 which exists for `mesh_endpoint` only.
 
@@ -152,7 +154,7 @@ Results are listed with the target that measured them.
 | worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet, `router_center` +84 ps and `core_port` +168 ps after their changes; `hub_switch` -210 ps after its rework (missed). `bank_yard`, `hub_subbank`, `locator`, `maint` and `mem_if` were not synthesized again after the changes of this release | 0 ps or more | `make synth` |
 | cells of the hub switch, default build, before and after its rework to one flit per source and cycle | 607,339 and 354,085 (58%) | a fraction of the earlier count | `make synth.hub_switch` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
-| `maint` of the small build laid out at 333 MHz (19,370 cells, RTL before the PLACEMENT register): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +575.9 and +1.1 ps at WC, +796.7 and -0.5 ps at BC (hold missed) | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=maint` |
+| `maint` of the small build laid out at 333 MHz (20,198 cells, no macro): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC, wall time | 0, 0, +569.5 and +44.2 ps at WC, +794.9 and +20.1 ps at BC, 81 minutes | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=maint` |
 | the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
 | the same netlist in Icarus Verilog, every register unknown at the start, control outputs during and after reset | every control output known | every control output known | `make gates-reset` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds, runs, proofs and layouts used the other six cores (load average 9 to 36) | 60.8 minutes (107 minutes of user and 11 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed, 44 mutants (42 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
