@@ -40,7 +40,8 @@ the current directory), LIST (tests or regress, default tests), SEEDS (default "
 default -O2), UNIT_OPT_FAST (the same for every other top, default -O0), OUTPUT_GROUPS (C++ files
 of a build, default 32), CCACHE_DIR (default BUILD_DIR/ccache), SKIP_TESTS (names of tests to
 report as skipped), LOCK_DIR (front-end slot locks, shared by builds that share a machine, default
-BUILD_DIR/locks) and FRONT_END_SLOTS (front ends at once, default one per 8 GiB).
+BUILD_DIR/locks), FRONT_END_SLOTS (front ends at once, default one per 8 GiB) and RUN_ARGS
+(plusargs added to every run, for example +placement=local).
 
 The build of the tests named in dv/coverage.list takes line and branch coverage, and so does every
 other build with the same key. Each run of such a build writes its coverage data to
@@ -247,7 +248,7 @@ case ${1:-} in
       exit 0
     fi
     top=$(cat "$dir/build.ok")
-    options=$(field "$name" 5)
+    options="$(field "$name" 5) ${RUN_ARGS:-}"
     # an instrumented model would otherwise write coverage.dat into the working folder
     if [[ -f $dir/coverage ]]; then
       mkdir -p "$coverage_dir"

@@ -14,6 +14,7 @@ class tb_env;
 
   // placement policy written after every reset, from +placement= or from the test
   bit placement_static;
+  bit placement_given;
 
   function new(tb_config cfg, virtual tb_apb_if apb_vif, virtual tb_ctrl_if ctrl);
     this.cfg = cfg;
@@ -29,6 +30,7 @@ class tb_env;
     ctrl.rst_n = 1'b0;
     in_reset = 1'b1;
     placement_static = placement_arg();
+    placement_given = $test$plusargs("placement=");
   endfunction
 
   static function bit placement_arg();

@@ -4,7 +4,8 @@ virtual class tb_test;
   tb_geometry geometry;
 
   // Directed tests pick their lines by static bank and expect misses to fill it, so they run with
-  // the static policy. A test without that assumption clears this and runs with the run's policy.
+  // the static policy unless +placement= names one. A test without that assumption clears this
+  // and runs with the run's policy.
   bit lines_by_static_bank = 1;
 
   function new(tb_env env);
@@ -23,7 +24,7 @@ virtual class tb_test;
     cfg.trace = $test$plusargs("trace");
     tb_copy::start(geometry, env.ref_model);
     configure();
-    if (lines_by_static_bank) env.placement_static = 1'b1;
+    if (lines_by_static_bank && !env.placement_given) env.placement_static = 1'b1;
     env.start();
     body();
     tb_copy::report();
