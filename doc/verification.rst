@@ -321,7 +321,10 @@ The random tests, the target tests and the tests ``smoke``, ``alias``, ``regs``,
 ``migration_config``, ``reset_traffic`` and ``reset_first_cycle`` run with the PLACEMENT register
 at its reset value (local placement) unless the run option ``+placement=static`` is given. Every
 other directed test picks its lines by their static bank and expects a miss to fill that bank, so
-it runs with the static policy. With the static policy the testbench writes PLACEMENT.STATIC after
+it runs with the static policy unless the run names a policy (``+placement=local`` or
+``+placement=static``). ``RUN_ARGS`` adds plusargs to every run of a make, so
+``make test TESTS="..." RUN_ARGS=+placement=local`` runs directed tests under local placement.
+With the static policy the testbench writes PLACEMENT.STATIC after
 every reset, once the tag sweep has ended and before the test sends any request. The scoreboard
 expects a miss to be served by the fill bank of the policy in force when the request was accepted,
 and accepts either policy's fill bank for a request accepted before the last change of the
@@ -928,6 +931,8 @@ parity error in its set.
    * - ``+placement=static``
      - after every reset the environment writes PLACEMENT_STATIC into REG_PLACEMENT and reads it
        back, and the run fails unless the bit reads 1, so that misses fill the line's static bank
+   * - ``+placement=local``
+     - the reset value is kept, also in a directed test that would otherwise take the static policy
    * - ``+placement_switch=N``
      - the placement policy written to the other value about every N cycles, under traffic. The run
        fails if it never changed.
