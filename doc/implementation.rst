@@ -320,137 +320,310 @@ another word commits one cycle later. The Install flits still leave one per cycl
 Results
 -------
 
-The table lists every unit of ``make synth``, with its make target. ``make synth.UNIT``
+The table lists every unit of ``make synth`` with its make target. ``make synth.UNIT``
 synthesizes and times one unit alone. Cells count standard cells, area includes the macros, and
-slack is the worst setup slack at the slow corner. Every row is from the same RTL. The units
-``router_edge``, ``router_center``, ``router_corner``, ``core_port``, ``mesh_endpoint``,
-``mem_if`` and ``maint`` were run by one ``make synth`` with two Yosys jobs, on the RTL before the
-second edge port, the registered read of the migration line buffers, the hub switch turn
-registers and the parity report fix of the bank and the locator. Those changes touch none of the
-files that these units read, apart from the file list, which gained a module that they do not
-instantiate, so these units were synthesized from the same RTL as the current revision.
-``edge_node`` and ``migration`` were run again after the first two changes, ``hub_switch`` after
-the third, and ``locator``, ``bank_yard`` and ``hub_subbank`` after the fourth. ``hub_switch`` was run
-again after the choice of one flit per source (see Timing changes), on a form of the switch whose
-later changes only turned the constant tables of its sources into generate constants. The runs shared the 8-core
-machine with test builds at a load average of 10 to 25. Synthesis and timing of one unit took
-from about 1 minute (``migration``) to 29 minutes (``hub_switch``). ``router_edge``,
-``router_center``, ``router_corner``, ``core_port`` and ``edge_node`` were run again on the
-current RTL, one ``make synth.UNIT`` at a time, at a load average of about 30. The other units
-read none of the logic that changed since: the router input buffer keeps its logic at its default
-parameters, and the package only gained constants. ``locator`` was run again after the early write-back
-credit of a clean victim (design review row R20), at a load average of about 17. It measured
-123,282 cells, 63,570 um2 and +165 ps before that change, which adds the victim's owner bit to the
-registered response, a bit per miss register and the credit return terms, and the unit now has
-2,220 more cells.
+slack is the worst setup slack at the slow corner. Every row is from the RTL of this release.
+Eleven units were run one at a time by ``make synth.UNIT`` on the RTL before the early write-back
+credit of the locator (design review row R20) and the center port registers of the hub switch,
+which change no file that these units read other than a comment in ``cm_pkg``. ``locator`` was
+run after the first of those changes and ``hub_switch`` after the second. The runs shared the
+8-core machine with test builds at a load average of 1 to 19. Synthesis and timing of one unit
+took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``) of wall time. The report of
+``make synth`` (``synth/report.txt``) lists the ten worst setup paths of every unit, given below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 9 7 10 8 30 22
+   :widths: 16 10 8 12 9 45
 
    * - Unit
      - Cells
      - Macros
      - Area (um2)
      - Slack (ps)
-     - Worst path
      - Measured by
    * - ``router_edge``
      - 87,084
      - 0
      - 12,769
      - +624
-     - ``in_valid_i[0]`` to ``g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][100]_reg/D``
      - ``make synth.router_edge``
    * - ``router_center``
-     - 108,140
+     - 109,386
      - 0
-     - 15,728
-     - +84
-     - ``in_flit_i[355]`` to ``g_input[5].u_buffer.count_q[2]_reg/D``
+     - 15,805
+     - +63
      - ``make synth.router_center``
    * - ``router_corner``
-     - 106,676
+     - 106,945
      - 0
-     - 15,572
-     - +605
-     - ``in_valid_i[0]`` to ``g_input[5].u_buffer.g_vc[0].g_full.entry_q[0][241]_reg/D``
+     - 15,557
+     - +616
      - ``make synth.router_corner``
    * - ``core_port``
      - 62,197
      - 10
      - 10,630
      - +168
-     - ``ep_rx_flit_i[703]`` to ``u_snoop.g_intake[1].ordered_count[1]_reg/D``
      - ``make synth.core_port``
    * - ``edge_node``
      - 52,764
      - 0
      - 6,990
      - +142
-     - ``core_tx_flit_i[712]`` to ``core_tx_ready_o[0]``
      - ``make synth.edge_node``
    * - ``mesh_endpoint``
      - 16,689
      - 0
      - 2,378
      - +546
-     - ``tx_valid_i[0]`` to ``router_flit_o[358]``
      - ``make synth.mesh_endpoint``
    * - ``bank_yard``
-     - 135,459
+     - 143,179
      - 56
-     - 134,413
-     - +74
-     - ``g_subbank[0].u_subbank.core_count[1]_reg/QN`` to ``ep_tx_flit_o[100]``
+     - 135,266
+     - +63
      - ``make synth.bank_yard``
    * - ``mem_if``
-     - 60,236
+     - 60,731
      - 24
-     - 10,185
-     - +475
-     - ``ep_tx_ready_i[5]`` to ``ep_tx_flit_o[2114]_reg/D``
+     - 10,203
+     - +488
      - ``make synth.mem_if``
    * - ``migration``
      - 26,412
      - 0
      - 3,723
      - +282
-     - ``ep_rx_flit_i[341]`` to ``tokens_q[0]_reg/D``
      - ``make synth.migration``
    * - ``maint``
-     - 31,885
+     - 32,141
      - 0
-     - 4,878
-     - +690
-     - ``ep_rx_flit_i[359]`` to ``u_ops.credit_q[1]_reg/D``
+     - 4,886
+     - +672
      - ``make synth.maint``
    * - ``hub_subbank``
-     - 269,126
+     - 272,625
      - 28
-     - 72,111
-     - +97
-     - ``rx_flit_i[323]`` to ``u_line_buffer.g_beat[0].u_column.g_flop.memory_q[3][208]_reg/D``
+     - 72,786
+     - +73
      - ``make synth.hub_subbank``
    * - ``locator``
      - 125,502
      - 144
      - 63,796
-     - +145
-     - ``response_q[56]_reg/Q`` to ``u_lookup.s2_wait_q[2]_reg/D``
+     - +144
      - ``make synth.locator``
    * - ``hub_switch``
      - 365,803
      - 0
      - 47,404
      - -78
-     - ``center_flit_i[2519]`` to ``locator_tx_ready_o[3]``
      - ``make synth.hub_switch``
 
-``hub_switch`` misses the clock by 78 ps (see Timing changes). In the default build the 16 routers take
-about 1.69 million cells: four center routers, the two memory corners and the eight edge routers
-with two local ports each (``router_corner``), and the maintenance and spare corners with one
-(``router_edge``). Before the second edge port the total was about 1.54 million.
+``hub_switch`` misses the clock by 78 ps after its second rework (see Timing changes), and every
+other unit meets it. In the default build the 16 routers take about 1.69 million cells: four
+center routers, the two memory corners and the eight edge routers with two local ports each
+(``router_corner``), and the maintenance and spare corners with one (``router_edge``).
+
+Ten worst paths
+~~~~~~~~~~~~~~~
+
+Each list gives the slack in ps, the start point and the end point, from ``make synth.UNIT``.
+
+``router_edge``
+
+::
+
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][100]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][101]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][102]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][103]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][104]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][105]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][106]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][107]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][108]_reg/D
+   623.7  in_valid_i[0] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[0][109]_reg/D
+
+``router_center``
+
+::
+
+   63.1  in_flit_i[356] -> g_input[4].u_buffer.count_q[8]_reg/D
+   65.4  in_flit_i[356] -> g_input[4].u_buffer.count_q[2]_reg/D
+   67.2  in_flit_i[356] -> g_input[4].u_buffer.read_q[5]_reg/D
+   69.3  in_flit_i[356] -> g_input[4].u_buffer.read_q[1]_reg/D
+   70.0  in_flit_i[356] -> g_input[4].u_buffer.count_q[5]_reg/D
+   73.9  in_flit_i[356] -> g_input[4].u_buffer.read_q[3]_reg/D
+   79.6  in_flit_i[356] -> g_input[4].u_buffer.write_q[4]_reg/D
+   82.0  in_flit_i[356] -> g_input[4].u_buffer.write_q[0]_reg/D
+   84.6  in_flit_i[356] -> g_input[4].u_buffer.count_q[7]_reg/D
+   86.6  in_flit_i[356] -> g_input[4].u_buffer.write_q[2]_reg/D
+
+``router_corner``
+
+::
+
+   616.1  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][352]_reg/D
+   616.2  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][345]_reg/D
+   616.2  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][346]_reg/D
+   616.2  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][347]_reg/D
+   616.2  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][348]_reg/D
+   616.2  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][349]_reg/D
+   616.2  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][350]_reg/D
+   616.2  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][351]_reg/D
+   616.3  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][100]_reg/D
+   616.3  in_valid_i[1] -> g_input[4].u_buffer.g_vc[0].g_full.entry_q[1][101]_reg/D
+
+``core_port``
+
+::
+
+   168.0  ep_rx_flit_i[703] -> u_snoop.g_intake[1].ordered_count[1]_reg/D
+   173.9  ep_rx_flit_i[703] -> u_snoop.g_intake[1].ordered_count[0]_reg/D
+   176.8  ep_rx_flit_i[703] -> u_snoop.context_head[2]_reg/D
+   180.3  ep_rx_flit_i[359] -> u_snoop.context_head[30]_reg/D
+   180.3  ep_rx_flit_i[359] -> u_snoop.context_head[31]_reg/D
+   180.3  ep_rx_flit_i[359] -> u_snoop.context_head[32]_reg/D
+   180.3  ep_rx_flit_i[359] -> u_snoop.context_head[33]_reg/D
+   180.3  ep_rx_flit_i[359] -> u_snoop.context_head[34]_reg/D
+   180.3  ep_rx_flit_i[359] -> u_snoop.context_head[35]_reg/D
+   182.0  ep_rx_flit_i[359] -> u_snoop.context_head[15]_reg/D
+
+``edge_node``
+
+::
+
+   141.7  core_tx_flit_i[712] -> core_tx_ready_o[0]
+   163.9  core_tx_flit_i[712] -> yard_rx_valid_o[0]
+   179.0  core_tx_flit_i[1073] -> yard_rx_valid_o[2]
+   198.1  core_tx_flit_i[1073] -> yard_rx_flit_o[766]
+   200.8  core_tx_flit_i[1073] -> yard_rx_flit_o[1005]
+   200.8  core_tx_flit_i[1073] -> yard_rx_flit_o[1006]
+   200.8  core_tx_flit_i[1073] -> yard_rx_flit_o[1008]
+   200.8  core_tx_flit_i[1073] -> yard_rx_flit_o[989]
+   200.8  core_tx_flit_i[1073] -> yard_rx_flit_o[991]
+   200.8  core_tx_flit_i[1073] -> yard_rx_flit_o[997]
+
+``mesh_endpoint``
+
+::
+
+   546.1  tx_valid_i[0] -> router_flit_o[358]
+   568.7  tx_valid_i[0] -> router_flit_o[355]
+   575.6  rx_ready_i[0] -> rx_flit_o[311]
+   575.6  rx_ready_i[0] -> rx_flit_o[314]
+   575.6  rx_ready_i[0] -> rx_flit_o[318]
+   575.6  rx_ready_i[0] -> rx_flit_o[321]
+   575.6  rx_ready_i[0] -> rx_flit_o[325]
+   575.6  rx_ready_i[0] -> rx_flit_o[327]
+   575.6  rx_ready_i[0] -> rx_flit_o[333]
+   575.6  rx_ready_i[0] -> rx_flit_o[336]
+
+``bank_yard``
+
+::
+
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[100]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[101]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[102]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[103]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[106]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[107]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[108]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[109]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[111]
+   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[112]
+
+``mem_if``
+
+::
+
+   488.4  ep_tx_ready_i[2] -> g_tx[1].u_tx.second_flit_q[246]_reg/D
+   488.4  ep_tx_ready_i[2] -> g_tx[1].u_tx.second_flit_q[247]_reg/D
+   488.4  ep_tx_ready_i[2] -> g_tx[1].u_tx.second_flit_q[248]_reg/D
+   488.4  ep_tx_ready_i[2] -> g_tx[1].u_tx.second_flit_q[249]_reg/D
+   488.4  ep_tx_ready_i[2] -> g_tx[1].u_tx.second_flit_q[250]_reg/D
+   488.4  ep_tx_ready_i[2] -> g_tx[1].u_tx.second_flit_q[251]_reg/D
+   488.4  ep_tx_ready_i[2] -> g_tx[1].u_tx.second_flit_q[252]_reg/D
+   488.4  ep_tx_ready_i[2] -> g_tx[1].u_tx.second_flit_q[253]_reg/D
+   488.7  ep_tx_ready_i[5] -> g_tx[0].u_tx.second_flit_q[235]_reg/D
+   488.7  ep_tx_ready_i[5] -> g_tx[0].u_tx.second_flit_q[236]_reg/D
+
+``migration``
+
+::
+
+   282.0  ep_rx_flit_i[341] -> tokens_q[0]_reg/D
+   282.0  ep_rx_flit_i[341] -> tokens_q[1]_reg/D
+   282.0  ep_rx_flit_i[341] -> tokens_q[2]_reg/D
+   324.4  ep_rx_flit_i[289] -> beats_q[6]_reg/D
+   324.4  ep_rx_flit_i[289] -> beats_q[7]_reg/D
+   324.5  ep_rx_flit_i[289] -> beats_q[10]_reg/D
+   324.5  ep_rx_flit_i[289] -> beats_q[11]_reg/D
+   324.5  ep_rx_flit_i[289] -> beats_q[14]_reg/D
+   324.5  ep_rx_flit_i[289] -> beats_q[2]_reg/D
+   324.5  ep_rx_flit_i[289] -> beats_q[3]_reg/D
+
+``maint``
+
+::
+
+   672.5  ep_rx_flit_i[360] -> u_ops.credit_q[2]_reg/D
+   672.9  ep_rx_flit_i[360] -> u_ops.credit_q[3]_reg/D
+   673.1  ep_rx_flit_i[360] -> u_ops.credit_q[1]_reg/D
+   673.3  ep_rx_flit_i[360] -> u_ops.credit_q[0]_reg/D
+   689.0  ep_rx_flit_i[360] -> u_ops.waiting_q[0]_reg/D
+   698.9  ep_rx_flit_i[360] -> u_ops.waiting_q[2]_reg/D
+   699.8  ep_rx_flit_i[360] -> u_ops.waiting_q[1]_reg/D
+   714.5  ep_tx_ready_i[0] -> ep_tx_flit_o[1027]_reg/D
+   714.5  ep_tx_ready_i[0] -> ep_tx_flit_o[1028]_reg/D
+   714.5  ep_tx_ready_i[0] -> ep_tx_flit_o[1030]_reg/D
+
+``hub_subbank``
+
+::
+
+   73.1  core_count[2]_reg/QN -> tx_flit_o[101]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[102]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[103]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[109]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[111]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[118]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[119]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[125]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[129]
+   73.1  core_count[2]_reg/QN -> tx_flit_o[134]
+
+``locator``
+
+::
+
+   144.5  response_q[56]_reg/Q -> u_lookup.s2_wait_q[2]_reg/D
+   163.8  response_q[56]_reg/Q -> u_lookup.s2_result_q[6]_reg/D
+   172.8  response_q[56]_reg/Q -> u_lookup.s2_result_q[5]_reg/D
+   173.1  response_q[56]_reg/Q -> u_lookup.s2_result_q[1]_reg/D
+   178.0  response_q[56]_reg/Q -> u_lookup.s2_wait_q[0]_reg/D
+   200.7  response_q[56]_reg/Q -> u_lookup.s2_wait_q[1]_reg/D
+   217.0  response_q[56]_reg/Q -> u_lookup.s2_wait_q[3]_reg/D
+   227.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[2]
+   227.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]
+   227.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[4]
+
+``hub_switch``
+
+::
+
+   -78.4  center_flit_i[2519] -> locator_tx_ready_o[3]
+   -68.8  center_flit_i[2519] -> locator_tx_ready_o[0]
+   -44.7  center_flit_i[1436] -> locator_tx_ready_o[7]
+   -44.2  center_flit_i[1436] -> locator_tx_ready_o[6]
+   -43.5  center_flit_i[2519] -> hub_tx_ready_o[1]
+   -43.4  center_flit_i[2519] -> hub_tx_ready_o[10]
+   -43.4  center_flit_i[2519] -> hub_tx_ready_o[4]
+   -43.4  center_flit_i[2519] -> hub_tx_ready_o[7]
+   -43.2  center_flit_i[2519] -> hub_tx_ready_o[2]
+   -43.1  center_flit_i[2519] -> hub_tx_ready_o[0]
 
 The snoop channel of every router input now stores 61 bits per entry in place of a whole flit
 (see Router buffers in the Architecture chapter). The table compares the router units on the RTL
