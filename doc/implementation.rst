@@ -332,7 +332,8 @@ instantiate, so these units were synthesized from the same RTL as the current re
 ``edge_node`` and ``migration`` were run again after the first two changes, ``hub_switch`` after
 the third, and ``locator``, ``bank_yard`` and ``hub_subbank`` after the fourth. ``hub_switch`` was run
 again after the choice of one flit per source (see Timing changes), on a form of the switch whose
-later changes only turned the constant tables of its sources into generate constants. The runs shared the 8-core
+later changes only turned the constant tables of its sources into generate constants. It was run
+again on the present form, with the output registers of the center ports. The runs shared the 8-core
 machine with test builds at a load average of 10 to 25. Synthesis and timing of one unit took
 from about 1 minute (``migration``) to 29 minutes (``hub_switch``). ``router_edge``,
 ``router_center``, ``router_corner``, ``core_port`` and ``edge_node`` were run again on the
