@@ -51,7 +51,7 @@ Register map
      - VERSION
      - RO
      - 0x00010000
-     - major version in [31:16], minor in [15:0]
+     - major version in [31:16], minor in [15:0], so 0x00010000 is release 1.0
    * - 0x008
      - BUILD
      - RO
