@@ -9,14 +9,14 @@ an OpenROAD flow installation, from which the ASAP7 Liberty files are read.
 Synthesis
 ---------
 
-The default build is too large to synthesize in one piece on a shared machine. Its 16 routers
-alone take about 2.07 million cells, because every router input buffers four flits of 361 bits
-for each of the request and response channels and four snoop entries of 61 bits. ``make synth``
-therefore synthesizes every distinct unit of the default build once, at the parameters it has in
-the default build, and times it alone with its ports constrained as the top level drives and
-loads them. Instances that differ only in their identity inputs (core, bankset, bank, router and
-endpoint numbers) share one netlist. Both memory interfaces have the same logic, so only port 0
-is synthesized.
+The default build is too large to synthesize in one piece on a shared machine. Its 16 routers alone
+take about 1.68 million cells (``make synth``, section Results), because every router input buffers
+four flits of 361 bits for each of the request and response channels and four snoop entries of 61
+bits. ``make synth`` therefore synthesizes every distinct unit of the default build once, at the
+parameters it has in the default build, and times it alone with its ports constrained as the top
+level drives and loads them. Instances that differ only in their identity inputs (core, bankset,
+bank, router and endpoint numbers) share one netlist. Both memory interfaces have the same logic, so
+only port 0 is synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -154,12 +154,15 @@ assertions, so synthesis removes it and ``cancel_i`` drives no timed path.
 Timing changes
 --------------
 
+The figures in this section were measured by ``make synth.UNIT`` on the RTL of the step they
+describe. The section Results gives the figures of the RTL of this release.
+
 The edge node passed a core flit's destination through the injection arbiter, an encoder, the flit
 multiplexer and then the route lookup, all within its third of the cycle. Every channel is now
 routed ahead of the arbiter, the hub copy of a near probe is turned to its hub bank there as well,
 and each grant selects its flit by AND-OR, so the path after the arbiter is a single multiplexer.
 The flits to the core and to the yard banks are selected the same way. Neither change adds a
-cycle, so the hit latencies stay at 6 cycles in the yard and 13 in the hub (test ``latency``).
+cycle to a hit.
 
 The hub switch passed a flit between two hub endpoints in one cycle through the class choice of
 the source, the intake choice of the target and the flit multiplexer, and the ready input of one
@@ -173,8 +176,8 @@ port therefore takes flits of several classes in one cycle when they go to diffe
 an endpoint can hand over several classes in one cycle. Grants stay one-hot and select flits
 through balanced OR trees. The destination of a source flit selects a bit of a constant mask for
 each center router and for its own group, in place of the table lookup and compare. The path from
-a center router to a sub-bank and back has no register of the switch, so the hub hit stays at 13
-cycles (test ``latency``). Traffic between the locator and the sub-banks of its bankset takes one
+a center router to a sub-bank and back had no register of the switch in that form, so it added
+no cycle to a hub hit. Traffic between the locator and the sub-banks of its bankset takes one
 cycle more (see Hub switch in the Architecture chapter).
 
 Every hub endpoint then still offered a whole flit for each class, and every target and center
@@ -193,17 +196,17 @@ port, its arbiter, the grant fanout and the flit selection followed it in the sa
 Each center port now registers the flit that it chooses and takes its credit at the choice, as
 before (Architecture chapter, section Hub switch). The path from a source flit ends at that
 register, and the center router's local input is driven by a flop. Every flit that a hub endpoint
-sends through a center router takes one cycle more, so the hub hit takes 14 cycles, the whole of
-its target (test ``latency``), and the return budget from a hub sub-bank in the mesh testbench is
+sends through a center router takes one cycle more, so the hub hit takes 14 cycles, the whole of its
+target (``make run.latency.1``), and the return budget from a hub sub-bank in the mesh testbench is
 4 cycles. The throughput does not change, because the register empties into the center router in
 every cycle. With this register alone the switch measured -39.0 ps (357,583 cells). The ready
-outputs still depend on the choice at the center port in the same cycle, and the worst path ran
-from the destination of a sub-bank's flit (``hub_tx_flit_i[12262]``) through its class choice and
-the arbiter of its center port to the ready of a locator source on that port
+outputs still depend on the choice at the center port in the same cycle, and the worst path ran from
+the destination of a sub-bank's flit (``hub_tx_flit_i[12262]``) through its class choice and the
+arbiter of its center port to the ready of a locator source on that port
 (``locator_tx_ready_o[6]``). The ready took the grant after two levels of the buffer tree that
-spreads it over the flit selection. A path from a center port into a hub endpoint missed by
-29.5 ps (``center_flit_i[1075]`` to ``migration_rx_flit_o[100]``), with five buffers on the class
-choice of the center port ahead of the intake arbiters. It had been hidden by the worse path.
+spreads it over the flit selection. A path from a center port into a hub endpoint missed by 29.5 ps
+(``center_flit_i[1075]`` to ``migration_rx_flit_o[100]``), with five buffers on the class choice of
+the center port ahead of the intake arbiters. It had been hidden by the worse path.
 
 Every arbiter whose grant selects a flit now has a second copy that drives the selection alone,
 and the destination of a source flit selects one bit of a mask of the destinations that can take
@@ -310,8 +313,7 @@ register. The register starts the fill when its port is ready, in the same cycle
 would have presented the line. The write data path leaves the buffer's read port to a fill in the
 cycle that reads it.
 
-None of these changes adds a cycle to a request, so the hit latencies stay at 6 cycles in the
-yard and 13 in the hub (test ``latency``). The fatal report of an error in the locator table
+None of these changes adds a cycle to a request. The fatal report of an error in the locator table
 leaves the locator one cycle later than before. A migration commit starts only when the engine's
 read register holds the first beat of its moving line, which the locator reads ahead while the
 slot waits for its commit, so a slot that becomes ready to commit while the register holds
@@ -420,8 +422,8 @@ took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``) of wall time. The 
      - -78
      - ``make synth.hub_switch``
 
-``hub_switch`` misses the clock by 78 ps after its second rework (see Timing changes), and every
-other unit meets it. In the default build the 16 routers take about 1.69 million cells: four
+``hub_switch`` misses the clock by 78.4 ps after its second attempt (see Timing changes), and the
+other twelve units meet it. In the default build the 16 routers take about 1.68 million cells: four
 center routers, the two memory corners and the eight edge routers with two local ports each
 (``router_corner``), and the maintenance and spare corners with one (``router_edge``).
 
@@ -739,6 +741,10 @@ and gave the same -22.2 ps and the same worst path. ``router_edge`` and ``router
 the same inline round robin without late requests and were run again (``make synth.router_edge``
 and ``make synth.router_corner``).
 
+On the RTL of this release ``router_center`` meets the clock with +63 ps and 109,386 cells
+(``make synth.router_center``, section Results). Its ten worst paths run from a route bit of a
+local flit (``in_flit_i[356]``) to the count and pointers of a local input buffer.
+
 The second adapter intake added a beat store, five macros, and about 5,900 cells to
 ``core_port``. Its first form missed by 149 ps, from the transaction field of an answer
 (``ep_rx_flit_i[654]``) to the far flags of the reorder buffer (``u_rob.far_q``), because the
@@ -779,8 +785,8 @@ check of the testbench that is too strict (see the Known Issues chapter). With t
 and the OR trees, a ready input passes only a three-way arbiter and the class multiplexer, and the
 switch took -88.8 ps (606,853 cells) from the destination of a source flit through the route table
 and the compare of its center router, the injection arbiter of its class and the flit selection
-(``hub_tx_flit_i[15874]`` to ``center_flit_o[358]``). With the constant masks it meets the clock
-with +94.5 ps and no failing endpoint. The worst path is the same injection path, with 547 ps from
+(``hub_tx_flit_i[15874]`` to ``center_flit_o[358]``). With the constant masks it met the clock
+with +94.5 ps and no failing endpoint. The worst path was the same injection path, with 547 ps from
 the input to the grant of the injection arbiter and 378 ps of fanout buffers, flit selection and
 class selection after it. The cells grew from 399,424 to 607,339 and the area from 49,344 to 75,733
 um2, from the turn registers (about 19,000 flops) and the flit selection of each class at every
