@@ -263,17 +263,19 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - 703,818
      - 20 s
 
-Every row was measured with the present rules, compiled with ``-O2 -mcx16``, in one
-``make -k -j2 -C model WALL_FACTOR=8 COMPILE_LOCK= model`` that also made eleven counterexample
-runs (section Findings). It ran on a machine shared with other builds at a load average of 15 to
-19 on 8 processors and took 56 minutes. With the compile lock left empty, two verifiers could
-compile at once, while the checks still ran one at a time. The check times in the table are
-wall-clock times under that load, and the longest (evictions, 355 s) stayed within the default
-wall-clock limit of 900 s. The Makefile did not yet report processor time in that invocation, so
-the processor times of these checks were not recorded. A check that reaches the limit of 300 s
-of processor time fails its run, and none did. The maint run allows one maintenance
-operation. The migration run was cut from four to three requests, because with four it had not
-finished its liveness check after 900 s in an earlier run compiled with ``-O0``.
+The rows of evictions, displaced, victim and maint_victim were measured after the early write-back
+credit of design review row R20, all but the victim run with ``TIME_LIMIT=900 WALL_FACTOR=4``
+(section Findings). Every other row was measured before that change, compiled with ``-O2 -mcx16``,
+in one ``make -k -j2 -C model WALL_FACTOR=8 COMPILE_LOCK= model`` that also made eleven
+counterexample runs (section Findings). It ran on a machine shared with other builds at a load
+average of 15 to 19 on 8 processors and took 56 minutes. With the compile lock left empty, two
+verifiers could compile at once, while the checks still ran one at a time. The check times in the
+table are wall-clock times under load. The Makefile did not yet report processor time in that
+invocation, so the processor times of those checks were not recorded. A check that reaches the limit
+of 300 s of processor time fails its run, and none of them did. The evictions run after the change
+reaches it and needs ``TIME_LIMIT=900``. The maint run allows one maintenance operation. The
+migration run was cut from four to three requests, because with four it had not finished its
+liveness check after 900 s in an earlier run compiled with ``-O0``.
 
 A tag fault on an empty way (``EMPTY_FAULTS``) strikes any empty way that is neither locked nor
 busy, at any step, and the bank then reports it. The repair_move run allows no
