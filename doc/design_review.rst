@@ -104,7 +104,7 @@ Architecture
      - critical
      - Two local ports per memory interface and per center router, and FillSent on a registered
        sideband.
-     - top-level test ``bandwidth`` (target missed, see Known Issues)
+     - top-level test ``bandwidth`` (98.4% and 98.3%, ``make run.bandwidth.1``)
    * - R11
      - With write-back credits held until the B response, a store stream with dirty victims keeps
        memory only about 40% busy.
@@ -135,18 +135,19 @@ Architecture
      - The beats of a line sit in separate macro columns read together, address tags are written
        only on install, eviction and move, and the directory fields that change on hits live in
        1R1W register files or flops.
-     - top-level test ``hub_throughput`` (target missed, see Known Issues)
+     - top-level test ``hub_throughput``
    * - R15
      - Under static placement the data of a streaming load crosses the mesh from a far yard bank,
        and seven Evicts in nine go far. At 0.85 lines per cycle the locator intake needs 1.18
        flits per cycle, the busiest edge-to-center links 1.03 and the adapter intake 0.91, so no
        buffer or port added elsewhere brings the loaded miss latency near 140 cycles, and the
-       bandwidth test stays at 55.8%.
+       bandwidth test stayed at 55.8% (``make run.bandwidth.1`` on the RTL before the fix).
      - critical
      - Local placement: a miss fills the requester's own yard bank, where the bank picks the victim
        as for any fill. The static bank stays as a second policy, selected by PLACEMENT.STATIC,
        whose reset value selects local placement.
-     - top-level test ``bandwidth`` in the default build (98.4% and 98.3%),
+     - top-level test ``bandwidth`` in the default build (98.4% and 98.3%,
+       ``make run.bandwidth.1``),
        ``payoff_apache`` and ``payoff_ocean`` with local placement and their ``_static`` runs
        under ``make regress``, random runs with either policy and with a change under traffic,
        the locator unit test with both policies, and ``bandwidth_full``, in which every fill of
@@ -217,9 +218,10 @@ Architecture
      - With every fill evicting a valid line, an Allocate keeps its write-back credit until the
        VictimDone even when the victim is clean and no L1 owns it, so the credit is held through
        the probe fence. A locator's seven credits for misses then run out at about 0.19 misses
-       per cycle. In ``bandwidth_full`` 1.94 of a locator's miss registers waited for a credit,
-       the Allocate left 13.9 cycles after allocation, and the VictimDone came 6.5 cycles after
-       FillSent on average, which lengthened every register's life.
+       per cycle. In ``bandwidth_full`` (``make run.bandwidth_full.1``) 1.94 of a locator's miss
+       registers waited for a credit, the Allocate left 13.9 cycles after allocation, and the
+       VictimDone came 6.5 cycles after FillSent on average, which lengthened every register's
+       life.
      - major
      - The credit of a valid victim that the report shows clean and held by no L1 in E or M
        returns with the victim report, as the rule of R3 allows. Its locked way can gain no owner
@@ -229,8 +231,9 @@ Architecture
      - message model runs evictions (covers of both outcomes), displaced, victim and
        maint_victim, counterexample run wb_credit, locator unit test (reports of clean, owned and
        dirty victims), assertion ``mshr_clean_victim_written_back``, top-level tests
-       ``silent_victim`` and ``bandwidth_full`` (1.94 to 0.35 registers waiting for a credit,
-       occupancy 75.3% and 74.8% to 75.6% and 75.4%, still below the target)
+       ``silent_victim`` and ``bandwidth_full`` (``make run.bandwidth_full.1``, 1.94 to 0.35
+       registers waiting for a credit, occupancy 75.3% and 74.8% to 75.6% and 75.4%, still below
+       the target)
 
 Unit protocol
 -------------
