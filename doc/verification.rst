@@ -409,7 +409,8 @@ Directed tests
      - A fill reaches the requester while its Allocate is parked, before and after the Allocate
        arrives and under random traffic. The grant is E for a ReadShared and M otherwise, and the
        installed line has the requester as its one sharer.
-     - R19, bank unit test; the top-level runs stop on the copy check (Known Issues)
+     - R19, bank unit test, and the copy check of every top-level run with a miss, which counts
+       the forwarded copy as held by its miss
    * - three-bankset aliasing
      - Addresses that differ only in bits [7:6] and above are written with distinct values and
        read back.
@@ -1431,21 +1432,23 @@ the window.
      - ``locator_rx_valid_o``, ``locator_rx_flit_o`` and ``locator_rx_ready_i`` of
        ``cm_hub_switch``
      - valid and the ready of the flit's class are both high
-   * - adapter intake
-     - ``core_rx_valid_o``, ``core_rx_flit_o`` and ``core_rx_ready_i`` of ``cm_edge_node``
+   * - adapter mesh intake and local intake, one point each
+     - ``core_rx_valid_o``, ``core_rx_flit_o`` and ``core_rx_ready_i`` of ``cm_edge_node``, one
+       element for each intake
      - valid and the ready of the flit's class are both high
 
 The local ports of a center router are the hub switch's center ports and are counted once, as
-those. The edge node gives its adapter one intake for the flits of the mesh and of the local path,
-so the adapter intake is one point. The flits of that intake whose source is one of the core's
-own yard banks are also printed apart, as the local-path part of it, and are not ranked. The
+those. The edge node gives its adapter two intakes, one for the flits of the mesh and one for
+those of the local path from the core's own yard banks, and each is a point of its own. The
 fabric load is a report and no threshold is checked.
 
-The figures below are from ``make run.bandwidth.1`` in the default build, where both memory
-ports delivered 0.557 lines per cycle in the window. Fills go to the line's static bank in this
-RTL. The model columns give the load that a count of flits per line predicts for static
-placement at 0.85 lines per cycle (locator intake 1.18, busiest edge-to-center link 1.03, adapter
-intake 0.91), and the same scaled to the measured 0.557 lines per cycle.
+The figures below are from ``make run.bandwidth.1`` in the default build on the RTL before local
+placement and the second adapter intake, where fills went to the line's static bank and the adapter
+took the flits of the mesh and of the local path on one intake. Both memory ports delivered 0.557
+lines per cycle in the window, and the local-path part of the busiest intake is told by the flit's
+source. The model columns give the load that a count of flits per line predicts for static placement
+at 0.85 lines per cycle (locator intake 1.18, busiest edge-to-center link 1.03, adapter intake
+0.91), and the same scaled to the measured 0.557 lines per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -2260,9 +2263,12 @@ named in ``dv/coverage.list``, and every run of such a build writes its data to
 ``build/coverage/NAME.SEED.dat``. The runs of ``make test`` in that build are therefore the runs
 of ``make coverage``, which depends on the runs of the listed tests on their seeds of
 ``dv/tests.list`` and merges their data with ``verilator_coverage``. The mutants of that build are
-instrumented too, so that they reuse its compiled objects. The list holds every test of the small
-build except those that fail as known issues (``snoop_answer_small``, ``snoop_parity_small`` and
-``axi_writes_full_small``), because a failed run writes no data.
+instrumented too, so that they reuse its compiled objects. The list holds 70 of the 80 tests of
+the small build. It leaves out ``snoop_answer_small`` and ``snoop_parity_small``, which fail as
+known issues, because a failed run writes no data. It also leaves out ``axi_writes_full_small``,
+``bandwidth_full_small``, ``parity_one_report_small``, ``parity_overtake_small``,
+``probe_fence_small``, ``random_small_placement``, ``random_small_placement_switch`` and
+``stale_writeback_small``, so their lines and cover points do not count in ``make coverage``.
 
 The target prints the lines and branches hit for every file of ``rtl/`` and for ``rtl/`` as a
 whole, and fails when the whole is below 90% of its lines or of its branches, when a listed run
@@ -2377,6 +2383,13 @@ build error, a wall-clock time-out or a line that no longer holds its text is no
 whose test fails unmutated on that seed is reported as skipped. ``make mutants`` runs every row, and
 ``UNITS`` selects rows by their unit column. At most two survivors may be waived, each with its
 reason in ``dv/mutants_waived.txt``.
+
+Every row was run once with ``make mutant.ID`` on the RTL before the early write-back credit of
+design review row R20 and the registers at the center ports of the hub switch. Of the 62 rows, 60
+were killed, and rows 28 and 63 survived and are waived (Known Issues chapter, section Mutants).
+Those two changes touch ``cm_hub_switch.sv``, ``cm_locator.sv`` and ``cm_locator_mshr.sv``, which
+hold rows 13, 24, 47 and 50, and the locator and mesh testbenches, and no row was run again after
+them. Every row's line still holds its text on the RTL of this release.
 
 The lines are drawn by ``scripts/mutants_draw.sh``, which picks a line of the given files with
 ``shuf`` and tries the operators of its fixed list in random order until one fits the line. The class of a row,
@@ -2562,8 +2575,9 @@ Make targets
    * - Target
      - What it runs
    * - ``lint``
-     - Verilator with ``-Wall`` and slang on the default and the ``make pnr`` builds of
-       ``cm_l2_top``. Every waiver carries its reason.
+     - Verilator with ``-Wall`` and slang on every build of ``cm_l2_top`` in the section
+       Configurations, and a check that the register header and the tables of the Registers
+       chapter match ``cm_reg_pkg``. Every waiver carries its reason.
    * - ``test``
      - every unit testbench and every top-level test on fixed seeds, with backpressure, errors,
        reset under traffic and random initial state. It prints the target measurements and a
@@ -2580,7 +2594,7 @@ Make targets
        proof with its engine, depth or "unbounded", result and seconds, and fails if any proof
        fails, is undecided or cannot run. ``make formal-faults`` runs the proofs against their
        deliberate faults, and ``make formal-long`` the proofs too slow for CI (the migration proof
-       to depth 18), both outside CI.
+       to depth 18, the whole locator to depth 13 and its request bound), both outside CI.
    * - ``mutants``
      - the deliberate test bugs of ``dv/mutants.tsv`` (section Mutants), 62 one-line faults, 35 in
        control and 27 in datapath logic, each applied to a copy of the RTL and run against the test
