@@ -43,9 +43,9 @@ Features not complete
        not finish within its 900 s time-out. Its harness never lowers a grant or takes a snoop,
        and its progress bounds count only cycles in which the core is ready and no snoop waits.
        The whole locator is proved to a depth only (see Locator proof with its lookup). There is
-       no proof of the bank, the migration engine or the coherence protocol at the RTL level. The VC buffer proof checks the fields that its sender sets
-       rather than every bit of a flit, and the arbiter's bound holds only for a user that
-       advances it.
+       no proof of the bank, the migration engine or the coherence protocol at the RTL level.
+       The VC buffer proof checks the fields that its sender sets rather than every bit of a
+       flit, and the arbiter's bound holds only for a user that advances it.
    * - Migration proof
      - The safety properties of the migration slots are proved unbounded by induction, with one
        set of two banks, three lines and two of the four slots. The bound on each slot is not
@@ -57,22 +57,29 @@ Features not complete
    * - Locator proof with its lookup
      - The whole locator (lookup, table, miss registers, conflict queue, migration slots and the
        units around them) is proved against two abstract banks to depth 12 in ``make formal`` and
-       to depth 13 in ``make formal-long``, not unbounded. That depth reaches the first misses
-       but no migration, so the migrating-line part of the properties is checked only by
-       ``formal_locator`` and ``formal_locator_one_way`` in simulation and, for the slots alone,
-       by the migration proof. Induction over 4 steps fails on ``read_for_yard`` with an unreachable start state, and no
-       strengthening invariants exist for this harness. The request bound (BOUND 128) is neither
-       proved nor refuted, because ``cm_locator_bound`` (ABC PDR) did not finish within its
-       600 s time-out, so deliberate fault row 25 (a request that never replays) is caught by the simulation test alone and ``make
-       formal-faults`` reports it missed. The harness leaves out dirty victims, tag parity
-       reports, maintenance, static placement and requests from other cores, and the proof runs
-       with two table sets, below the product's range (Verification chapter, section Locator
-       proof).
+       to depth 13 in ``make formal-long``, the deepest bound reached, and not unbounded. That
+       depth reaches the first misses but no migration, so the migrating-line part of the
+       properties is checked only by ``formal_locator`` and ``formal_locator_one_way`` in
+       simulation and, for the slots alone, by the migration proof. Two attempts to close the
+       proof failed. Induction over 4 steps fails its induction step on ``read_for_yard`` from a
+       start state that no reset reaches, and an ABC PDR run of the safety properties reached
+       frame 21 and did not finish within its 2,400 s time-out. The proof would need
+       strengthening invariants that tie the harness's answer queues and bank model to the
+       lookup, the conflict queue, the miss registers, the command FIFOs and the migration slots,
+       and none have been written. A deeper bounded run does not fit ``make formal-long``,
+       because its last step alone took about 10 minutes at depth 13. The request bound (BOUND
+       128) is neither proved nor refuted, because ``cm_locator_bound`` (ABC PDR) did not finish
+       within its 600 s time-out, so deliberate fault row 25 (a request that never replays) is
+       caught by the simulation test alone and ``make formal-faults`` reports it missed. The
+       harness leaves out dirty victims, tag parity reports, maintenance, static placement and
+       requests from other cores, and the proof runs with two table sets, below the product's
+       range (Verification chapter, section Locator proof).
    * - ``make synth``
-     - Thirteen of the thirteen units are measured (Implementation chapter), and two of them miss
-       333 MHz (see Targets not met). Every row is from the current RTL. Timing has no wire load and no repair step other
-       than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
-       and ``locator`` leaves long chains unbalanced.
+     - All thirteen units are measured on the RTL of this release (Implementation chapter,
+       section Results). Twelve meet 333 MHz, and ``hub_switch`` misses it (see Targets not met).
+       Timing has no wire load and no repair step other than buffers at the inputs of macros, and
+       the shorter ABC script used for ``hub_switch`` and ``locator`` leaves long chains
+       unbalanced.
    * - ``make pnr``
      - ``mesh_endpoint`` and ``maint`` pass (Implementation chapter, section Layout). The
        ``mesh_endpoint`` figures predate the hold repair margin and were not measured again.
@@ -84,23 +91,25 @@ Features not complete
        gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed netlist
        passed the reset check, and only the synthesized netlist ran in ``tb_top``.
    * - ``make model``
-     - All 16 runs pass. They were made in one ``make -k -j2 -C model WALL_FACTOR=8
-       COMPILE_LOCK= model`` at a load average of 15 to 19, which took 56 minutes together with
-       eleven counterexample runs. The pipeline model's locator run, which had reached its limit of
-       300 s of processor time after about 1,340,000 of its 1,411,435 states, was cut down to
-       262,702 states with the same properties, with migration starts no longer limited to one, and
-       now takes 62 s of processor time (Models chapter, section Size of the locator run). The
+     - All 16 runs passed before the early write-back credit of design review row R20 changed the
+       message model. They were made in one ``make -k -j2 -C model WALL_FACTOR=8 COMPILE_LOCK=
+       model`` at a load average of 15 to 19, which took 56 minutes together with eleven
+       counterexample runs. The pipeline model's locator run, which had reached its limit of 300 s
+       of processor time after about 1,340,000 of its 1,411,435 states, was cut down to 262,702
+       states with the same properties, with migration starts no longer limited to one, and now
+       takes 62 s of processor time (Models chapter, section Size of the locator run). The
        counterexample runs give_once, fill_id, wb_credit, inv_ordered and sharer_unique and the six
-       pipeline model counterexample runs fail as required, the inv_ordered run on another property than the one the Models chapter names
-       (section Findings), and its trace was not read. The other fifteen message model
-       counterexample runs were not made again. Neither model holds the far request credits
-       (LOC_REQ_CREDITS, 4), because the message model takes a far request into the locator
-       without a credit or a queue limit and the pipeline model takes arrivals at the lookup as
-       inputs. These runs were made on the message model before the early
-       write-back credit of design review row R20. After that change only the evictions,
-       displaced, victim and maint_victim runs and the wb_credit counterexample were made, and the
-       evictions run passed only with ``TIME_LIMIT=900``. With the default limit it stopped in its
-       liveness check after a state search without an error, so it must be cut down.
+       pipeline model counterexample runs fail as required, the inv_ordered run on another property
+       than the one the Models chapter names (section Findings), and its trace was not read. The
+       other fifteen message model counterexample runs were not made again. Neither model holds the
+       far request credits (LOC_REQ_CREDITS, 4), because the message model takes a far request into
+       the locator without a credit or a queue limit and the pipeline model takes arrivals at the
+       lookup as inputs. After the change of row R20 only the evictions, displaced, victim and
+       maint_victim runs and the wb_credit counterexample were made. The evictions run passed only
+       with ``TIME_LIMIT=900``, three times the 300 s of processor time that a run is given by
+       default. With the default limit it stopped in its liveness check after a state search without
+       an error, so ``make model`` with its default settings fails on it until the run is cut down.
+       The other twelve runs were not made again after the change.
    * - ``make regress``
      - Not run as a whole. Every long random run (``regress_random_*``, ``regress_migration_*``
        and ``regress_parity_data_quad``) was made on the RTL before the parity report order of design
@@ -134,7 +143,7 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory, every
        bank set full of valid lines so that every fill evicts (default build)
      - at least 85%
-     - 75.6% (port 0), 75.4% (port 1)
+     - 75.6% (port 0), 75.4% (port 1), after two attempts
      - ``make run.bandwidth_full.1``
    * - The same stream into empty ways with the static placement policy (``bandwidth_static``)
      - at least 85%
@@ -148,41 +157,55 @@ Targets not met
      - ``make run.bandwidth.1``
    * - Worst setup slack at 333 MHz, ASAP7 slow corner, per unit
      - 0 ps or more
-     - ``hub_switch`` -78 (365,803 cells), on the refill of a turn register
-     - ``make synth``
+     - -78.4 ps in ``hub_switch`` (365,803 cells) after two attempts, on the refill of a turn
+       register. The other twelve units meet.
+     - ``make synth.hub_switch``
 
-With local placement, the command credit in the victim report, the locator's two switch sources,
-the read at allocation, fill forwarding, the second adapter intake and the balanced switch ports,
-the stream into empty ways reaches 98.4% and 98.3% (``make run.bandwidth.1``), and a load takes
-126.5 cycles from acceptance to release. This is the first design with all of these changes.
-When every fill evicts a valid line (``bandwidth_full``), the ports reach 75.6% and 75.4%, and a
-load takes 166.4 cycles from acceptance to release against 126.5 in the stream into empty ways.
-Every adapter's reorder buffer holds 31.0 of its 32 entries, half of them loads and half the
-Evicts that the full L1s send with them, so a core keeps about 16 loads in flight, and 85% needs
-a load to take at most about 150 cycles. The steps that grow against the stream into empty ways
-are the fill's way from the memory interface to the bank (28.3 cycles from the first R beat
-against 14.7), the wait for older responses in the reorder buffer (23.6 against 6.3), the far
-request's trip to the locator (16.6 against 12.0) and the wait for a miss register (8.2 against
-7.0). The memory corners' local ports are held by the fabric in 30% and 31% of cycles, and a line
-waits 11.6 cycles from its last R beat to FillSent against 2.7 into empty ways. Every miss sends
-four flits into its locator (the far request, the victim report, the VictimDone and the
+The hub switch met the clock with +94.5 ps in a form that offered a flit of every class at every
+source, which took 607,339 cells. Its rework to one flit per source and cycle missed by 210 ps,
+and the second attempt, which registers the flit that each center port chooses, misses by
+78.4 ps with 365,803 cells (``make synth.hub_switch``, Implementation chapter, section Timing
+changes). The ten worst endpoints all run from a center port's flit through the intake arbiter
+and the refill of a turn register to the ready outputs. Taking the refill out again would remove
+that path, and that form was not synthesized.
+
+The stream with every bank set full (``make run.bandwidth_full.1``) misses its target after two
+attempts. The first was the set of changes of design review rows R15 to R19, after which the
+ports reached 75.3% and 74.8%. The second was the early write-back credit of row R20, after which
+they reach 75.6% and 75.4%, the best figures measured. The step table, the miss register table and
+the load table at the end of this section show where a load spends its time and which points of
+the fabric are busiest.
+
+With local placement, the command credit in the victim report, the locator's two switch sources, the
+read at allocation, fill forwarding, the second adapter intake and the balanced switch ports, the
+stream into empty ways reaches 98.4% and 98.3% (``make run.bandwidth.1``), and a load takes 126.5
+cycles from acceptance to release. When every fill evicts a valid line, a load takes 166.4 cycles
+(``make run.bandwidth_full.1``). Every adapter's reorder buffer holds 31.0 of its 32 entries, half
+of them loads and half the Evicts that the full L1s send with them, so a core keeps about 16 loads
+in flight, and 85% needs a load to take at most about 150 cycles. The steps that grow against the
+stream into empty ways are the fill's way from the memory interface to the bank (28.3 cycles from
+the first R beat against 14.7), the wait for older responses in the reorder buffer (23.6 against
+6.3), the far request's trip to the locator (16.6 against 12.0) and the wait for a miss register
+(8.2 against 7.0). The memory corners' local ports are held by the fabric in 30% and 31% of cycles,
+and a line waits 11.6 cycles from its last R beat to FillSent against 2.7 into empty ways. Every
+miss sends four flits into its locator (the far request, the victim report, the VictimDone and the
 fill-buffer credit) against three into empty ways, and the four locator intakes are the busiest
 points of the fabric at 0.753 to 0.757 flits per cycle, 0.85 when scaled to the target. The
-locator's flits of the response class share the center routers' buffers with the fills that
-cross the hub region (those of cores 4 and 5 from memory port 0 and of cores 0 and 1 from memory
-port 1), which is the likely way from the locator intake to the corner waits. That link was read
-from the loads and was not traced flit by flit.
+locator's flits of the response class share the center routers' buffers with the fills that cross
+the hub region (those of cores 4 and 5 from memory port 0 and of cores 0 and 1 from memory port 1),
+which is the likely way from the locator intake to the corner waits. That link was read from the
+loads and was not traced flit by flit.
 
 The write-back credit of a clean victim that no L1 holds in E or M now returns with the victim
 report (design review row R20). Before that change a locator's 16 miss registers held 1.94 misses
 waiting for a write-back credit, an Allocate left 13.9 cycles after allocation and the VictimDone
-came 6.5 cycles after FillSent on average. With it these are 0.35 misses, 3.6 cycles and 3.2
-cycles, and a miss waits 8.2 cycles for a register against 10.9, but the occupancy moved only from
-75.3% and 74.8% to 75.6% and 75.4%, because the load latency is held by the fabric. A further
-change must take a flit per miss off the locator intake, for example a victim report that also
-says done when the victim needs neither snoops nor a write-back, sent once its probe fence is
-answered. None was made. The steps of a load and the ten busiest points of
-``make run.bandwidth_full.1`` on the present RTL are given below.
+came 6.5 cycles after FillSent on average. With it these are 0.35 misses, 3.6 cycles and 3.2 cycles,
+and a miss waits 8.2 cycles for a register against 10.9, but the occupancy rose by only 0.3 and 0.6
+points, because the load latency is held by the fabric. A further change must take a flit per miss
+off the locator intake, for example a victim report that also says done when the victim needs
+neither snoops nor a write-back, sent once its probe fence is answered. None was made. The steps of
+a load and the ten busiest points of ``make run.bandwidth_full.1`` on the present RTL are given
+below.
 
 .. list-table::
    :header-rows: 1
@@ -353,12 +376,11 @@ Weaknesses
   yard bank. Misses whose read waits for a fill buffer keep their miss-status registers, so one
   core can hold most registers of a locator while other cores' misses wait for one. They progress
   as installs return fill buffers, but no test measures the wait.
-- The timing of the read at allocation (the lookup's allocation, the fill bank and the fill
-  buffer choice in one cycle) was not measured, because ``make synth`` was not run after it.
-- The adapter intake of the fabric load is read at the edge node's one port toward the adapter
-  (``core_rx_valid_o``, ``core_rx_flit_o`` and ``core_rx_ready_i`` of ``cm_edge_node``), and the
-  local-path part of it is told by the flit's source. An adapter with a second intake needs its
-  second port added to ``tb_link_load`` as a point of its own.
+- The fabric load table of the Verification chapter (section Fabric load) was measured on the
+  RTL before local placement and the second adapter intake, when the adapter had one intake and
+  its local-path part was told by the flit's source. ``tb_link_load`` now counts the mesh and the
+  local intake of every adapter as points of their own, and the load table of ``make
+  run.bandwidth_full.1`` in this chapter is from the present RTL.
 - The fabric load scaled to 0.85 lines per cycle assumes that the flits per line stay as
   measured at the lower rate, so the scaled figures are an estimate and not a measurement.
 - ``bandwidth_full`` pairs each victim report with the command pending in its bank endpoint and
@@ -538,8 +560,9 @@ Weaknesses
   delivery bound.
 - The hub switch keeps a second copy of every arbiter whose grant selects a flit. A synthesis
   flow that merges equivalent registers would merge the copies and undo the timing gain.
-- The hub hit takes 14 cycles, the whole of its target, since the center ports of the hub switch
-  register their flits.
+- The hub hit takes 14 cycles (``make run.latency.1``), the whole of its target, so it has no
+  margin. The extra cycle comes from the registers at the center ports of the hub switch, and any
+  further cycle on the path from a core to a hub sub-bank and back misses the target.
 - The coverage exclusions of ``cm_hub_switch.sv`` were taken from a coverage build of the switch
   alone on an earlier form of the file, which showed that the constant functions of the switch
   have line points and no hits outside elaboration. ``make coverage`` was not run on the present
@@ -548,8 +571,11 @@ Weaknesses
 Mutants
 -------
 
-Two rows survive their tests and are waived in ``dv/mutants_waived.txt``. Both are argued from the
-source and neither is proved by eqy.
+Every row of ``dv/mutants.tsv`` was run with ``make mutant.ID`` on the RTL before the early
+write-back credit of design review row R20 and the registers at the center ports of the hub switch,
+and no row was run again after those changes (Verification chapter, section Mutants). Of the 62
+rows, 60 were killed, and the two below survive their tests and are waived in
+``dv/mutants_waived.txt``. Both are argued from the source and neither is proved by eqy.
 
 .. list-table::
    :header-rows: 1
@@ -575,46 +601,41 @@ Forwarded fill and the copy check
 ---------------------------------
 
 The bank forwards a fill to its requester before the install (Protocol chapter, section Forwarded
-fill), and until the install that L1 copy is held by the miss and has no L2 copy. The copy check of
-the top-level testbench still requires an L2 copy naming the core for every L1 copy, so every
-top-level run with a miss stops on it. The check must count the forwarded copy as held by the
-miss, which it does not yet.
-
-With the check changed, on a copy of the testbench only, to skip a line that has no L2 copy, the
-small-build runs of ``make test`` were repeated (79 runs of 74 tests, seed as in the test list).
-73 runs pass and 6 fail. Three are the known failures of ``axi_writes_full_small``,
-``snoop_answer_small`` and ``stale_writeback_small`` listed above, and three are new.
+fill), and until the install that L1 copy has no L2 copy. The copy check of the top-level
+testbench counts such a copy as held by its miss, in the sharer check as well (Verification
+chapter, section Testbench). Before that change 56 small-build tests (61 runs) stopped on the
+check. A first form of the change, made on a copy of the testbench, skipped every line with no L2
+copy. With it the small-build runs of ``make test`` (79 runs of 74 tests, seeds as in the test
+list) gave three failures besides those then known.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Test
-     - Failure with the copy check changed
+     - Failure with the first form of the change
    * - ``random_small_stall_parity`` seed 12
-     - Stops at cycle 59,332 on the memory check. An AXI read of line 000007326 finds stale data
-       in memory, about 300 cycles after a tag parity fault on that line was taken and its parity
-       eviction began. The cause was not traced. Stale WriteBack data in a parity eviction (above)
-       gives the same symptom.
+     - Stopped at cycle 59,332 on the memory check. An AXI read of line 000007326 found stale
+       data in memory, about 300 cycles after a tag parity fault on that line was taken and its
+       parity eviction began. The cause was not traced. Stale WriteBack data in a parity eviction
+       (above) gives the same symptom.
    * - ``migration_source_nack_small``
-     - Stops at cycle 2,096 because the load of the line whose fill waits for a way completes.
-       The test expects it to wait, but its fill is now forwarded while the Allocate is parked.
-       The test must check that the Allocate stays parked instead.
+     - Stopped at cycle 2,096 because the load of the line whose fill waits for a way completed.
+       The test expected it to wait, but its fill is forwarded while the Allocate is parked. The
+       test now checks instead that the parked line is installed nowhere.
    * - ``migration_locked_victim_small``
-     - Stops at cycle 1,659 on the sharer check. Core 0 holds line 0005302f1, and its copy in
-       bank 0 way 14 shows no sharer. By reading the test and the check, way 14 is the locked
+     - Stopped at cycle 1,659 on the sharer check. Core 0 held line 0005302f1, and its copy in
+       bank 0 way 14 showed no sharer. By reading the test and the check, way 14 was the locked
        victim way of an earlier fill, which keeps the line's old tag until that fill installs,
-       and core 0 holds the copy forwarded by the line's new fill. The check leaves a locked
-       victim way out only beside a second copy, so it must also count this forwarded copy as
-       held by the miss. This was not traced in a waveform.
+       and core 0 held the copy forwarded by the line's new fill. This was not traced in a
+       waveform.
 
-Without the change, 56 tests (61 runs) stop on the copy check and 15 runs pass, and
-``axi_writes_full_small``, ``snoop_answer_small`` and ``stale_writeback_small`` fail as listed
-above. The tests of the default build were not run with the forwarding RTL and the unchanged
-check. With the changed check, ``latency``, ``hub_throughput`` and ``payoff_apache`` of the default
-build pass on seed 1 (``make run.latency.1 run.hub_throughput.1 run.payoff_apache.1``): every yard
-hit in 6 cycles and every hub hit in 13, Evict hits to one hub sub-bank at 1.00 per cycle, and a
-mean read latency of 53.2 cycles with migration disabled and 24.6 enabled, 53.9% lower.
+The 8-core run of ``.ci/run`` whose figures the README gives was made with the present check and
+the changed source Nack test. Its three failures were all known issues, so these three tests,
+which ``dv/known_issues.txt`` does not name, passed in it. That run predates the
+early write-back credit of design review row R20 and the registers at the center ports of the hub
+switch. The stop of ``random_small_stall_parity`` seed 12 with the first form was never
+explained.
 
 The case of four Allocates parked in four sets of one bank, holding every command credit until a
 migration's commit frees a way (design review row R17), is built in the bank unit testbench only.
