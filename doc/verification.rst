@@ -2708,7 +2708,7 @@ are those of the full one.
      - 6 rounds
      - ``refill_conflict_long``, 12 rounds
    * - ``migration_cancel_cases`` and ``_small``
-     - delays of 0 to 40 cycles in steps of 6 (``+delay_step``)
+     - delays of 0 to 42 cycles in steps of 6 (``+delay_step``)
      - ``migration_cancel_cases_long`` and ``_small_long``, steps of 4
 
 The flush time of the default build is measured with 256 lines per core by ``make flush-time``,
