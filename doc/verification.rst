@@ -126,12 +126,16 @@ the endpoint it names and while that endpoint is ready for its class, and every 
 within 2,000 cycles. The receivers lower the ready inputs of the request and snoop classes at
 random and keep the response class ready, as a hub endpoint does. The testbench first measures
 every path on an idle fabric against its budget (no cycle over the local path, 4 cycles from an
-adapter to a hub sub-bank, 3 back and 2 per mesh hop), then runs random phases, drains, checks
+adapter to a hub sub-bank, 4 back and 2 per mesh hop), then runs random phases, drains, checks
 that every credit is back, resets the mesh under saturation and sends again from the first cycle
 after the reset. It also records which cores' adapters and yard banks reach each port of the hub
 switch and which cores' yard banks reach each port of a memory corner. Each switch port must carry
 exactly one core (its adapter and yard banks with eight cores, one of the two with four), and each
-memory corner port the yard banks of half the cores (design review row R16).
+memory corner port the yard banks of half the cores (design review row R16). The random phases
+must also refill a turn register of the hub switch in the cycle that its flit leaves for every
+class, empty a turn register in a cycle in which its source moves another class, and hold a flit
+of every class in a center port's output register after it took the last credit of its class, or
+the run fails.
 
 The migration engine's testbench plays the locator and the banks. It checks drops with the engine
 disabled, with an empty token bucket and with a full candidate queue, counts starts against a
@@ -186,6 +190,12 @@ Allocate. In the local case every core misses on a line of one set while the vic
 many cores as the write-back share allows are held. Each miss must fill its own core's yard bank
 and none may wait for another core's report, while a second miss of core 0 to the set must wait
 for the first one's report.
+
+The locator's write-back pool is compared with the model in every cycle. The credits in use must
+equal those that the locator took, less those that the model returned, where a victim report of an
+invalid victim or of a clean victim that no L1 holds in E or M returns one, as does a VictimDone
+without a write-back whose report returned none, and the memory interface returns the rest on the
+sideband. A credit that a message returns reaches the pool one cycle after the model counts it.
 
 The testbench of the locator's maintenance slots (``slots``) starts and ends commands at random,
 in phases that fill and drain the eight slots, and keeps its own copy of them. A free slot must be

@@ -314,6 +314,20 @@ module tb_locator_env
 
   always @(posedge clk_i) clock_started <= 1'b1;
 
+  // write-back pool against the model
+  bit wb_compare;
+  int wb_returns_last;
+  int wb_taken;
+
+  initial begin
+    wb_compare = 1'b0;
+    wb_taken = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (running && rst_n && dut.u_credits.wb_take_i) wb_taken++;
+  end
+
   // the models act at the falling edge, so every transfer happens at the next rising edge
   always @(negedge clk_i) begin
     cm_hdr_t hdr[NUM_CLASSES];
@@ -326,9 +340,21 @@ module tb_locator_env
       end
     end
     if (running && rst_n) begin
+      // The locator takes a credit when it queues a command, so its takes are counted at its
+      // pool. A credit that a victim report or VictimDone returns reaches the pool one cycle after
+      // the model counts it, and a sideband return in the same cycle.
+      if (wb_compare && int'(cfg.wb_share) - int'(wb_pool) !=
+          wb_taken - (env.scoreboard.wb_returned - wb_returns_last)) begin
+        fail($sformatf("write-back credits in use %0d, expected %0d",
+                       int'(cfg.wb_share) - int'(wb_pool),
+                       wb_taken - (env.scoreboard.wb_returned - wb_returns_last)));
+      end
+      wb_returns_last = env.scoreboard.wb_message_returns;
       for (int cls = 0; cls < NUM_CLASSES; cls++) hdr[cls] = tx_flit[cls].hdr;
       env.step(tx_valid, hdr, rx_ready, fatal_valid, fatal_addr, tx_ready, rx_valid, rx_hdr,
                fill_sent, wb_credit);
+      wb_returns_last = env.scoreboard.wb_message_returns - wb_returns_last;
+      wb_compare = 1'b1;
       rx_flit = '{hdr: rx_hdr, data: '0};
       // the memory read travels on its own wires and is checked as the message it stands for
       if (miss_read.valid) begin
@@ -351,6 +377,8 @@ module tb_locator_env
       rx_flit   = '0;
       fill_sent = '0;
       wb_credit = '0;
+      wb_compare = 1'b0;
+      wb_taken = 0;
     end
   end
 

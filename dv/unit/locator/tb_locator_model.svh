@@ -876,6 +876,7 @@ class loc_env;
     wb_return_due = kept;
     wb_credit = 2'(returned);
     scoreboard.wb_outstanding -= returned;
+    scoreboard.wb_returned += returned;
   endfunction
 
   // one cycle, sampled at the falling edge before the rising edge that transfers

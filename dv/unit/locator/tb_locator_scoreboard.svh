@@ -11,6 +11,8 @@ class loc_scoreboard;
   int         cmd_outstanding[int];
   bit         fill_in_use[int][int];
   int         wb_outstanding;
+  int         wb_message_returns;
+  int         wb_returned;
   int         live_peak;
   int         forwards;
   int         allocations;
@@ -300,6 +302,8 @@ class loc_scoreboard;
     pending_choice[key]--;
     if (!hdr.valid_line || (!hdr.dirty && hdr.state != MESI_E && hdr.state != MESI_M)) begin
       wb_outstanding--;
+      wb_message_returns++;
+      wb_returned++;
     end
     release_check(alloc);
   endfunction
@@ -307,7 +311,11 @@ class loc_scoreboard;
   function void victim_done_delivered(loc_alloc alloc, cm_hdr_t hdr);
     alloc.done_delivered = 1'b1;
     alloc.done_delivered_at = env.now;
-    if (!hdr.dirty && (alloc.victim_dirty || alloc.victim_owned)) wb_outstanding--;
+    if (!hdr.dirty && (alloc.victim_dirty || alloc.victim_owned)) begin
+      wb_outstanding--;
+      wb_message_returns++;
+      wb_returned++;
+    end
     release_check(alloc);
   endfunction
 

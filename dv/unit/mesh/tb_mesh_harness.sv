@@ -739,8 +739,8 @@ module tb_mesh_harness
       longint unsigned span;
       addr = cm_laddr_t'($urandom);
       addr[bankset_field_w(NUM_BANKSETS)+:SUBBANK_W] = SUBBANK_W'(1);
-      stream(HUB_BASE + bankset * HUB_SUBBANKS, CLASS_RSP, ep_locator(cm_bankset_t'(bankset)),
-             addr, LOCATOR_BASE + bankset, span);
+      stream(HUB_BASE + bankset * HUB_SUBBANKS, CLASS_RSP, ep_locator(cm_bankset_t'(bankset)), addr,
+             LOCATOR_BASE + bankset, span);
       check_latency("hub sub-bank stream to its locator", span, STREAM_FLITS - 1);
       stream(LOCATOR_BASE + bankset, CLASS_REQ, ep_hub(cm_bankset_t'(bankset)), addr,
              HUB_BASE + bankset * HUB_SUBBANKS + 1, span);
@@ -818,6 +818,98 @@ module tb_mesh_harness
       g_maint_credit[1].full && g_maint_credit[2].full;
   assign credits_full = &router_credits_full && &node_credits_full && &switch_credits_full &&
       &endpoint_credits_full;
+
+  // hub switch cases that random traffic must reach
+  localparam int unsigned SWITCH_SOURCES = MAX_BANKSETS * (cm_mesh_pkg::HUB_SUBBANKS + 3);
+
+  longint unsigned refills[NUM_CLASSES];
+  longint unsigned pops_beside_grant;
+  longint unsigned last_credit_held[NUM_CLASSES];
+
+  initial begin
+    pops_beside_grant = 0;
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      refills[vc] = 0;
+      last_credit_held[vc] = 0;
+    end
+  end
+
+  logic [NUM_CLASSES-1:0] switch_refill[SWITCH_SOURCES];
+  logic switch_pop_beside_grant[SWITCH_SOURCES];
+
+  for (genvar source = 0; source < SWITCH_SOURCES; source++) begin : g_switch_source
+    assign switch_refill[source] = u_mesh.u_hub_switch.g_source[source].refill_class;
+    assign switch_pop_beside_grant[source] = u_mesh.u_hub_switch.turn_pop[source] &&
+        u_mesh.u_hub_switch.source_class[source] != '0;
+  end
+
+  logic [NUM_CLASSES-1:0] switch_last_credit[cm_mesh_pkg::CENTER_PORTS];
+
+  // a flit waits in the output register of a center port while its class has no credit left
+  for (genvar port = 0; port < cm_mesh_pkg::CENTER_PORTS; port++) begin : g_switch_port
+    for (genvar vc = 0; vc < NUM_CLASSES; vc++) begin : g_vc
+      assign switch_last_credit[port][vc] = u_mesh.center_out_valid[port] &&
+          u_mesh.center_out_flit[port].hdr.cls == cm_class_e'(vc) &&
+          !u_mesh.u_hub_switch.credit_available[port][vc];
+    end
+  end
+
+  // a center port sends in the cycle after its choice a flit of the class whose credit it took
+  logic [NUM_CLASSES-1:0] switch_take[cm_mesh_pkg::CENTER_PORTS];
+  logic [NUM_CLASSES-1:0] switch_take_before[cm_mesh_pkg::CENTER_PORTS];
+
+  for (genvar port = 0; port < cm_mesh_pkg::CENTER_PORTS; port++) begin : g_switch_take
+    assign switch_take[port] = u_mesh.u_hub_switch.g_center_out[port].take;
+  end
+
+  always @(posedge clk_i) begin
+    for (int unsigned port = 0; port < cm_mesh_pkg::CENTER_PORTS; port++) begin
+      if (rst_n) begin
+        if (u_mesh.center_out_valid[port] !== (switch_take_before[port] != '0) ||
+            (u_mesh.center_out_valid[port] &&
+             switch_take_before[port] != NUM_CLASSES'(1) << u_mesh.center_out_flit[port].hdr.cls)) begin
+          $fatal(1, "[%s] switch port %0d sent valid %b class %0d after taking credits %b", LABEL,
+                 port, u_mesh.center_out_valid[port], u_mesh.center_out_flit[port].hdr.cls,
+                 switch_take_before[port]);
+        end
+        switch_take_before[port] = switch_take[port];
+      end else begin
+        switch_take_before[port] = '0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      for (int unsigned source = 0; source < SWITCH_SOURCES; source++) begin
+        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+          if (switch_refill[source][vc]) refills[vc]++;
+        end
+        if (switch_pop_beside_grant[source]) pops_beside_grant++;
+      end
+      for (int unsigned port = 0; port < cm_mesh_pkg::CENTER_PORTS; port++) begin
+        for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+          if (switch_last_credit[port][vc]) last_credit_held[vc]++;
+        end
+      end
+    end
+  end
+
+  task automatic check_switch_cases();
+    $display("[%s] turn register refills by class %0d %0d %0d, pops beside another grant %0d",
+             LABEL, refills[CLASS_REQ], refills[CLASS_SNP], refills[CLASS_RSP], pops_beside_grant);
+    $display("[%s] center port flits that took the last credit, by class %0d %0d %0d", LABEL,
+             last_credit_held[CLASS_REQ], last_credit_held[CLASS_SNP], last_credit_held[CLASS_RSP]);
+    for (int unsigned vc = 0; vc < NUM_CLASSES; vc++) begin
+      if (refills[vc] == 0) $fatal(1, "[%s] no turn register refill of class %0d", LABEL, vc);
+      if (last_credit_held[vc] == 0) begin
+        $fatal(1, "[%s] no center port flit of class %0d took the last credit", LABEL, vc);
+      end
+    end
+    if (pops_beside_grant == 0) begin
+      $fatal(1, "[%s] no turn register emptied beside a grant of another class", LABEL);
+    end
+  endtask
 
   // cores whose adapter or yard banks reach each switch port, and yard banks at each corner port
   logic [MAX_CORES-1:0] switch_adapters[cm_mesh_pkg::CENTER_PORTS];
@@ -934,6 +1026,7 @@ module tb_mesh_harness
     end
     $display("[%s] random traffic: %0d flits delivered", LABEL, delivered);
     check_sides();
+    check_switch_cases();
 
     // reset under saturation, then traffic from the first cycle after it
     random_phase(300 + $urandom % 200, 100, 50);
