@@ -397,11 +397,13 @@ channel. Routing is XY. A router takes one cycle and a link takes one cycle. All
 round-robin, so no input starves.
 
 The center routers take the flits of the hub switch on their local inputs without a register
-(``LOCAL_BYPASS``), so a flit can leave in the cycle in which it arrives. Such a flit arrives late
-in the cycle. It is offered only when no stored flit of its input wants an output, and it takes an
-output only when no stored flit of any input asks for that output. A flit that is refused is
-stored and from the next cycle takes its turn in the round robin like any other. The grants of the
-stored flits therefore never depend on the late input.
+(``LOCAL_BYPASS``), so a flit can leave in the cycle in which it arrives. The hub switch drives
+these inputs from the output registers of its center ports. A bypassed flit is offered only when
+no stored flit of its input wants an output, and it takes an output only when no stored flit of
+any input asks for that output. A flit that is refused is stored and from the next cycle takes its
+turn in the round robin like any other. The grants of the stored flits therefore never depend on
+the bypassed input, which was needed when the switch drove these inputs late in the cycle and is
+kept because it costs no cycle.
 
 Delivery is in order for each source port, destination and class, because the path is fixed and
 every buffer is a FIFO. The four sub-banks of a hub bank count as separate sources and
@@ -560,7 +562,8 @@ Each arbiter whose grant selects a flit (the class choice of a source and of a c
 intake of a hub endpoint and the output of a center port) has a second copy with the same requests
 and pointer, whose grant only selects the flit. The handshakes and the credits are taken from the
 first copy and do not wait behind the buffer tree that spreads the grant over every bit of the
-flit. Assertions check that both copies agree in every cycle.
+flit. Assertions check that both copies agree in every cycle. The refill arbiter of a turn
+register has no copy, and its grant drives both the flit selection and the source's ready.
 
 Every class of a source reaches a given destination through one center port or through its one
 turn register, and every center port and router buffer is a FIFO, so delivery stays in order for
