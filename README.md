@@ -7,6 +7,8 @@ hub bank in the center of a 4x4 mesh, and a locator that knows where each of its
 Every tag holds the line's MESI state, an 8-bit sharer vector and a dirty bit. Memory is reached
 through two 256-bit AXI4 masters, and software sees the block through an APB4 register file.
 
+This is release 1.0, whose VERSION register reads 0x0001_0000.
+
 ```
         x=0            x=1              x=2              x=3
  y=0  [mem port 0]---[core 0 + yard]---[core 1 + yard]---[maintenance]
@@ -126,50 +128,76 @@ which exists for `mesh_endpoint` only.
 
 ## Measured results
 
-Results are listed with the target that measured them.
+Results are listed with the target that measured them. The rows of `make test`, `make run.*`,
+`make lint`, `make elab` and `make formal` were measured on release 1.0, the simulations with
+seed 1. The rows of `make formal-long`, synthesis, layout, gate-level runs, coverage, mutants and CI
+were not measured again for this release, and a row marked "not measured on this release" has no
+figure yet.
 
 | result | measured | target | measured by |
 |---|---|---|---|
 | read hit in the own yard, request accepted to first data beat, every core (default build) | 6 cycles | at most 10 | `make test`, test `latency` |
 | read hit in the hub, every core (default build) | 14 cycles | at most 14 | `make test`, test `latency` |
-| eight cores sending ReadUnique to one line, worst completion (default build) | 295 cycles | at most 600 | `make test`, test `bounded_wait` |
-| the same with the migration registers at their reset values (default build) | 296 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
-| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 43.2 and 24.2 cycles, 43.9% lower | at least 20% lower | `make test`, test `payoff_apache` |
-| Equation 1 of the reference document for the same two runs | 18.1 and 11.9 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
-| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 28.5 and 17.5 cycles, 38.7% lower | reported without a threshold | `make test`, test `payoff_ocean` |
-| Equation 1 for the ocean-shaped runs | 11.2 and 8.1 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
-| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build, local placement) | 98.4% and 98.3% | at least 85% | `make run.bandwidth.1` |
-| miss register lifetime from allocation to reuse in that run | 65.1 cycles | about 75 for 85% | `make run.bandwidth.1` |
-| miss registers in use per locator in that run, and misses waiting for one | 14.9 of 16, 1.23 | | `make run.bandwidth.1` |
+| eight cores sending ReadUnique to one line, worst completion (default build) | 281 cycles | at most 600 | `make test`, test `bounded_wait` |
+| the same with the migration registers at their reset values (default build) | 295 cycles | at most 600 | `make test`, test `bounded_wait_migration` |
+| mean read latency, request accepted to first data beat, apache-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 46.4 and 25.4 cycles, 45.2% lower | at least 20% lower | `make test`, test `payoff_apache` |
+| Equation 1 of the reference document for the same two runs | 20.6 and 12.6 cycles | printed beside the measured mean | `make test`, test `payoff_apache` |
+| mean read latency, ocean-shaped workload, migration disabled and enabled (default build, local placement, seed 1) | 27.5 and 17.7 cycles, 35.4% lower | reported without a threshold | `make test`, test `payoff_ocean` |
+| Equation 1 for the ocean-shaped runs | 11.6 and 8.4 cycles | printed beside the measured mean | `make test`, test `payoff_ocean` |
+| AXI read data occupancy per port, all cores streaming misses with full L1s, 50-cycle memory (default build, local placement) | 98.6% and 98.5% | at least 85% | `make run.bandwidth.1` |
+| miss register lifetime from allocation to reuse in that run | 64.9 cycles | about 75 for 85% | `make run.bandwidth.1` |
+| miss registers in use per locator in that run, and misses waiting for one | 14.9 of 16, 1.22 | | `make run.bandwidth.1` |
 | miss register allocation to AR handshake in that run | 3.4 cycles (4 at the 90th percentile) | 3 (missed) | `make run.bandwidth.1` |
-| load latency from request accepted to release in that run | 126.5 cycles (140 at the 90th percentile) | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
-| busiest fabric points in that run at 0.983 lines per cycle: edge-to-center link (core 4), locator intakes, memory corner to edge link | 0.742, 0.737 to 0.738, 0.737 flits per cycle | each at most about 0.65 at 0.85 lines per cycle (0.642, 0.638 and 0.637 scaled) | `make run.bandwidth.1` |
-| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 4,531 of 4,531, 75.6% and 75.4% | every fill, at least 85% (missed) | `make run.bandwidth_full.1` |
-| AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.8% | at least 85% | `make run.mem_if.1` |
+| load latency from request accepted to release in that run | 126.0 cycles (139 at the 90th percentile) | at most about 150 for 85% with 16 misses per core | `make run.bandwidth.1` |
+| busiest fabric points in that run at 0.986 lines per cycle: edge-to-center link (core 0), locator intakes, memory corner to edge link | 0.745, 0.739 to 0.741, 0.739 flits per cycle | each at most about 0.65 at 0.85 lines per cycle (0.643, 0.638 to 0.639 and 0.637 to 0.638 scaled) | `make run.bandwidth.1` |
+| the same streams over 16 sets of every bankset with every bank set full: fills in the window that evicted a valid line, and AXI read data occupancy per port | 4,513 of 4,513, 75.2% and 75.5% | every fill, at least 85% (missed, the run fails) | `make run.bandwidth_full.1` |
+| AXI read data occupancy of one memory interface alone, 50-cycle memory | 95.5% (3,823 of 3,999 cycles) | at least 85% | `make run.mem_if.1` |
 | back-to-back Evict hits to one hub sub-bank | 1.00 per cycle | 1 per cycle | `make test`, test `hub_throughput` |
 | ReadShared hits to one hub sub-bank, beats on its response link | 1.00 per cycle | every cycle | `make test`, test `hub_throughput` |
-| full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 47,857 cycles, about 1.3 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
-| full flush of the empty cache (default build) | 36,889 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
-| full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,017 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
+| one mesh hop, router and link together, on every path from an adapter to a far yard bank and from a memory corner to a yard bank (default build) | 2 cycles per hop on every path (4 to 10 cycles to a far yard bank, 4 to 12 from a memory corner) | one cycle per router and one per link | `make run.mesh.1` |
+| AXI reads outstanding for one bankset with every miss register of its locator busy (default build) | 16 of 16 in bankset 0, the only locator that the test fills | 16 miss registers per locator, 64 misses outstanding in total | `make test`, test `miss_registers_full` |
+| writes waiting for B on one memory port with every write-back buffer entry of that port in use (default build) | 16 of 16 on port 0, which holds half of the 32 entries (port 1 is not filled by the test) | a 32-entry write-back buffer | `make test`, test `axi_writes_full` |
+| reads of one memory interface against its write-back buffer under random traffic: buffered lines served from the buffer, lines of issued writes held until B | passed, 664 of 2,663 fills served from the buffer and 175 issued after a pending write | read-after-write checks against the buffer | `make run.mem_if.1` |
+| migration slots of one bankset in use at once, random traffic with three resets (default build) | 4 | up to 4 migrations in flight | `make test`, test `reset_traffic` |
+| full flush of the empty cache, written in the first cycle after reset, tag sweep included (default build) | 43,748 cycles, about 1.2 per way of a locator (36,864 ways) | none stated | `make test`, test `maint_reset`, seed 1 |
+| full flush of the empty cache (default build) | 36,890 cycles, 1.00 per way of a locator | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
+| full flush with 512 resident lines, 128 per locator, a quarter of them dirty (default build) | 37,018 cycles, 1.00 cycle per resident line of a locator above the empty flush | in proportion to the lines | `make test`, test `maint_flush_time`, seed 1 |
+| reset of the block in mid-traffic, three times with 131 to 158 requests outstanding (default build) | passed | each reset tested alone and in mid-traffic | `make test`, test `reset_traffic` |
+| a core request and an APB transfer presented in the first cycle after reset ends (default build) | passed, the transfer done 262 cycles and `init_done_o` high 260 cycles after reset | an access in the first cycle after each reset | `make test`, test `reset_first_cycle` |
+| reset 927 and 2,264 cycles into a full flush, then a flush written in the first cycle after reset (default build) | passed | the same | `make test`, test `maint_reset` |
+| near-probe hit racing the line's departure, as a fill victim (yard, hub and memory rounds) and by a migration (32 rounds) (default build) | passed | tested | `make test`, tests `probe_race` and `migration_probe_race` |
+| swap victim that is itself being written back, 12 rounds (default build) | passed | tested | `make test`, test `migration_writeback` |
+| two Upgrades from sharers in the same cycle, 6 lines (default build) | passed, one M without data and the other M with data each time | tested | `make test`, test `upgrade_race` |
+| hub set filled entirely with shared lines (default build) | passed, the least recently used line spilled to a yard | tested | `make test`, test `migration_hub_full` |
+| correctable ECC error on a migrating line (default build) | passed | tested | `make test`, test `migration_ecc` |
+| uncorrectable error from an AXI read error and from an injected double-bit error (default build) | passed, returned poisoned and never clean | tested | `make test`, tests `poison_axi` and `poison_inject` |
+| single writer or many readers, exactly one valid L2 copy of every line also mid-swap, a sharer bit for every L1 copy, and every read against the reference model, checked throughout each top-level run | no violation in the 21 passing top-level runs of this table | checked in every run | `make test` |
+| runs of the small-test, three-bankset and four-bankset builds (4 and 8 cores, 2 to 4 banksets, 32 to 256 KiB banks, 4 to 16 miss registers) | not measured on this release | tests cover those sizes | `make test`, `make regress` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet (`router_center` +63 ps, `bank_yard` +63 ps and `hub_subbank` +73 ps the closest); `hub_switch` -78 ps after its center port registers, the second attempt (missed). `locator` +145 ps after the early write-back credit | 0 ps or more | `make synth` |
 | cells of the hub switch, default build, before its rework to one flit per source and cycle and now | 607,339 and 365,803 (60%) | a fraction of the earlier count | `make synth.hub_switch` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
 | `maint` of the small build laid out at 333 MHz (20,198 cells, no macro): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC, wall time | 0, 0, +569.5 and +44.2 ps at WC, +794.9 and +20.1 ps at BC, 81 minutes | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=maint` |
+| `bank_data` (13,282 cells with 12 macros) and `migration` (27,583 cells) of the small build laid out at 333 MHz | not measured on this release | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=bank_data`, `make pnr PNR_UNIT=migration` |
 | the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
 | the same netlist in Icarus Verilog, every register unknown at the start, control outputs during and after reset | every control output known | every control output known | `make gates-reset` |
+| Verilator `-Wall` and slang on the five builds, and the register header and Registers chapter against `cm_reg_pkg` | passed, no warning in any build (three Verilator waivers, each with its reason), 545 s of CPU time | no warning, every waiver with a reason | `make lint` |
+| Yosys elaboration of the five builds | passed on every build, 852 s of CPU time and at most 8.9 GB | no unintended latch, combinational loop, undriven or multiply driven net | `make elab` |
+| `make lint test elab` alone on 8 cores | not measured on this release | about ten minutes | `make -j8 lint test elab` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds, runs, proofs and layouts used the other six cores (load average 9 to 36) | 60.8 minutes (107 minutes of user and 11 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed, 44 mutants (42 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
 | `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 22.3 minutes, 177 runs passed, 3 failed (all known issues), 9 proofs passed, 50 mutants (48 killed, 1 waived, 1 not killed, see below), coverage 99.3% of lines, 98.4% of branches and 56 of 56 cover points, lint and elaboration passed | under 30 on 8 cores | `.ci/run` |
 | deliberate test bugs of `dv/mutants.tsv`, every row run on this RTL after the locator testbench change | 62 rows, 60 killed, 2 waived (rows 28 and 63), none survived, 3,726 s CPU for their front ends, C++ and runs (rows 53 to 64: 493 s), under a load average of about 17 | every row killed or waived, at most two waived | `make mutant.ID` for every row, `scripts/mutants_run.sh summary` |
 | RTL lines and branches hit by the small-build runs of `dv/coverage.list` | 99.3% and 98.4% | at least 90% | `make coverage` |
 | cover points hit by those runs | 56 of 56 | every point | `make coverage` |
 | CPU time that coverage adds to CI (instrumented small build, its runs and mutants, two more runs, the report), against the same part without coverage | about 10 minutes (build, runs and report 1,540 s against 1,039 s without coverage) | the whole of `.ci/run` under 30 minutes on 8 cores and under 100 on 2 | `make test coverage` of the small build, `scripts/mutants_run.sh run 30 1` |
-| SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter, mesh VC buffer, reorder buffer and locator credit unit | 7 of 7 pass, all unbounded, 133 s of CPU time | every proof passes | `make formal` |
-| SymbiYosys proof of the safety of the locator's migration slots (two banks, three lines, two slots) | pass, unbounded by induction, 55 s of wall time and 55 s of CPU time | every proof passes | `make formal` |
-| the same harness with the bound on each slot, to depth 15 | pass, 49 s of wall time and 47 s of CPU time (the bound lies beyond the depth) | every proof passes | `make formal` |
+| SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter, mesh VC buffer, reorder buffer and locator credit unit | 7 of 7 pass, all unbounded, 127 s of wall time together | every proof passes | `make formal` |
+| SymbiYosys proof of the safety of the locator's migration slots (two banks, three lines, two slots) | pass, unbounded by induction, 82 s of wall time | every proof passes | `make formal` |
+| the same harness with the bound on each slot, to depth 15 | pass, 52 s of wall time (the bound lies beyond the depth) | every proof passes | `make formal` |
 | the same harness to depth 18 | pass, 32 s of wall time and 33 s of CPU time (310 s and 305 s before the invariants were added) | every proof passes | `make formal-long` |
-| SymbiYosys proof of the whole locator (lookup, table, miss registers, conflict queue, migration slots) against two abstract banks: no line lost or duplicated | pass to depth 12, 151 s of wall time and 49 s of CPU time, not unbounded | every proof passes, unbounded | `make formal` |
+| SymbiYosys proof of the whole locator (lookup, table, miss registers, conflict queue, migration slots) against two abstract banks: no line lost or duplicated | pass to depth 12, 61 s of wall time, not unbounded | every proof passes, unbounded | `make formal` |
 | the same harness to depth 13 | pass to depth 13, 899 s of wall time and 332 s of CPU time, not unbounded | every proof passes, unbounded | `make formal-long` |
 | the same harness with every request answered within 128 cycles | not proved: ABC PDR did not finish within its 600 s time-out; 33 cycles at most in simulation (`formal_locator`, seeds 1 to 4) and 51 with one way per bank (`formal_locator_one_way`) | every proof passes | `make formal-long` |
+| the properties of every proof as concurrent SVA in Verilator, each harness for 200,000 cycles of random stimulus with 50 resets | 10 of 10 runs pass, oldest locator request 33 cycles and 48 with one way per bank (seed 1) | every property also run as SVA in Verilator | `make test`, tests `formal_*` |
+| the message and pipeline models of the protocol in Murphi, rumur at three cores and two banks per bankset | not measured on this release | ownership, data, order and deadlock checked, each model within five minutes | `make model` |
 
 The bandwidth test splits every load accepted in its window into the steps below, in cycles
 (`make run.bandwidth.1`, default build). The Known issues chapter says which steps queue, and the
@@ -179,23 +207,23 @@ Verification chapter (section Fabric load) gives the load of every link, port an
 |---|---|---|---|
 | acceptance to near probe sent | 1.5 | 3 | `make run.bandwidth.1` |
 | acceptance to yard answer | 6.3 | 8 | `make run.bandwidth.1` |
-| acceptance to hub answer | 23.9 | 33 | `make run.bandwidth.1` |
-| later near answer to far request sent | 2.7 | 4 | `make run.bandwidth.1` |
-| far request sent to locator input queue | 12.0 | 20 | `make run.bandwidth.1` |
+| acceptance to hub answer | 24.3 | 33 | `make run.bandwidth.1` |
+| later near answer to far request sent | 2.6 | 4 | `make run.bandwidth.1` |
+| far request sent to locator input queue | 11.6 | 20 | `make run.bandwidth.1` |
 | input queue to lookup | 0.8 | 2 | `make run.bandwidth.1` |
-| lookup to miss register allocation | 7.0 | 15 | `make run.bandwidth.1` |
+| lookup to miss register allocation | 7.0 | 14 | `make run.bandwidth.1` |
 | allocation to AR handshake | 3.4 | 4 | `make run.bandwidth.1` |
 | AR to first R beat | 52.3 | 54 | `make run.bandwidth.1` |
-| first R beat to fill flit at the bank | 14.7 | 21 | `make run.bandwidth.1` |
+| first R beat to fill flit at the bank | 14.5 | 20 | `make run.bandwidth.1` |
 | fill at the bank to install | 3.3 | 4 | `make run.bandwidth.1` |
 | install to first beat at the adapter (the beats are forwarded before the install) | 0.0 | 0 | `make run.bandwidth.1` |
-| arrival at the adapter to release in order | 6.3 | 16 | `make run.bandwidth.1` |
-| acceptance to release | 126.5 | 140 | `make run.bandwidth.1` |
-| Evict or WriteBack, acceptance to release | 122.6 | 138 | `make run.bandwidth.1` |
-| far request credit, request sent to credit back | 19.4 | 28 | `make run.bandwidth.1` |
+| arrival at the adapter to release in order | 6.2 | 16 | `make run.bandwidth.1` |
+| acceptance to release | 126.0 | 139 | `make run.bandwidth.1` |
+| Evict or WriteBack, acceptance to release | 122.2 | 137 | `make run.bandwidth.1` |
+| far request credit, request sent to credit back | 20.0 | 28 | `make run.bandwidth.1` |
 
 In that run the fills find empty ways. With every bank set full, so that every fill evicts a
-valid line (`make run.bandwidth_full.1`), the occupancy falls to 75.6% and 75.4%, and the Known
+valid line (`make run.bandwidth_full.1`), the occupancy falls to 75.2% and 75.5%, and the Known
 issues chapter gives its step and load tables.
 
 The payoff workloads follow rows of Table 1 of "Nahalal: Memory Organization for Chip
