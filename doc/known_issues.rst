@@ -143,7 +143,8 @@ Targets not met
    * - AXI read data occupancy, all cores streaming misses with full L1s, 50-cycle memory, every
        bank set full of valid lines so that every fill evicts (default build)
      - at least 85%
-     - 75.6% (port 0), 75.4% (port 1), after two attempts
+     - 75.2% (port 0), 75.5% (port 1) on this release after two attempts, and 75.6% and
+       75.4% before the center port registers of the hub switch
      - ``make run.bandwidth_full.1``
    * - The same stream into empty ways with the static placement policy (``bandwidth_static``)
      - at least 85%
@@ -172,7 +173,8 @@ that path, and that form was not synthesized.
 The stream with every bank set full (``make run.bandwidth_full.1``) misses its target after two
 attempts. The first was the set of changes of design review rows R15 to R19, after which the
 ports reached 75.3% and 74.8%. The second was the early write-back credit of row R20, after which
-they reach 75.6% and 75.4%, the best figures measured. The step table, the miss register table and
+they reached 75.6% and 75.4%, the best figures measured. The center port registers of the hub
+switch, added after it, leave 75.2% and 75.5% on this release (seed 1). The step table, the miss register table and
 the load table at the end of this section show where a load spends its time and which points of
 the fabric are busiest.
 
@@ -204,7 +206,7 @@ and a miss waits 8.2 cycles for a register against 10.9, but the occupancy rose 
 points, because the load latency is held by the fabric. A further change must take a flit per miss
 off the locator intake, for example a victim report that also says done when the victim needs
 neither snoops nor a write-back, sent once its probe fence is answered. None was made. The steps of
-a load and the ten busiest points of ``make run.bandwidth_full.1`` on the present RTL are given
+a load and the ten busiest points of ``make run.bandwidth_full.1`` on the RTL before the center port registers of the hub switch are given
 below.
 
 .. list-table::

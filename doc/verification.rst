@@ -1348,23 +1348,23 @@ Targets
      - all eight cores send ReadUnique to one line, and every request completes within 600 cycles
      - ``make test``, tests ``bounded_wait`` (migration disabled) and ``bounded_wait_migration``
        (migration registers at their reset values)
-     - 295 cycles, and 296 with migration enabled (seed 1)
+     - 281 cycles, and 295 with migration enabled (seed 1)
    * - memory bandwidth
      - with a fixed 50-cycle memory and all cores streaming misses in aligned streams, read data
        occupies each AXI port in at least 85% of cycles
      - ``make run.bandwidth.1``, and ``make run.bandwidth_full.1`` with every fill evicting
-     - 98.4% and 98.3%, and 75.6% and 75.4% with every fill evicting (missed)
+     - 98.6% and 98.5%, and 75.2% and 75.5% with every fill evicting (missed)
    * - migration payoff
      - an eight-core workload shaped after the apache row of Table 1 of the reference document,
        with 58.25% of accesses to shared lines, 34.33% of lines shared and 47.91% of accesses to
        read-write shared lines, has an average L2 latency at least 20% lower than the same build
        with migration disabled
      - ``make test``, test ``payoff_apache``
-     - 43.2 cycles disabled and 24.2 enabled, 43.9% lower (seed 1)
+     - 46.4 cycles disabled and 25.4 enabled, 45.2% lower (seed 1)
    * - ocean comparison
      - the same comparison with 6.99% of accesses to shared lines, reported without a threshold
      - ``make test``, test ``payoff_ocean``
-     - 28.5 cycles disabled and 17.5 enabled, 38.7% lower (seed 1)
+     - 27.5 cycles disabled and 17.7 enabled, 35.4% lower (seed 1)
 
 The bandwidth test also prints where a miss register spends its life, from the locators, the
 memory interfaces and the AXI ports, and how full the locators are. It prints the flits per cycle
@@ -1540,10 +1540,12 @@ acceptance to release. The run took 93 s of CPU time on a machine with a load av
 In ``bandwidth_full_small`` (seed 1) the 160 bank sets were full after 24,864 cycles and all 797
 fills in the window evicted. Before the early write-back credit of design review row R20, 512
 bank sets filled and all 4,500 fills of the window evicted a valid line, the ports delivered
-75.3% and 74.8%, and a load took 168.4 cycles. On the present RTL, 512 bank sets were full after
+75.3% and 74.8%, and a load took 168.4 cycles. On the RTL after that credit and before the
+center port registers of the hub switch, 512 bank sets were full after
 9,056 cycles (1,200 lines per core), all 4,531 fills of the window evicted a valid line and
 paired with their commands, the ports delivered 75.6% and 75.4%, and a load took 168.2 cycles
-from presentation to completion at the L1 agent.
+from presentation to completion at the L1 agent. On this release the same run evicts with all
+4,513 fills of its window and the ports deliver 75.2% and 75.5%.
 
 The reference document is "Nahalal: Memory Organization for Chip Multiprocessors", and Table 1 is
 in its Section III. The migration report prints Equation 1 of its Section 5.2.2, evaluated from
