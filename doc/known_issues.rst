@@ -206,8 +206,8 @@ and a miss waits 8.2 cycles for a register against 10.9, but the occupancy rose 
 points, because the load latency is held by the fabric. A further change must take a flit per miss
 off the locator intake, for example a victim report that also says done when the victim needs
 neither snoops nor a write-back, sent once its probe fence is answered. None was made. The steps of
-a load and the ten busiest points of ``make run.bandwidth_full.1`` on the RTL before the center port registers of the hub switch are given
-below.
+a load and the ten busiest points of ``make run.bandwidth_full.1`` on the RTL before the center
+port registers of the hub switch are given below.
 
 .. list-table::
    :header-rows: 1
