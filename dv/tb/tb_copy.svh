@@ -66,8 +66,9 @@ class tb_copy;
   static longint unsigned clear_deadline[longint unsigned];
   static longint unsigned clears_awaited;
 
-  // ways of ended slots filled by the bank ahead of the table, by place, with the line held and
-  // the cycle by which the locator table must name it there
+  // ways filled by the bank ahead of the table, after the end of a slot or beside a locked fill
+  // victim of the same line, by place, with the line held and the cycle by which the locator
+  // table must name it there
   static longint unsigned fill_line[longint unsigned];
   static longint unsigned fill_deadline[longint unsigned];
   static longint unsigned fills_awaited;
@@ -586,6 +587,27 @@ class tb_copy;
     return 1;
   endfunction
 
+  // A line that left a way as a fill victim may miss again while that way still holds its old
+  // tag, locked. The new fill bank installs the line once the fill has been forwarded and its own
+  // victim has left, which for an empty victim way can come before its victim report reaches the
+  // locator, so the table names the new way a few cycles later. A bank copy in the fill bank of
+  // an installed miss of the line is awaited like a fill after the end of a slot.
+  static function bit filled_ahead(longint unsigned line, longint unsigned place);
+    place_t where;
+    if (fill_deadline.exists(place) && fill_line[place] == line) return 1;
+    if (!misses.exists(line)) return 0;
+    where = place_of(place);
+    foreach (misses[line][index]) begin
+      if (misses[line][index].installed && misses[line][index].bank == where.bank) begin
+        fill_line[place] = line;
+        fill_deadline[place] = tb_cycle + 64'(request_bound());
+        fills_awaited++;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   static function bit named_here(longint unsigned place, longint unsigned line);
     return locator_entry.exists(place) && entry_valid(locator_entry[place]) &&
         entry_line(place, locator_entry[place]) == line;
@@ -662,9 +684,12 @@ class tb_copy;
       end
     end else if (copies == 1 && locked >= 0 && !named_here(places[0], line) &&
                  !locked_victim(places[0], line) && !slot_way(line, places[0])) begin
-      tb_fail($sformatf(
-              "line %s is valid beside its locked victim way in %s, where the table does not name it and no migration holds it:%s (%s)",
-              line_name(line), place_name(places[0]), places_text(line), table_text(places[0])));
+      if (!filled_ahead(line, places[0])) begin
+        tb_fail($sformatf(
+                "line %s is valid beside its locked victim way in %s, where the table does not name it and no migration or miss holds it:%s (%s)",
+                line_name(line), place_name(places[0]), places_text(line),
+                table_text(places[0])));
+      end
     end
 
     // until its commit a migrating line stays in its source way
@@ -811,7 +836,7 @@ class tb_copy;
     foreach (fill_deadline[place]) begin
       if (tb_cycle > fill_deadline[place]) begin
         tb_fail($sformatf(
-                "%s holds line %s since the end of a migration, and the locator table does not name it there after the request bound",
+                "%s holds line %s, installed ahead of the locator table, and the table does not name it there after the request bound",
                 place_text(place), line_name(fill_line[place])));
       end
     end
@@ -901,7 +926,7 @@ class tb_copy;
     end
     foreach (fill_deadline[place]) begin
       tb_fail($sformatf(
-              "%s holds line %s since the end of a migration, and the locator table does not name it there at the end of the test",
+              "%s holds line %s, installed ahead of the locator table, and the table does not name it there at the end of the test",
               place_text(place), line_name(fill_line[place])));
     end
     tb_note($sformatf(
