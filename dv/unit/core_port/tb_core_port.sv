@@ -684,6 +684,301 @@ module tb_core_port;
     if (dut.u_wb.busy_q != '0) fail("two pulls: a WriteBack buffer stayed busy");
   endtask
 
+  // Three fences wait for the near probes of their lines, so one fence entry is left. A fence on
+  // each intake then arrives in one cycle. The mesh intake takes the last entry, and the local
+  // intake stays not ready for the snoop class until two entries are free, one of them for the
+  // mesh intake. Every fence is answered to its own bank, and a waiting fence only after both
+  // near answers of its probe.
+  task automatic run_fence_last_entry();
+    cm_laddr_t line        [5];
+    cm_ep_t    src         [5];
+    cm_txn_t   txn         [3];
+    cm_hdr_t   local_fence;
+    bit        local_taken;
+    reset();
+    for (int index = 0; index < 5; index++) begin
+      line[index] = cm_laddr_t'(34'h0_0aa0_0000 + 34'(4 * index));
+      src[index] = (index == 4) ? ep_yard(CORE, addr_bankset(line[index], NUM_BANKSETS)) :
+          ep_hub(addr_bankset(line[index], NUM_BANKSETS));
+    end
+    for (int index = 0; index < 3; index++) request(REQ_READ_SHARED, line[index]);
+    step(4);
+    for (int index = 0; index < 3; index++) begin
+      if (!probe_of(line[index], txn[index])) begin
+        fail($sformatf("last fence entry: no near probe for line %0d", index));
+        return;
+      end
+      place(INTAKE_MESH, index, header(CLASS_SNP, OP_FENCE, src[index], line[index]));
+    end
+    play(0, 2);
+    step(2);
+
+    // one entry left, and it belongs to the mesh intake
+    if (rx_ready[INTAKE_MESH][CLASS_SNP] !== 1'b1) begin
+      fail("last fence entry: mesh intake not ready with one entry free");
+    end
+    if (rx_ready[INTAKE_LOCAL][CLASS_SNP] !== 1'b0) begin
+      fail("last fence entry: local intake ready although the one free entry is the mesh's");
+    end
+
+    // The local fence is offered as the edge node would, only while its intake is ready. The
+    // fence without a probe frees its entry again, which leaves the local intake not ready.
+    local_fence = header(CLASS_SNP, OP_FENCE, src[4], line[4]);
+    rx_valid[INTAKE_MESH] = 1'b1;
+    rx_flit[INTAKE_MESH] = '{hdr: header(CLASS_SNP, OP_FENCE, src[3], line[3]), data: '0};
+    offer_fence(local_fence, 12, local_taken);
+    if (local_taken) fail("last fence entry: local fence taken with one entry free");
+    if (fence_acks() != 1) begin
+      fail($sformatf(
+           "last fence entry: %0d fences answered, only the probe-free one expected", fence_acks()
+           ));
+    end
+
+    // the first probe is answered, its fence leaves and the local fence gets an entry
+    answer_probe(line[0], txn[0], src[0], 0);
+    step(4);
+    offer_fence(local_fence, 12, local_taken);
+    if (!local_taken) begin
+      fail("last fence entry: the local fence was never taken");
+      return;
+    end
+    step(4);
+    if (fence_acks() != 3) begin
+      fail($sformatf(
+           "last fence entry: %0d fences answered before the last two probes, 3 expected",
+           fence_acks()
+           ));
+    end
+
+    answer_probe(line[1], txn[1], src[1], 1);
+    answer_probe(line[2], txn[2], src[2], 2);
+    step(20);
+    foreach (answers[index]) begin
+      if (answers[index].hdr.op == OP_FENCE_ACK) begin
+        bit known;
+        known = 1'b0;
+        for (int fence = 0; fence < 5; fence++) begin
+          if (answers[index].hdr.addr == line[fence] && answers[index].hdr.dst == src[fence]) begin
+            known = 1'b1;
+          end
+        end
+        if (!known) begin
+          fail($sformatf(
+               "last fence entry: fence answer for line %h to endpoint %0d",
+               answers[index].hdr.addr,
+               answers[index].hdr.dst
+               ));
+        end
+      end
+    end
+    if (fence_acks() != 5) begin
+      fail($sformatf("last fence entry: %0d fences answered, 5 expected", fence_acks()));
+    end
+    if (beats.size() != 6) begin
+      fail($sformatf("last fence entry: %0d response beats taken, 6 expected", beats.size()));
+    end
+    check_idle("last fence entry");
+  endtask
+
+  function automatic int unsigned fence_acks();
+    int unsigned count;
+    count = 0;
+    foreach (answers[index]) if (answers[index].hdr.op == OP_FENCE_ACK) count++;
+    return count;
+  endfunction
+
+  // a fence on the local intake, offered only while that intake is ready for the snoop class
+  task automatic offer_fence(input cm_hdr_t fence, input int cycles, output bit taken);
+    taken = 1'b0;
+    for (int wait_cycle = 0; wait_cycle < cycles && !taken; wait_cycle++) begin
+      rx_valid[INTAKE_LOCAL] = rx_ready[INTAKE_LOCAL][CLASS_SNP];
+      rx_flit[INTAKE_LOCAL] = '{hdr: fence, data: '0};
+      taken = rx_valid[INTAKE_LOCAL];
+      step(1);
+      rx_valid[INTAKE_MESH] = 1'b0;
+    end
+    idle_intakes();
+  endtask
+
+  // a near probe answered with data by the hub and with a miss by the yard
+  task automatic answer_probe(input cm_laddr_t addr, input cm_txn_t txn, input cm_ep_t hub,
+                              input int index);
+    cm_hdr_t  hdr;
+    cm_data_t data[BEATS];
+    data[0] = {8{32'(32'hfe00_0000 + index)}};
+    data[1] = ~data[0];
+    hdr = header(CLASS_RSP, OP_RSP_DATA, hub, addr);
+    hdr.txn = txn;
+    hdr.state = MESI_E;
+    place_answer(0, hdr, data);
+    hdr = header(CLASS_RSP, OP_RSP_MISS, ep_yard(CORE, addr_bankset(addr, NUM_BANKSETS)), addr);
+    hdr.txn = txn;
+    place(INTAKE_LOCAL, 0, hdr);
+    play(0, 1);
+  endtask
+
+  // A ReadUnique misses both near banks and its line is filled into the own yard bank, which
+  // forwards the beats as they come. An owner Invalidate from that bank reaches the adapter
+  // between the two beats. With an older response missing, the grant is lowered to I, the core
+  // takes the Invalidate ahead of the response and the snoop answer clears the core's bit. With
+  // every older response present, the Invalidate follows the response's last beat and the grant
+  // stays M. Both beats carry poison, which must reach the core.
+  task automatic run_forward_split(input bit older_missing);
+    cm_laddr_t   line    [2];
+    cm_txn_t     txn     [2];
+    cm_bankset_t bankset;
+    cm_ep_t      yard;
+    cm_ep_t      hub;
+    cm_hdr_t     hdr;
+    cm_data_t    data    [2] [BEATS];
+    int          first;
+    string       name;
+    reset();
+    name = older_missing ? "forwarded beats split by an owner Invalidate, older missing" :
+        "forwarded beats split by an owner Invalidate";
+    line[0] = cm_laddr_t'(34'h0_0bb0_0000);
+    line[1] = cm_laddr_t'(34'h0_0bb0_0004);
+    bankset = addr_bankset(line[1], NUM_BANKSETS);
+    yard = ep_yard(CORE, bankset);
+    hub = ep_hub(bankset);
+    for (int index = 0; index < 2; index++) begin
+      data[index][0] = {8{32'(32'h7100_0000 + 16 * index)}};
+      data[index][1] = ~data[index][0];
+    end
+    request(REQ_READ_SHARED, line[0]);
+    request(REQ_READ_UNIQUE, line[1]);
+    step(4);
+    for (int index = 0; index < 2; index++) begin
+      if (!probe_of(line[index], txn[index])) begin
+        fail($sformatf("%s: no near probe for request %0d", name, index));
+        return;
+      end
+    end
+
+    // the older read is served by the hub at once unless it is to stay missing
+    first = 0;
+    if (!older_missing) begin
+      hdr = header(CLASS_RSP, OP_RSP_DATA, hub, line[0]);
+      hdr.txn = txn[0];
+      hdr.state = MESI_E;
+      place_answer(0, hdr, data[0]);
+      hdr = header(CLASS_RSP, OP_RSP_MISS, yard, line[0]);
+      hdr.txn = txn[0];
+      place(INTAKE_LOCAL, 0, hdr);
+      first = 2;
+    end
+
+    // both near banks miss the ReadUnique, which goes far
+    hdr = header(CLASS_RSP, OP_RSP_MISS, yard, line[1]);
+    hdr.txn = txn[1];
+    place(INTAKE_LOCAL, first + 1, hdr);
+    hdr.src = hub;
+    place(INTAKE_MESH, first + 1, hdr);
+    play(0, first + 1);
+    step(6);
+    if (requests[$].op != OP_REQ_FAR || requests[$].txn != txn[1]) begin
+      fail($sformatf("%s: no far request for the ReadUnique", name));
+      return;
+    end
+
+    // beat 0, the Invalidate of the installed line, then beat 1, all from the yard bank
+    hdr = header(CLASS_RSP, OP_RSP_DATA, yard, line[1]);
+    hdr.txn = txn[1];
+    hdr.state = MESI_M;
+    hdr.miss = 1'b1;
+    hdr.poison = 1'b1;
+    hdr.last = 1'b0;
+    place(INTAKE_LOCAL, 0, hdr, data[1][0]);
+    hdr.beat = 1'b1;
+    hdr.last = 1'b1;
+    place(INTAKE_LOCAL, 6, hdr, data[1][1]);
+    hdr = header(CLASS_SNP, OP_SNP_INVALIDATE, yard, line[1]);
+    hdr.owner = 1'b1;
+    place(INTAKE_LOCAL, 2, hdr);
+    hdr = header(CLASS_RSP, OP_CREDIT, ep_locator(bankset), line[1]);
+    hdr.credit = CREDIT_LOC_REQ;
+    place(INTAKE_MESH, 3, hdr);
+    play(0, 6);
+    step(10);
+
+    // the older read is answered last when it was missing
+    if (older_missing) begin
+      hdr = header(CLASS_RSP, OP_RSP_DATA, hub, line[0]);
+      hdr.txn = txn[0];
+      hdr.state = MESI_E;
+      place_answer(0, hdr, data[0]);
+      hdr = header(CLASS_RSP, OP_RSP_MISS, yard, line[0]);
+      hdr.txn = txn[0];
+      place(INTAKE_LOCAL, 0, hdr);
+      play(0, 1);
+    end
+    step(20);
+
+    if (beats.size() != 4 || snoops.size() != 1) begin
+      fail($sformatf(
+           "%s: %0d beats and %0d snoops taken, 4 and 1 expected", name, beats.size(), snoops.size()
+           ));
+      return;
+    end
+    for (int index = 0; index < 4; index++) begin
+      if (beats[index].data != data[index/2][index%2] || beats[index].last != (index % 2 == 1)) begin
+        fail($sformatf(
+             "%s: beat %0d is not beat %0d of request %0d", name, index, index % 2, index / 2));
+      end
+    end
+    if (!beats[2].poison || !beats[3].poison)
+      fail($sformatf("%s: a poisoned beat lost its poison", name));
+    if (snoops[0].addr != line[1] || snoops[0].op != SNP_INVALIDATE) begin
+      fail($sformatf("%s: the Invalidate did not reach the core", name));
+    end
+    if (older_missing) begin
+      if (snoop_cycles[0] >= beat_cycles[2]) begin
+        fail($sformatf(
+             "%s: Invalidate taken in cycle %0d, after the first beat in cycle %0d",
+             name,
+             snoop_cycles[0],
+             beat_cycles[2]
+             ));
+      end
+      if (beats[2].grant != MESI_I || beats[3].grant != MESI_I) begin
+        fail($sformatf("%s: grant %0d kept, I expected", name, beats[2].grant));
+      end
+    end else begin
+      if (snoop_cycles[0] <= beat_cycles[3]) begin
+        fail($sformatf(
+             "%s: Invalidate taken in cycle %0d, before the last beat in cycle %0d",
+             name,
+             snoop_cycles[0],
+             beat_cycles[3]
+             ));
+      end
+      if (beats[2].grant != MESI_M || beats[3].grant != MESI_M) begin
+        fail($sformatf("%s: grant %0d, M expected", name, beats[2].grant));
+      end
+    end
+    begin
+      int unsigned snoop_answers;
+      snoop_answers = 0;
+      foreach (answers[index]) begin
+        if (answers[index].hdr.op == OP_SNP_RSP) begin
+          snoop_answers++;
+          if (answers[index].hdr.dst != yard || answers[index].hdr.addr != line[1] ||
+              answers[index].hdr.keep || answers[index].hdr.dirty) begin
+            fail($sformatf(
+                 "%s: snoop answer to endpoint %0d with keep %0d",
+                 name,
+                 answers[index].hdr.dst,
+                 answers[index].hdr.keep
+                 ));
+          end
+        end
+      end
+      if (snoop_answers != 1)
+        fail($sformatf("%s: %0d snoop answers, 1 expected", name, snoop_answers));
+    end
+    check_idle(name);
+  endtask
+
   // the first free cycle of an intake at or after a slot
   function automatic int free_slot(input int intake, input int from);
     int slot;
@@ -888,7 +1183,10 @@ module tb_core_port;
     lines[1] = cm_laddr_t'(34'h0_0fed_0021);
     run_two_snoops(lines);
     run_two_pulls(lines);
-    cases += 3;
+    run_fence_last_entry();
+    run_forward_split(1'b1);
+    run_forward_split(1'b0);
+    cases += 6;
     for (int round = 0; round < 40; round++) begin
       run_random(round);
       cases++;
