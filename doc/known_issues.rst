@@ -111,23 +111,20 @@ Features not complete
        an error, so ``make model`` with its default settings fails on it until the run is cut down.
        The other twelve runs were not made again after the change.
    * - ``make regress``
-     - Not run as a whole. Every long random run (``regress_random_*``, ``regress_migration_*``
-       and ``regress_parity_data_quad``) was made on the RTL before the parity report order of design
-       review row P14, the held-way refusal of migration starts and the reorder buffer's fetch count,
-       and not repeated after them, and the results are in the
-       Verification chapter (section Long run results) and under Failing tests below. The small
-       build passed every run with every required cover point on that RTL. After the change of
-       row P14, ``regress_random_small`` seeds 11 to 14 were run again, and seed 11 misses
-       ``full.axi_writes``. In the other builds,
-       ``regress_random_quad`` seed 13 and the conflict runs pass, four runs stop on the memory
-       check after a tag parity fault, and the rest pass every check but miss
-       ``full.miss_registers`` (builds with 16 miss registers) or ``full.axi_writes``. The
-       directed runs of ``dv/regress.list`` were not made. Of the runs added for the placement
-       policy, ``payoff_apache_static`` and ``payoff_ocean_static`` pass (seed 1),
-       ``bandwidth_static`` fails as expected (see Failing tests) and
-       ``regress_random_small_placement``, ``regress_random_small_placement_switch`` and
-       ``regress_random_default_placement_static`` were not made. Every long run above was made
-       before the memory bandwidth changes of design review rows R15 to R19.
+     - Run as a whole on this release with ``make -k -j4 regress``: 82 runs, every long random run
+       of the default, small, three-bankset and four-bankset builds under both placement
+       policies, with and without migration, and every directed and full-length run of
+       ``dv/regress.list`` (Verification chapter, section Long run results). Every run passes
+       with every required cover point except ``bandwidth_static`` (see Failing tests). The
+       first run of ``regress_migration_quad`` seed 21 stopped at cycle 28,006 on the copy check
+       of the testbench, which did not allow for a refill that the bank installs beside its
+       line's locked victim way before the victim report reaches the locator. The check was
+       corrected to await the table entry within the request bound, and seed 21 passes on the
+       quad build. The other builds were not rebuilt with that correction and their runs were
+       not repeated. The directed runs pin static placement, which they were written for, and
+       two of them (``model_inv_ordered`` and ``model_wb_credit``) fail by design when
+       ``+placement=local`` overrides it, because their lines are chosen by static bank.
+
 
 Targets not met
 ---------------
@@ -332,11 +329,6 @@ Failing tests
    * - ``bandwidth_static``
      - The target above is missed under the static placement policy, which cannot carry the
        stream (design review row R15). The run is kept under ``make regress`` for comparison.
-   * - ``regress_random_small``
-     - Seed 11 passes every check but misses ``full.axi_writes`` (no port had 16 writes waiting
-       for B) since the parity report waits for its bank's earlier locator messages (design review
-       row P14). It reaches the point twice on the RTL before that change. Seeds 12 to 14 reach it
-       two or three times with the change.
    * - ``snoop_answer_small``
      - No round reaches the cycle in which the first answer to a request meets a snoop to its
        line (cover point ``snoop_meets_answer``, design review row P8). Sweeps of 480 rounds over
@@ -350,15 +342,6 @@ Failing tests
        OP_INV_ORDERED (seed 1, 12 rounds), so the answer never meets its ordering cycle (cover
        point ``snoop_meets_answer``). A burst of 12 far hits to the far core's other yard bank,
        from 8 cycles before to 14 cycles after the request, did not move the arrival.
-   * - ``regress_random_quad``
-     - Seeds 11, 12 and 14 pass every check but miss ``full.axi_writes`` (15 writes of a port
-       waiting for B at most). Seed 13 passes with every cover point.
-   * - ``regress_random_default``, ``regress_migration_default``
-     - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (12 to 15 reads of
-       one bankset at most), and seeds 11, 13 and 21 also ``full.axi_writes``.
-   * - ``regress_random_three``, ``regress_migration_three``
-     - Seeds 11 to 13 and 21 pass every check but miss ``full.miss_registers`` (10 to 13 reads of
-       one bankset at most), and seeds 12 and 13 also ``full.axi_writes``.
 
 Weaknesses
 ----------
@@ -432,25 +415,22 @@ Weaknesses
   now accepts it while the table names the line there within the request bound. That form was
   withdrawn. With the present turn registers, one for each source, ``migration_random_small``
   passes on seeds 1 and 2 with the present check.
-- The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is not reached by
+- The cover point ``full.axi_writes`` (16 writes of one port waiting for B) is hard to reach with
   victims and WriteBacks, because each locator keeps one of its write-back credits for parity
   evictions. The last writes need tag parity evictions while B is held, which ``+stall_parity``
-  arranges. Every long run of the small build reached the point before design review row P14,
-  and since then seed 11 of ``regress_random_small`` misses it. 4 of the 14 long runs of the
-  builds in which two locators share a port reach it. In CI only ``random_small_stall_parity``
-  (seed 12 of ``regress_random_small`` with the options it had before ``+read_stalls``) reaches
-  it, so there the point depends on the timing of one random run. The directed test
-  ``axi_writes_full_small`` reaches it (design review row P16).
-- No random run of a build with 16 miss registers has reached ``full.miss_registers``. With
-  ``+read_stalls`` the most AXI reads outstanding for one bankset was 10 to 14, and 8 to 12
-  without it. What keeps a locator below 16 in those runs was not found. The directed test
-  ``miss_registers_full`` holds the read data while 21 misses go to one bankset, but neither it
-  nor ``miss_registers_full_three`` was run. Its small-build form ``miss_registers_full_small``
-  (four registers, seed 1) passes.
+  arranges. On this release every long run of ``make regress`` that requires the point reaches it.
+  In CI only ``random_small_stall_parity`` reaches it among the random runs, so there the point
+  depends on the timing of one random run. The directed tests ``axi_writes_full_small`` and
+  ``axi_writes_full`` reach it (design review row P16).
+- The random runs of the builds with 16 miss registers reach ``full.miss_registers`` only with
+  ``+read_stalls``. On this release every long run of ``make regress`` that requires the point
+  reaches it, and the runs under static placement, which do not require it, held at most 12 or
+  13 reads of one bankset. The directed tests ``miss_registers_full`` (default build, 16 of 16
+  reads of bankset 0) and ``miss_registers_full_three`` pass.
 - The directed test ``state_holders`` for the points ``state.ReadShared.I.S``,
-  ``state.ReadShared.I.E`` and ``state.ReadUnique.I.E`` was run only in the small build
-  (``state_holders_small``, seed 1, passed). Its default-build form and ``state_holders_three``
-  were not run.
+  ``state.ReadShared.I.E`` and ``state.ReadUnique.I.E`` passes in the small build
+  (``state_holders_small``), the default build and the three-bankset build
+  (``state_holders_three``), seed 1 each.
 - The memory check of the reference model prints words 0 and 4 of the two lines it compares, so
   a mismatch in another word shows two equal-looking values.
 - The coherence engine's assertion ``engine_second_dirty_answer`` sees the answers of one job
@@ -541,12 +521,8 @@ Weaknesses
 - The lint of the three-bankset build waives slang's useless-cast warning, because that build has
   the widest tag and there the casts of a tag to ``MAX_TAG_W`` and to ``TAG_W`` keep its width.
   The lint of every other build keeps the warning.
-- The three-bankset and four-bankset builds are simulated only by ``make regress``, which was not
-  run as a whole. CI lints and elaborates them and runs their tests in the small build. On the
-  released RTL, ``migration_random_three``, ``migration_delayed_probe_three``, ``alias_three``
-  and ``migration_random_quad`` (seed 1 each, ``make LIST=regress run.NAME.1``) pass. The long
-  random runs of those builds are listed under Failing tests. Their other directed runs were not
-  made.
+- The three-bankset and four-bankset builds are simulated only by ``make regress``. CI lints and
+  elaborates them and runs their tests in the small build.
 - Yosys elaboration of the default build (``make elab``) needs about 8.5 GB, so a CI machine
   with less memory cannot run it.
 - The overall cycle watchdog of 2,000,000 cycles takes longer than the 7,200-second wall-clock

@@ -1032,6 +1032,235 @@ options of the first quad runs (quad A below) for the seed that stopped on the m
 Long run results
 ~~~~~~~~~~~~~~~~
 
+``make regress`` was run as a whole on this release with ``make -k -j4 regress`` on the shared
+8-core machine, under a load average of about 20. It made 82 runs in 70 minutes of wall time and
+9,112 s of CPU time, 3,917 s of it for the four builds. Every run passes with every required
+cover point except ``bandwidth_static``, which misses its target under the static placement
+policy (Known issues chapter). The first run of ``regress_migration_quad`` seed 21 stopped at cycle
+28,006 on a check of the testbench, which was then corrected (Known issues chapter, section
+Features not complete, row ``make regress``), and the row gives the run after the correction. The
+long random runs are listed below, with the cycles that the testbench simulated and the CPU
+seconds of the simulator. The directed and full-length runs of ``dv/regress.list`` (48 runs) all
+pass, ``bandwidth_static`` excepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 10 10 14 12 12
+
+   * - Run
+     - Build
+     - Seed
+     - Placement
+     - Cycles
+     - CPU (s)
+   * - ``regress_random_default``
+     - default
+     - 11
+     - local
+     - 128,987
+     - 166.3
+   * - ``regress_random_default``
+     - default
+     - 12
+     - local
+     - 129,899
+     - 191.0
+   * - ``regress_random_default``
+     - default
+     - 13
+     - local
+     - 128,570
+     - 188.5
+   * - ``regress_random_default_conflict``
+     - default
+     - 14
+     - local
+     - 61,756
+     - 92.7
+   * - ``regress_random_small``
+     - small
+     - 11
+     - local
+     - 112,392
+     - 83.8
+   * - ``regress_random_small``
+     - small
+     - 12
+     - local
+     - 112,824
+     - 83.0
+   * - ``regress_random_small``
+     - small
+     - 13
+     - local
+     - 112,281
+     - 90.8
+   * - ``regress_random_small``
+     - small
+     - 14
+     - local
+     - 112,534
+     - 91.0
+   * - ``regress_random_small_conflict``
+     - small
+     - 15
+     - local
+     - 101,312
+     - 78.2
+   * - ``regress_random_small_conflict``
+     - small
+     - 16
+     - local
+     - 101,595
+     - 73.0
+   * - ``regress_random_small_placement``
+     - small
+     - 17
+     - static
+     - 115,926
+     - 94.2
+   * - ``regress_random_small_placement_switch``
+     - small
+     - 18
+     - switched
+     - 112,914
+     - 91.2
+   * - ``regress_random_default_placement_static``
+     - default
+     - 15
+     - static
+     - 130,088
+     - 262.1
+   * - ``regress_random_three``
+     - three
+     - 11
+     - local
+     - 117,544
+     - 119.7
+   * - ``regress_random_three``
+     - three
+     - 12
+     - local
+     - 117,847
+     - 116.4
+   * - ``regress_random_three``
+     - three
+     - 13
+     - local
+     - 117,583
+     - 101.9
+   * - ``regress_random_quad``
+     - quad
+     - 11
+     - local
+     - 112,706
+     - 79.9
+   * - ``regress_random_quad``
+     - quad
+     - 12
+     - local
+     - 112,164
+     - 79.3
+   * - ``regress_random_quad``
+     - quad
+     - 13
+     - local
+     - 111,853
+     - 79.4
+   * - ``regress_random_quad``
+     - quad
+     - 14
+     - local
+     - 111,944
+     - 81.5
+   * - ``regress_random_quad_conflict``
+     - quad
+     - 15
+     - local
+     - 101,502
+     - 71.8
+   * - ``regress_parity_data_quad``
+     - quad
+     - 13
+     - local
+     - 112,185
+     - 84.3
+   * - ``regress_random_three_placement_static``
+     - three
+     - 15
+     - static
+     - 119,943
+     - 119.2
+   * - ``regress_random_quad_placement_static``
+     - quad
+     - 16
+     - static
+     - 114,123
+     - 105.3
+   * - ``regress_migration_default``
+     - default
+     - 21
+     - local
+     - 132,755
+     - 205.3
+   * - ``regress_migration_small``
+     - small
+     - 21
+     - local
+     - 114,285
+     - 94.3
+   * - ``regress_migration_small``
+     - small
+     - 22
+     - local
+     - 114,493
+     - 87.5
+   * - ``regress_migration_three``
+     - three
+     - 21
+     - local
+     - 120,089
+     - 108.5
+   * - ``regress_migration_quad``
+     - quad
+     - 21
+     - local
+     - 114,104
+     - 80.4
+   * - ``regress_migration_quad``
+     - quad
+     - 22
+     - local
+     - 114,381
+     - 79.1
+   * - ``regress_migration_default_placement_static``
+     - default
+     - 23
+     - static
+     - 131,339
+     - 169.0
+   * - ``regress_migration_small_placement_static``
+     - small
+     - 23
+     - static
+     - 116,687
+     - 77.1
+   * - ``regress_migration_three_placement_static``
+     - three
+     - 23
+     - static
+     - 121,614
+     - 107.0
+   * - ``regress_migration_quad_placement_static``
+     - quad
+     - 23
+     - static
+     - 116,760
+     - 78.7
+
+Earlier long runs
+~~~~~~~~~~~~~~~~~
+
 The table gives every long run made on the RTL before three later changes: the parity report that
 waits for its bank's earlier locator messages (design review row P14), the refusal of a migration
 start on a way that an ending slot waits on, and the reorder buffer's count of requests not yet
