@@ -128,11 +128,11 @@ which exists for `mesh_endpoint` only.
 
 ## Measured results
 
-Results are listed with the target that measured them. The rows of `make test`, `make run.*`,
-`make lint`, `make elab` and `make formal` were measured on release 1.0, the simulations with
-seed 1. The rows of `make formal-long`, synthesis, layout, gate-level runs, coverage, mutants and CI
-were not measured again for this release, and a row marked "not measured on this release" has no
-figure yet.
+Each result names the make target that measured it. The rows of `make test`, `make run.*`,
+`make lint`, `make elab`, `make formal`, `make synth`, `make regress`, coverage, mutants and
+`.ci/run` were measured on release 1.0, the simulations with seed 1. The rows of
+`make formal-long`, of the layouts other than `migration` and of the gate-level runs were not
+measured again for this release, and a row marked "not measured on this release" has no figure.
 
 | result | measured | target | measured by |
 |---|---|---|---|
@@ -172,7 +172,7 @@ figure yet.
 | correctable ECC error on a migrating line (default build) | passed | tested | `make test`, test `migration_ecc` |
 | uncorrectable error from an AXI read error and from an injected double-bit error (default build) | passed, returned poisoned and never clean | tested | `make test`, tests `poison_axi` and `poison_inject` |
 | single writer or many readers, exactly one valid L2 copy of every line also mid-swap, a sharer bit for every L1 copy, and every read against the reference model, checked throughout each top-level run | no violation in the 21 passing top-level runs of this table | checked in every run | `make test` |
-| runs of the small-test, three-bankset and four-bankset builds (4 and 8 cores, 2 to 4 banksets, 32 to 256 KiB banks, 4 to 16 miss registers) | not measured on this release | tests cover those sizes | `make test`, `make regress` |
+| every long random run of the default, small, three-bankset and four-bankset builds under both placement policies, with and without migration, and every directed and full-length run of `dv/regress.list` | 82 runs, 81 pass with every required cover point, `bandwidth_static` fails (a listed target miss under static placement); 70 minutes with four jobs | every run passes | `make regress` |
 | worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet (`router_center` +63 ps, `bank_yard` +63 ps and `hub_subbank` +73 ps the closest); `hub_switch` -78 ps after its center port registers, the second attempt (missed). `locator` +145 ps after the early write-back credit | 0 ps or more | `make synth` |
 | cells of the hub switch, default build, before its rework to one flit per source and cycle and now | 607,339 and 365,803 (60%) | a fraction of the earlier count | `make synth.hub_switch` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
