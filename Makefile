@@ -214,9 +214,9 @@ SYN_locator := cm_locator NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
 SYN_migration := cm_migration_engine NUM_CORES NUM_BANKSETS
 SYN_mem_if := cm_mem_if NUM_CORES NUM_BANKSETS BANK_KB PORT=0
 SYN_maint := cm_maint NUM_CORES NUM_BANKSETS BANK_KB NUM_MSHRS
-# The data array of one yard bank of the small build (32 sets) with its twelve macros. It is
-# laid out alone because the whole yard bank is too large for make pnr, and make synth leaves it
-# inside bank_yard.
+# The data array of one yard bank of the small build (32 sets) with its twelve macros, a unit of
+# make pnr only. It puts the macros through a layout, because the whole yard bank does not fit the
+# machine and is not laid out. make synth leaves it inside bank_yard.
 SYN_bank_data := cm_bank_data SETS=32
 # units mapped with the quick ABC script
 SYN_FAST := hub_switch locator

@@ -840,54 +840,94 @@ parasitics extracted by OpenRCX. It fails if a signal net has no wire, if the ro
 either corner. Its summary is written to ``cm_summary.txt`` in the flow's report folder.
 
 The small build is laid out unit by unit, because each of its routers takes more than 80,000
-cells in ``make synth`` (86,727 for ``router_edge``, the smallest). A unit with more than 40,000
-cells after the flow's synthesis is not laid out, and every other unit must pass ``make pnr``.
-``make pnr-synth`` runs the flow's synthesis alone and prints the cell count. The table gives
-the count for each unit, measured by ``make pnr-synth PNR_UNIT=<unit>``, with macros counted
-among the cells.
+cells in ``make synth`` (87,084 for ``router_edge``, the smallest). Every unit whose cells fit the
+memory of the machine is laid out, and it must pass ``make pnr``. Detailed routing needs the most
+memory of all the stages, 6.3 GB for ``mesh_endpoint`` and 8.6 GB for ``migration``, so
+about 60,000 cells after the flow's synthesis fit in the 24 GB of the machine, and only one layout
+runs at a time. A unit that does not fit is listed with its cell count and is not laid out. It
+is never split or cut down to make it fit. ``make pnr-synth`` runs the flow's synthesis alone and
+prints the cell count. The table gives the count of every unit, with macros counted among the
+cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 17 21 34 28
 
    * - Unit
      - Cells
+     - Measured by
      - Layout
    * - ``bank_data``
      - 13,282 (12 macros)
-     - not run
+     - ``make pnr-synth PNR_UNIT=bank_data``
+     - fits, not laid out
    * - ``maint``
      - 16,562
-     - see below, passes
+     - ``make pnr-synth PNR_UNIT=maint``
+     - passes
    * - ``mesh_endpoint``
      - 17,573
-     - see below
+     - ``make pnr-synth``
+     - passes
    * - ``migration``
      - 27,583
-     - not run
+     - ``make pnr PNR_UNIT=migration``
+     - passes
    * - ``edge_node``
      - 48,329
-     - over 40,000 cells
+     - ``make pnr-synth PNR_UNIT=edge_node``
+     - fits, not laid out yet
    * - ``core_port``
      - 57,818
-     - over 40,000 cells
+     - ``make pnr-synth PNR_UNIT=core_port``
+     - fits, not laid out yet
    * - ``mem_if``
      - 60,630
-     - over 40,000 cells
+     - ``make pnr-synth PNR_UNIT=mem_if``
+     - fits, not laid out yet
    * - ``bank_yard``
      - 211,590 (17 macros)
-     - over 40,000 cells, its data array laid out as ``bank_data``
+     - ``make pnr-synth PNR_UNIT=bank_yard``
+     - does not fit
+   * - ``router_edge``
+     - 87,084 in the default build
+     - ``make synth.router_edge``
+     - does not fit
+   * - ``router_corner``
+     - 106,945 in the default build
+     - ``make synth.router_corner``
+     - does not fit
+   * - ``router_center``
+     - 109,386 in the default build
+     - ``make synth.router_center``
+     - does not fit
+   * - ``locator``
+     - 125,502 in the default build
+     - ``make synth.locator``
+     - does not fit
+   * - ``hub_subbank``
+     - 272,625 in the default build
+     - ``make synth.hub_subbank``
+     - does not fit
+   * - ``hub_switch``
+     - 365,803 in the default build
+     - ``make synth.hub_switch``
+     - does not fit
 
-The yard bank of the small build is larger than that of the default build (135,459 cells in
-``make synth``). With 32 sets, the tag array of each of the 16 ways holds less than the 4,096
-bits above which the RAM wrappers choose a macro, so the tags take 15,920 flops and their read
-multiplexers. Only the data array (12 ``fakeram_256x128``) and the directory state rows (5
-``fakeregfile_32x46``) are macros. The data array of one yard bank (``cm_bank_data`` with 32
-sets) is therefore laid out alone as the unit ``bank_data``, which exists for ``make pnr`` only.
-Its write data, injected flips and read data are timed with the sideband budget, because the
-payload multiplexer of the sub-bank stands before and after it. The routers, the hub sub-bank,
-the locator and the hub switch all take more than 80,000 cells in ``make synth`` and were not
-synthesized by the flow.
+The routers, the locator, the hub sub-bank and the hub switch were not synthesized by the flow,
+so their rows give the standard cells of ``make synth`` at the default build, without macros.
+Each takes more than 80,000 cells there and is counted as not fitting, although its size at the
+small build has not been measured.
+
+The yard bank of the small build does not fit, and it is larger than that of the default build
+(143,179 cells in ``make synth``). With 32 sets, the tag array of each of the 16 ways holds less
+than the 4,096 bits above which the RAM wrappers choose a macro, so the tags take 15,920 flops and
+their read multiplexers. Only the data array (12 ``fakeram_256x128``) and the directory state rows
+(5 ``fakeregfile_32x46``) are macros. The data array of one yard bank (``cm_bank_data`` with 32
+sets) is the unit ``bank_data``, which exists for ``make pnr`` only. It puts the macros, their
+halos and their power grid through a layout, and it does not stand in for the yard bank. Its
+write data, injected flips and read data are timed with the sideband budget, because the payload
+multiplexer of the sub-bank stands before and after it.
 
 .. list-table::
    :header-rows: 1
@@ -920,51 +960,90 @@ synthesized by the flow.
      - +794.9
      - +20.1
      - ``make pnr PNR_UNIT=maint``
+   * - ``migration``
+     - 27,100
+     - 3,856
+     - 0
+     - +72.2
+     - +49.4
+     - +522.0
+     - +19.6
+     - ``make pnr PNR_UNIT=migration``
 
 Cells count the standard cells of the final layout without tap and filler cells and without
-macros, and DRC counts the violations left by the router. Neither unit has a macro or an unrouted
-net. ``maint`` took 81 minutes of wall time for the whole flow and the report, at a load average
-of about 17 on 8 cores. Its worst hold paths end at the interrupt status register, and its worst
-setup paths at the credit count of its endpoint. A first run without the hold margin missed hold at
-BC by 0.5 ps at an event input register. The ``mesh_endpoint`` row was measured before the hold
-margin was added and has not been run again. ``bank_data`` has not been laid out.
+macros, and DRC counts the violations left by the router. None of these units has a macro or an
+unrouted net. ``maint`` took 81 minutes of wall time for the whole flow and the report, at a load
+average of about 17 on 8 cores. Its worst hold paths end at the interrupt status register, and its
+worst setup paths at the credit count of its endpoint. A first run without the hold margin missed
+hold at BC by 0.5 ps at an event input register. The ``mesh_endpoint`` row was measured before the
+hold margin was added and has not been run again. ``bank_data`` has not been laid out.
 
-The worst setup path of ``mesh_endpoint`` at WC ends at the flit output to its client (``rx_flit_o``), and its worst hold path at both
-corners is the reset input to the read pointer of its ejection buffer. The router needed five
-iterations, with 3,949 violations after the first. The stages took the wall times below with two
-threads, while the machine ran other builds at a load average of 25 to 35 on 8 cores.
+``migration`` took 54 minutes of wall time for the whole flow and the report, at a load average
+of 2 to 25 on 8 cores. Its first detailed routing was killed after 37 minutes when the machine ran
+out of memory, and the flow was resumed from the global routing result with no setting changed.
+The 54 minutes are the 11 minutes of the first run up to global routing and the 42 minutes of the
+resumed run. The worst setup path at both corners ends at the line buffer of a migration slot
+(``data_q``), and the worst hold path at both corners at the candidate queue. Detailed routing and
+extraction left the hold slack at BC 0.4 ps below the repair margin. The router needed four
+iterations, with 5,605 violations after the first.
+
+The worst setup path of ``mesh_endpoint`` at WC ends at the flit output to its client
+(``rx_flit_o``), and its worst hold path at both corners is the reset input to the read pointer of
+its ejection buffer. The router needed five iterations, with 3,949 violations after the first. The
+machine ran other builds at a load average of 25 to 35 on 8 cores during that run. The stages of
+``mesh_endpoint`` and ``migration`` took the wall times below with two threads. The ``migration``
+figures are those of the run that completed each stage, and the stages add up to less than the
+wall time above, which also holds the report of ``make pnr-report`` and the start of each stage.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 32 17 17 17 17
 
    * - Stage
-     - Wall time
-     - Peak memory
+     - ``mesh_endpoint`` wall time
+     - ``mesh_endpoint`` peak memory
+     - ``migration`` wall time
+     - ``migration`` peak memory
    * - synthesis
      - 17 s
      - 351 MB
+     - 32 s
+     - 377 MB
    * - floorplan and power grid
      - 32 s
      - 398 MB
+     - 34 s
+     - 437 MB
    * - placement and resizing
      - 4 min 11 s
      - 712 MB
+     - 3 min 12 s
+     - 798 MB
    * - clock tree and timing repair
      - 41 s
      - 518 MB
+     - 1 min 1 s
+     - 737 MB
    * - global routing
      - 11 min 2 s
      - 807 MB
+     - 5 min 33 s
+     - 983 MB
    * - detailed routing
      - 67 min 16 s
      - 6,311 MB
+     - 39 min 49 s
+     - 8,611 MB
    * - fill, extraction and final report
      - 1 min 21 s
      - 905 MB
+     - 1 min 38 s
+     - 1,189 MB
    * - total
      - 85 min 20 s
      - 6,311 MB
+     - 52 min 20 s
+     - 8,611 MB
 
 Gate-level simulation
 ---------------------

@@ -74,15 +74,18 @@ Features not complete
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
    * - ``make pnr``
-     - ``mesh_endpoint`` and ``maint`` pass (Implementation chapter, section Layout). The
-       ``mesh_endpoint`` figures predate the hold repair margin and were not measured again.
-       ``migration`` (27,583 cells) fits under 40,000 cells and was not laid out. The yard bank
-       at 32 KiB takes 211,590 cells with 17 macros after the flow's synthesis, mostly the tag
-       arrays held in flops, and is too large to lay out. Its data array with 12 macros
-       (``bank_data``, 13,282 cells) was synthesized by the flow but not laid out, so the macro
-       placement, the halos and the power grid of the macros have not been checked in a layout. The
-       gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed netlist
-       passed the reset check, and only the synthesized netlist ran in ``tb_top``.
+     - ``mesh_endpoint``, ``maint`` and ``migration`` pass (Implementation chapter, section
+       Layout). The ``mesh_endpoint`` figures predate the hold repair margin and were not
+       measured again. ``edge_node`` (48,329 cells), ``core_port`` (57,818) and ``mem_if``
+       (60,630) fit the machine and have not been laid out yet. The yard bank at 32 KiB takes
+       211,590 cells with 17 macros after the flow's synthesis, mostly the tag arrays held in
+       flops, and does not fit. The routers, the locator, the hub sub-bank and the hub switch
+       take more than 80,000 cells each in ``make synth``, were not synthesized by the flow and
+       are counted as not fitting. ``bank_data``, the data array of a yard bank with 12 macros
+       (13,282 cells), exists for ``make pnr`` only and has not been laid out, so the macro
+       placement, the halos and the power grid of the macros have not been checked in a layout.
+       The gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed
+       netlist passed the reset check, and only the synthesized netlist ran in ``tb_top``.
    * - ``make model``
      - All 16 runs pass. They were made in one ``make -k -j2 -C model WALL_FACTOR=8
        COMPILE_LOCK= model`` at a load average of 15 to 19, which took 56 minutes together with
