@@ -552,10 +552,8 @@ Weaknesses
 Mutants
 -------
 
-Every row of ``dv/mutants.tsv`` was run with ``make mutant.ID`` on the RTL before the early
-write-back credit of design review row R20 and the registers at the center ports of the hub switch,
-and no row was run again after those changes (Verification chapter, section Mutants). Of the 62
-rows, 60 were killed, and the two below survive their tests and are waived in
+Every row of ``dv/mutants.tsv`` was run by ``make mutants`` in ``.ci/run`` on this release
+(Verification chapter, section Mutants). Of the 62 rows, 60 were killed, and the two below survive their tests and are waived in
 ``dv/mutants_waived.txt``. Both are argued from the source and neither is proved by eqy.
 
 .. list-table::

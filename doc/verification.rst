@@ -2625,12 +2625,8 @@ whose test fails unmutated on that seed is reported as skipped. ``make mutants``
 ``UNITS`` selects rows by their unit column. At most two survivors may be waived, each with its
 reason in ``dv/mutants_waived.txt``.
 
-Every row was run once with ``make mutant.ID`` on the RTL before the early write-back credit of
-design review row R20 and the registers at the center ports of the hub switch. Of the 62 rows, 60
-were killed, and rows 28 and 63 survived and are waived (Known Issues chapter, section Mutants).
-Those two changes touch ``cm_hub_switch.sv``, ``cm_locator.sv`` and ``cm_locator_mshr.sv``, which
-hold rows 13, 24, 47 and 50, and the locator and mesh testbenches, and no row was run again after
-them. Every row's line still holds its text on the RTL of this release.
+Every row was run by ``make mutants`` in ``.ci/run`` on this release. Of the 62 rows, 60 were
+killed, and rows 28 and 63 survived and are waived (Known Issues chapter, section Mutants).
 
 The lines are drawn by ``scripts/mutants_draw.sh``, which picks a line of the given files with
 ``shuf`` and tries the operators of its fixed list in random order until one fits the line. The class of a row,
