@@ -541,6 +541,25 @@ Weaknesses
   delivery bound.
 - The hub switch keeps a second copy of every arbiter whose grant selects a flit. A synthesis
   flow that merges equivalent registers would merge the copies and undo the timing gain.
+- The refill arbiter of a turn register in the hub switch has no copy, and its grant drives both
+  the flit selection and the source's ready. The agreement of the other arbiters with their
+  copies is checked by simulation assertions only, so an upset of one copy's pointer in silicon
+  could pair one flit with another's handshake.
+- The ready outputs of the hub switch now depend in the same cycle on the ready inputs of the hub
+  endpoints. This forms no loop, because every hub endpoint drives its receive ready from a
+  register, but no document states that rule for a new endpoint.
+- An ordered invalidation is delivered by the adapter at once when its request is unanswered,
+  because no answer of its bank can be behind it. Forwarded fill beats leave the bank from their
+  own queue, and beat 0 still leaves ahead of any later answer only because of the source order
+  of the bank's transmit arbiter (``cm_bank_tx``). No assertion covers that order, and
+  ``cm_bank_tx`` has no assertion on its forward source.
+- The early return of a clean victim's write-back credit relies on the dirty bit of the victim
+  staying clear after the victim report. The directory rows have no parity (only tags do), so an
+  upset of that bit would return the credit twice. Only the simulation assertion
+  ``mshr_clean_victim_written_back`` checks it. The locator proof sends every victim clean and
+  so no longer exercises a credit returned by VictimDone.
+- The adapter lowers the grant of an answered request only once its whole response is present,
+  where the table of the Protocol chapter says answered. The outcome is the same and cannot hang.
 - The hub hit takes 14 cycles (``make run.latency.1``), the whole of its target, so it has no
   margin. The extra cycle comes from the registers at the center ports of the hub switch, and any
   further cycle on the path from a core to a hub sub-bank and back misses the target.
