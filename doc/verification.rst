@@ -334,6 +334,9 @@ other directed test picks its lines by their static bank and expects a miss to f
 it runs with the static policy unless the run names a policy (``+placement=local`` or
 ``+placement=static``). ``RUN_ARGS`` adds plusargs to every run of a make, so
 ``make test TESTS="..." RUN_ARGS=+placement=local`` runs directed tests under local placement.
+A directed test whose scenario needs a miss to fill its line's static bank then loses its
+scenario and can fail: ``model_inv_ordered`` arms a tag parity fault in a bank that the fill no
+longer reaches, and ``model_wb_credit`` presses victims in a bank that no longer holds the line.
 With the static policy the testbench writes PLACEMENT.STATIC after
 every reset, once the tag sweep has ended and before the test sends any request. The scoreboard
 expects a miss to be served by the fill bank of the policy in force when the request was accepted,
