@@ -826,28 +826,36 @@ and BC corners. The flit queues of the virtual-channel buffers are flops by desi
 ``SYNTH_MEMORY_MAX_BITS`` lets the flow keep inferred memories of up to 16,384 bits as flops.
 
 The flow reads the LEF and Liberty views of every SRAM macro that the RAM wrappers can choose
-from the platform. Its macro placer is set to keep a halo of 2 um around each macro, and the
-platform's power grid has macro grids that join the M4 power pins of a macro to the M5 stripes.
-No unit with macros has been laid out yet, so neither has been seen in a layout. Hold is repaired after clock
-tree synthesis and again after global routing, at both corners, until every hold slack is 20 ps or
-more (``HOLD_SLACK_MARGIN``). Detailed routing moves the hold slack by a few picoseconds after the
-last repair, and the margin absorbs that. It applies only to the repair, and the checks of
-``make pnr-report`` still count from 0 ps.
+from the platform. The platform's power grid has macro grids that join the M4 power pins of a
+macro to the M5 stripes, with a halo of 2 um around each macro. The macro placer keeps a halo of
+5 um (``MACRO_PLACE_HALO``), which leaves 6 um of rows between the grid halos of two neighbouring
+macros, more than the 5.4 um pitch of the M5 stripes. With a placement halo of 2 um the first
+``bank_data`` run stopped in the power grid, because the halos of two macros touched and left a
+row segment that no stripe could reach (PDN-0179). The run with the 5 um halo passed. Its power
+grid still warns that one M4 power pin of a macro got no via to M5 (PDN-0110) and that the vias
+from one M5 stripe to the rails were removed (PDN-0195). ``make pnr`` does not analyze the power
+grid, so these warnings were not examined further.
+
+Hold is repaired after clock tree synthesis and again after global routing, at both corners,
+until every hold slack is 20 ps or more (``HOLD_SLACK_MARGIN``). Detailed routing moves the hold
+slack by a few picoseconds after the last repair, and the margin absorbs that. It applies only to
+the repair, and the checks of ``make pnr-report`` still count from 0 ps.
 
 After the flow, ``make pnr`` runs ``make pnr-report``, which loads the final layout with the
 parasitics extracted by OpenRCX. It fails if a signal net has no wire, if the router's DRC report
 (``5_route_drc.rpt``) lists a violation, or if any path group has negative setup or hold slack at
 either corner. Its summary is written to ``cm_summary.txt`` in the flow's report folder.
 
-The small build is laid out unit by unit, because each of its routers takes more than 80,000
-cells in ``make synth`` (87,084 for ``router_edge``, the smallest). Every unit whose cells fit the
-memory of the machine is laid out, and it must pass ``make pnr``. Detailed routing needs the most
-memory of all the stages, 6.3 GB for ``mesh_endpoint`` and 8.6 GB for ``migration``, so
-about 60,000 cells after the flow's synthesis fit in the 24 GB of the machine, and only one layout
-runs at a time. A unit that does not fit is listed with its cell count and is not laid out. It
-is never split or cut down to make it fit. ``make pnr-synth`` runs the flow's synthesis alone and
-prints the cell count. The table gives the count of every unit, with macros counted among the
-cells.
+The small build is laid out unit by unit, because each of its routers takes more than 80,000 cells
+in ``make synth`` (87,084 for ``router_edge``, the smallest). Every unit whose cells fit the memory
+of the machine is laid out, and it must pass ``make pnr``. Detailed routing needs the most memory
+of all the stages, 6.3 GB for ``mesh_endpoint`` and 8.6 GB for ``migration``, so about 60,000 cells
+after the flow's synthesis fit in the 24 GB of the machine, and only one layout runs at a time. A
+unit with macros can need more. ``bank_data`` needed 13.8 GB for 16,274 cells, on a die of 216 um
+by 216 um that holds its macros (99 um by 99 um for ``migration``). A unit that does not fit is
+listed with its cell count and is not laid out. It is never split or cut down to make it fit.
+``make pnr-synth`` runs the flow's synthesis alone and prints the cell count. The table gives the
+count of every unit, with macros counted among the cells.
 
 .. list-table::
    :header-rows: 1
@@ -859,8 +867,8 @@ cells.
      - Layout
    * - ``bank_data``
      - 13,282 (12 macros)
-     - ``make pnr-synth PNR_UNIT=bank_data``
-     - fits, not laid out
+     - ``make pnr PNR_UNIT=bank_data``
+     - passes
    * - ``maint``
      - 16,562
      - ``make pnr-synth PNR_UNIT=maint``
@@ -969,14 +977,24 @@ multiplexer of the sub-bank stands before and after it.
      - +522.0
      - +19.6
      - ``make pnr PNR_UNIT=migration``
+   * - ``bank_data``
+     - 16,274
+     - 1,674
+     - 0
+     - +12.8
+     - +52.6
+     - +673.1
+     - +13.1
+     - ``make pnr PNR_UNIT=bank_data``
 
-Cells count the standard cells of the final layout without tap and filler cells and without
-macros, and DRC counts the violations left by the router. None of these units has a macro or an
-unrouted net. ``maint`` took 81 minutes of wall time for the whole flow and the report, at a load
-average of about 17 on 8 cores. Its worst hold paths end at the interrupt status register, and its
-worst setup paths at the credit count of its endpoint. A first run without the hold margin missed
-hold at BC by 0.5 ps at an event input register. The ``mesh_endpoint`` row was measured before the
-hold margin was added and has not been run again. ``bank_data`` has not been laid out.
+Cells count the standard cells of the final layout without tap and filler cells and without macros,
+and DRC counts the violations left by the router. No unit has an unrouted net. Only ``bank_data``
+has macros, 12 ``fakeram_256x128`` with 16,854 um2 that the table leaves out. ``maint`` took 81
+minutes of wall time for the whole flow and the report, at a load average of about 17 on 8 cores.
+Its worst hold paths end at the interrupt status register, and its worst setup paths at the credit
+count of its endpoint. A first run without the hold margin missed hold at BC by 0.5 ps at an event
+input register. The ``mesh_endpoint`` row was measured before the hold margin was added and has not
+been run again.
 
 ``migration`` took 54 minutes of wall time for the whole flow and the report, at a load average
 of 2 to 25 on 8 cores. Its first detailed routing was killed after 37 minutes when the machine ran
@@ -987,63 +1005,88 @@ resumed run. The worst setup path at both corners ends at the line buffer of a m
 extraction left the hold slack at BC 0.4 ps below the repair margin. The router needed four
 iterations, with 5,605 violations after the first.
 
+``bank_data`` took 59 minutes of wall time for the whole flow and the report, at a load average
+of 4 to 16 on 8 cores. The first run with the 2 um halo had stopped in the power grid after
+7 minutes. The worst setup path ends at the correctable error output (``correctable_o``) at WC and
+at the uncorrectable error output (``uncorrectable_o``) at BC. The worst hold path at both corners
+ends at an address pin of a macro, and detailed routing left the hold slack at BC 6.9 ps below the
+repair margin. The router needed seven iterations, with 5,016 violations after the first.
+
 The worst setup path of ``mesh_endpoint`` at WC ends at the flit output to its client
 (``rx_flit_o``), and its worst hold path at both corners is the reset input to the read pointer of
 its ejection buffer. The router needed five iterations, with 3,949 violations after the first. The
-machine ran other builds at a load average of 25 to 35 on 8 cores during that run. The stages of
-``mesh_endpoint`` and ``migration`` took the wall times below with two threads. The ``migration``
-figures are those of the run that completed each stage, and the stages add up to less than the
-wall time above, which also holds the report of ``make pnr-report`` and the start of each stage.
+machine ran other builds at a load average of 25 to 35 on 8 cores during that run. The stages
+took the wall times and peak memory below with two threads. The ``migration`` figures are those of
+the run that completed each stage. The stages add up to less than the wall times above, which
+also hold the report of ``make pnr-report`` and the start of each stage.
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 17 17 17 17
+   :widths: 22 13 13 13 13 13 13
 
    * - Stage
-     - ``mesh_endpoint`` wall time
-     - ``mesh_endpoint`` peak memory
-     - ``migration`` wall time
-     - ``migration`` peak memory
+     - ``mesh_endpoint`` time
+     - ``mesh_endpoint`` memory
+     - ``migration`` time
+     - ``migration`` memory
+     - ``bank_data`` time
+     - ``bank_data`` memory
    * - synthesis
      - 17 s
      - 351 MB
      - 32 s
      - 377 MB
+     - 38 s
+     - 334 MB
    * - floorplan and power grid
      - 32 s
      - 398 MB
      - 34 s
      - 437 MB
+     - 2 min 53 s
+     - 377 MB
    * - placement and resizing
      - 4 min 11 s
      - 712 MB
      - 3 min 12 s
      - 798 MB
+     - 2 min 22 s
+     - 772 MB
    * - clock tree and timing repair
      - 41 s
      - 518 MB
      - 1 min 1 s
      - 737 MB
+     - 35 s
+     - 635 MB
    * - global routing
      - 11 min 2 s
      - 807 MB
      - 5 min 33 s
      - 983 MB
+     - 1 min 57 s
+     - 1,093 MB
    * - detailed routing
      - 67 min 16 s
      - 6,311 MB
      - 39 min 49 s
      - 8,611 MB
+     - 46 min 37 s
+     - 13,848 MB
    * - fill, extraction and final report
      - 1 min 21 s
      - 905 MB
      - 1 min 38 s
      - 1,189 MB
+     - 2 min 23 s
+     - 1,561 MB
    * - total
      - 85 min 20 s
      - 6,311 MB
      - 52 min 20 s
      - 8,611 MB
+     - 57 min 24 s
+     - 13,848 MB
 
 Gate-level simulation
 ---------------------

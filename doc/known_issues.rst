@@ -74,18 +74,20 @@ Features not complete
        than buffers at the inputs of macros, and the shorter ABC script used for ``hub_switch``
        and ``locator`` leaves long chains unbalanced.
    * - ``make pnr``
-     - ``mesh_endpoint``, ``maint`` and ``migration`` pass (Implementation chapter, section
-       Layout). The ``mesh_endpoint`` figures predate the hold repair margin and were not
-       measured again. ``edge_node`` (48,329 cells), ``core_port`` (57,818) and ``mem_if``
-       (60,630) fit the machine and have not been laid out yet. The yard bank at 32 KiB takes
-       211,590 cells with 17 macros after the flow's synthesis, mostly the tag arrays held in
-       flops, and does not fit. The routers, the locator, the hub sub-bank and the hub switch
-       take more than 80,000 cells each in ``make synth``, were not synthesized by the flow and
-       are counted as not fitting. ``bank_data``, the data array of a yard bank with 12 macros
-       (13,282 cells), exists for ``make pnr`` only and has not been laid out, so the macro
-       placement, the halos and the power grid of the macros have not been checked in a layout.
-       The gate-level checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed
-       netlist passed the reset check, and only the synthesized netlist ran in ``tb_top``.
+     - ``mesh_endpoint``, ``maint``, ``migration`` and ``bank_data`` pass (Implementation
+       chapter, section Layout). The ``mesh_endpoint`` figures predate the hold repair margin and
+       were not measured again. ``edge_node`` (48,329 cells), ``core_port`` (57,818) and
+       ``mem_if`` (60,630) fit the machine and have not been laid out yet. ``core_port`` and
+       ``mem_if`` hold macros, and ``bank_data`` needed 13.8 GB in detailed routing for 16,274
+       cells, so their memory is not known in advance. The yard bank at 32 KiB takes 211,590
+       cells with 17 macros after the flow's synthesis, mostly the tag arrays held in flops, and
+       does not fit. The routers, the locator, the hub sub-bank and the hub switch take more than
+       80,000 cells each in ``make synth``, were not synthesized by the flow and are counted as
+       not fitting. ``bank_data`` (the data array of a yard bank with 12 macros, 13,282 cells)
+       exists for ``make pnr`` only, and its power grid left two warnings that were not examined
+       (no via from one M4 power pin of a macro, vias from one M5 stripe removed). The gate-level
+       checks (``make gates``) exist for ``mesh_endpoint`` alone. Its routed netlist passed the
+       reset check, and only the synthesized netlist ran in ``tb_top``.
    * - ``make model``
      - All 16 runs pass. They were made in one ``make -k -j2 -C model WALL_FACTOR=8
        COMPILE_LOCK= model`` at a load average of 15 to 19, which took 56 minutes together with

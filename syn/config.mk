@@ -36,7 +36,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+# The power grid keeps its own 2 um halo around each macro. A placement halo of 5 um leaves 6 um of
+# rows between neighbouring macros, more than the 5.4 um pitch of the M5 stripes, because halos
+# that touched left a row between two macros with no stripe, which the grid could not repair.
+export MACRO_PLACE_HALO = 5 5
 
 # Hold is repaired after clock tree synthesis and global routing with estimated parasitics, and
 # detailed routing shifts it by a few picoseconds, so the repair aims 20 ps above zero at both

@@ -114,17 +114,17 @@ the top (see the Implementation chapter). On a shared machine run `make synth` w
 that one Yosys job runs at a time, and `make synth.UNIT` for one unit. The report is
 `build/synth/report.txt`.
 
-`make pnr` takes the small build (4 cores, 2 banksets, 32 KiB banks) unit by unit, because each
-of its routers alone takes more than 80,000 cells. Each run takes the unit named by `PNR_UNIT` (a
-unit of `make synth`, or `bank_data`, the data array of a yard bank with its SRAM macros) through
-the stock flow from `syn/config.mk` and the same SDC, with two threads, and then checks the
-finished layout (`make pnr-report`). Every unit that fits the machine is laid out, one at a time,
-and must pass. Detailed routing needs the most memory (8.6 GB for the 27,583 cells of
-`migration`), so about 60,000 cells after the flow's synthesis fit in 24 GB. A unit that does not
-fit is listed with its cell count and is never split or cut down to fit. The Implementation
-chapter lists every unit and the results of those that were run. `make gates` needs the
-synthesized netlist of a `make pnr` run and a wrapper with the unit's RTL ports in `dv/gates/`,
-which exists for `mesh_endpoint` only.
+`make pnr` takes the small build (4 cores, 2 banksets, 32 KiB banks) unit by unit, because each of
+its routers alone takes more than 80,000 cells. Each run takes the unit named by `PNR_UNIT` (a unit
+of `make synth`, or `bank_data`, the data array of a yard bank with its SRAM macros) through the
+stock flow from `syn/config.mk` and the same SDC, with two threads, and then checks the finished
+layout (`make pnr-report`). Every unit that fits the machine is laid out, one at a time, and must
+pass. Detailed routing needs the most memory, 8.6 GB for the 27,583 cells of `migration` and 13.8
+GB for `bank_data` with its 12 macros. A unit of up to about 60,000 cells after the flow's
+synthesis is taken to fit in 24 GB. A unit that does not fit is listed with its cell count and is
+never split or cut down to fit. The Implementation chapter lists every unit and the results of
+those that were run. `make gates` needs the synthesized netlist of a `make pnr` run and a wrapper
+with the unit's RTL ports in `dv/gates/`, which exists for `mesh_endpoint` only.
 
 ## Measured results
 
