@@ -133,7 +133,7 @@ with the unit's RTL ports in `dv/gates/`, which exists for `mesh_endpoint` only.
 Each result names the make target that measured it. The rows of `make test`, `make run.*`,
 `make lint`, `make elab`, `make formal`, `make synth`, `make regress`, coverage, mutants and
 `.ci/run` were measured on release 1.0, the simulations with seed 1. The rows of
-`make formal-long`, of the layouts other than `migration` and of the gate-level runs were not
+`make formal-long`, of the layouts other than `migration` and `bank_data` and of the gate-level runs were not
 measured again for this release, and a row marked "not measured on this release" has no figure.
 
 | result | measured | target | measured by |
@@ -179,7 +179,8 @@ measured again for this release, and a row marked "not measured on this release"
 | cells of the hub switch, default build, before its rework to one flit per source and cycle and now | 607,339 and 365,803 (60%) | a fraction of the earlier count | `make synth.hub_switch` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
 | `maint` of the small build laid out at 333 MHz (20,198 cells, no macro): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC, wall time | 0, 0, +569.5 and +44.2 ps at WC, +794.9 and +20.1 ps at BC, 81 minutes | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=maint` |
-| `bank_data` (13,282 cells with 12 macros) and `migration` (27,583 cells) of the small build laid out at 333 MHz | not measured on this release | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=bank_data`, `make pnr PNR_UNIT=migration` |
+| `migration` of the small build laid out at 333 MHz (27,100 cells, no macro): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC, wall time | 0, 0, +72.2 and +49.4 ps at WC, +522.0 and +19.6 ps at BC, 54 minutes | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=migration` |
+| `bank_data` of the small build laid out at 333 MHz (16,274 cells, 12 macros): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC, wall time | 0, 0, +12.8 and +52.6 ps at WC, +673.1 and +13.1 ps at BC, 59 minutes | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=bank_data` |
 | the synthesized `mesh_endpoint` netlist in all five mesh endpoints of `tb_top`, test `random_small` seed 1 | passed | passes | `make gates-test` |
 | the same netlist in Icarus Verilog, every register unknown at the start, control outputs during and after reset | every control output known | every control output known | `make gates-reset` |
 | Verilator `-Wall` and slang on the five builds, and the register header and Registers chapter against `cm_reg_pkg` | passed, no warning in any build (three Verilator waivers, each with its reason), 545 s of CPU time | no warning, every waiver with a reason | `make lint` |
