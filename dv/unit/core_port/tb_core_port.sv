@@ -817,6 +817,109 @@ module tb_core_port;
     play(0, 1);
   endtask
 
+  // A ReadShared is served by one near bank while the other bank's answer is still owed. A fence
+  // for its line from the owing bank, arriving before or after the serving answer, must wait
+  // until the owed answer arrives, because a fence is answered only once both banks have answered
+  // every earlier near probe of the line. The request retires only after both near answers.
+  task automatic run_fence_one_owed(input bit yard_serves, input bit fence_first);
+    cm_laddr_t   line;
+    cm_txn_t     txn;
+    cm_bankset_t bankset;
+    cm_ep_t      server;
+    cm_ep_t      owing;
+    cm_hdr_t     hdr;
+    cm_hdr_t     fence;
+    cm_data_t    data    [BEATS];
+    string       served;
+    string       owed;
+    string       order;
+    string       name;
+    reset();
+    served = "hub";
+    owed   = "yard";
+    order  = "after";
+    if (yard_serves) begin
+      served = "yard";
+      owed   = "hub";
+    end
+    if (fence_first) order = "before";
+    name = $sformatf("fence with the %s answer owed, fence %s the %s answer", owed, order, served);
+    line = cm_laddr_t'(34'h0_0cc0_0000 + 34'(4 * (2 * int'(yard_serves) + int'(fence_first))));
+    bankset = addr_bankset(line, NUM_BANKSETS);
+    server = yard_serves ? ep_yard(CORE, bankset) : ep_hub(bankset);
+    owing = yard_serves ? ep_hub(bankset) : ep_yard(CORE, bankset);
+    data[0] = {8{32'(32'h6e00_0000 + 2 * int'(yard_serves) + int'(fence_first))}};
+    data[1] = ~data[0];
+    request(REQ_READ_SHARED, line);
+    step(4);
+    if (!probe_of(line, txn)) begin
+      fail($sformatf("%s: no near probe", name));
+      return;
+    end
+    fence = header(CLASS_SNP, OP_FENCE, owing, line);
+    hdr = header(CLASS_RSP, OP_RSP_DATA, server, line);
+    hdr.txn = txn;
+    hdr.state = MESI_E;
+
+    // the fence and the serving answer, in the order given
+    if (rx_ready[intake_of(owing)][CLASS_SNP] !== 1'b1) begin
+      fail($sformatf("%s: intake of the fence not ready", name));
+      return;
+    end
+    if (fence_first) begin
+      place(intake_of(owing), 0, fence);
+      play(0, 0);
+      step(4);
+      if (fence_acks() != 0) fail($sformatf("%s: fence answered before any near answer", name));
+      place_answer(0, hdr, data);
+      play(0, 1);
+    end else begin
+      place_answer(0, hdr, data);
+      play(0, 1);
+      step(2);
+      place(intake_of(owing), 0, fence);
+      play(0, 0);
+    end
+    step(12);
+
+    // the request is answered, but one near answer is still owed
+    if (beats.size() != 2 || beats[0].data != data[0] || beats[1].data != data[1]) begin
+      fail($sformatf("%s: %0d response beats taken, the served data expected", name, beats.size()));
+    end
+    if (fence_acks() != 0) begin
+      fail($sformatf("%s: fence answered while a near answer is owed", name));
+    end
+    if (dut.u_rob.valid_q == '0) begin
+      fail($sformatf("%s: request retired while a near answer is owed", name));
+    end
+
+    // the owed miss arrives, and only now the fence leaves
+    hdr = header(CLASS_RSP, OP_RSP_MISS, owing, line);
+    hdr.txn = txn;
+    place(intake_of(owing), 0, hdr);
+    play(0, 0);
+    step(12);
+    if (fence_acks() != 1) begin
+      fail($sformatf("%s: %0d fences answered after the owed answer, 1 expected", name, fence_acks()
+           ));
+    end
+    foreach (answers[index]) begin
+      if (answers[index].hdr.op == OP_FENCE_ACK &&
+          (answers[index].hdr.dst != owing || answers[index].hdr.addr != line)) begin
+        fail($sformatf(
+             "%s: fence answer for line %h to endpoint %0d",
+             name,
+             answers[index].hdr.addr,
+             answers[index].hdr.dst
+             ));
+      end
+    end
+    if (requests.size() != 1) begin
+      fail($sformatf("%s: %0d request flits sent, one near probe expected", name, requests.size()));
+    end
+    check_idle(name);
+  endtask
+
   // A ReadUnique misses both near banks and its line is filled into the own yard bank, which
   // forwards the beats as they come. An owner Invalidate from that bank reaches the adapter
   // between the two beats. With an older response missing, the grant is lowered to I, the core
@@ -1184,9 +1287,12 @@ module tb_core_port;
     run_two_snoops(lines);
     run_two_pulls(lines);
     run_fence_last_entry();
+    for (int serves = 0; serves < 2; serves++) begin
+      for (int first = 0; first < 2; first++) run_fence_one_owed(serves != 0, first != 0);
+    end
     run_forward_split(1'b1);
     run_forward_split(1'b0);
-    cases += 6;
+    cases += 10;
     for (int round = 0; round < 40; round++) begin
       run_random(round);
       cases++;
