@@ -2684,7 +2684,7 @@ that applies to it.
      - ``cm_core_port`` and ``cm_core_port_*``
      - 28 (waived), 29, 43, 52
      - 30, 32
-     - ``core_port``, ``states_small`` (28 to 30), ``migration_delayed_probe_small`` (32)
+     - ``core_port``, ``states_small`` (28 to 30)
    * - ``edge_node``
      - ``cm_edge_node``
      - 23
@@ -2791,15 +2791,18 @@ The other rows of the locator testbench (11 to 15, 44, 46 and 50) were run again
 changed case and are all killed.
 
 A fault in a unit that has a unit testbench is run there, because that build is the cheapest. Rows
-28, 29, 30 and 32 (core port adapter) and 39 to 41 (the locator's maintenance walk) are run in the
+28, 29 and 30 (core port adapter) and 39 to 41 (the locator's maintenance walk) are run in the
 small build with a test that reaches the faulty logic within its first few thousand cycles. Rows 28
 to 30 and 39 to 41 were also run against the unit testbench of the core port or of the locator and
 survived there (row 28 is waived as equivalent). Row 32 (the near-answer wait taken as the AND of
 the yard and hub waits) survives ``states_small``, ``migration_probe_race_small`` and ten other
 small-build tests, because a departure fence seldom meets a probe with one near answer in. Its first
 form only added spaces, because the draw ran before the script kept ``&`` literal, and was waived as
-equivalent. The row now holds the fault that its operator names and runs against
-``migration_delayed_probe_small``, where an assertion of the adapter stops the run.
+equivalent. The row now holds the fault that its operator names. It was first killed by
+``migration_delayed_probe_small``, where an assertion of the adapter stops the run, at the cost
+of a build of the small tests. The unit testbench of the core port now has a case in which a
+fence meets a request with exactly one near answer owed, from the yard or from the hub, before
+and after the other answer, and it kills the row with seeds 1 and 2, so the row runs there.
 
 The edge node's second local port rewrote the statement of row 23 for two ejection buffers
 (``eject_pop[vc]`` became ``eject_pop[port][vc]``), so the row names the rewritten statement with
