@@ -33,8 +33,8 @@ Features not complete
        ``maint_migration`` runs operations by way and flushes beside a migration of the same set.
    * - ``make coverage``
      - Runs in CI from the small-build runs of ``make test`` and covers the small build alone.
-       The time of ``.ci/run`` with coverage was estimated from the parts it adds (Verification
-       chapter, section Coverage) and has not been measured.
+       ``.ci/run`` with coverage was measured on this release on 2 cores (README, section
+       Measured results).
    * - ``make formal``
      - Proves the FIFO, the credit counter, the round-robin arbiter, both forms of the mesh VC
        buffer, the core port's reorder buffer, the locator's credit unit and the safety properties
@@ -630,11 +630,9 @@ list) gave three failures besides those then known.
        and core 0 held the copy forwarded by the line's new fill. This was not traced in a
        waveform.
 
-The 8-core run of ``.ci/run`` whose figures the README gives was made with the present check and
-the changed source Nack test. Its three failures were all known issues, so these three tests,
-which ``dv/known_issues.txt`` does not name, passed in it. That run predates the
-early write-back credit of design review row R20 and the registers at the center ports of the hub
-switch. The stop of ``random_small_stall_parity`` seed 12 with the first form was never
+The runs of ``.ci/run`` whose figures the README gives were made on this release with the present
+check and the changed source Nack test. Their three failures were all known issues, so these
+three tests, which ``dv/known_issues.txt`` does not name, passed in them. The stop of ``random_small_stall_parity`` seed 12 with the first form was never
 explained.
 
 The case of four Allocates parked in four sets of one bank, holding every command credit until a

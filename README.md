@@ -186,8 +186,8 @@ measured again for this release, and a row marked "not measured on this release"
 | Verilator `-Wall` and slang on the five builds, and the register header and Registers chapter against `cm_reg_pkg` | passed, no warning in any build (three Verilator waivers, each with its reason), 545 s of CPU time | no warning, every waiver with a reason | `make lint` |
 | Yosys elaboration of the five builds | passed on every build, 852 s of CPU time and at most 8.9 GB | no unintended latch, combinational loop, undriven or multiply driven net | `make elab` |
 | `make lint test elab` alone on 8 cores | not measured on this release | about ten minutes | `make -j8 lint test elab` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, while other builds, runs, proofs and layouts used the other six cores (load average 9 to 36) | 60.8 minutes (107 minutes of user and 11 of system CPU time), 157 runs passed, 2 failed (both known issues), 5 proofs passed, 44 mutants (42 killed, 2 waived) | under 100 on 2 cores | `.ci/run` |
-| `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 22.3 minutes, 177 runs passed, 3 failed (all known issues), 9 proofs passed, 50 mutants (48 killed, 1 waived, 1 not killed, see below), coverage 99.3% of lines, 98.4% of branches and 56 of 56 cover points, lint and elaboration passed | under 30 on 8 cores | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 6,7`), empty compiler cache, every other process of the machine held on the other six cores (load average 3 to 17 there) | 97.9 minutes (170 minutes of user and 23 of system CPU time), 179 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.5% of branches and 56 of 56 cover points | under 100 on 2 cores | `.ci/run` |
+@@CI8@@
 | deliberate test bugs of `dv/mutants.tsv`, every row run on this release by `.ci/run` | 62 rows, 60 killed, 2 waived (rows 28 and 63), none survived unwaived; their front ends and C++ took 3,438 s of CPU time on 6 cores | every row killed or waived, at most two waived | `make mutants` |
 | RTL lines and branches hit by the small-build runs of `dv/coverage.list` (75 runs, this release) | 99.3% and 98.5% | at least 90% | `make coverage` |
 | cover points hit by those runs | 56 of 56 | every point | `make coverage` |
@@ -238,17 +238,13 @@ The flush figures were taken after the change that makes DONE wait for the write
 the write-backs an operation caused. The flush with 2,048 resident lines (`make flush-time`) was
 not run again after that change.
 
-The 2-core run was made on the previous release, pinned to two cores by `taskset -c 0,1` while
-other builds, test runs, proofs and layouts kept the other six cores busy and at times used all
-but 1 GB of the memory. It kept the two front-end slots of its own build folder.
+The 2-core run was made on this release before the last change to the testbench, which moved
+mutant row 32 from a build of the small tests to the core port unit testbench. In that run the
+row's build took 903 s of CPU time, and in the unit testbench it takes about 6 s, so the present
+tree needs about 15 minutes less CPU time than the run measured. The 2-core run was not repeated
+after that change.
 
-The 8-core run was made on this release's RTL and testbench, with coverage in the first make and
-the proofs in the second, on a machine with no other build running. Mutant row 16 survived it. A
-later case of the locator testbench kills it (Verification chapter, section Mutants), so its
-waiver was dropped. The RTL is that of the run, but the locator testbench, the mutant table and
-its waivers have changed since and were not run through `.ci/run`. The 2-core run above was made
-on an earlier release, before coverage joined CI and before this release's proofs and tests were
-added, and was not repeated.
+@@CI8TEXT@@
 
 ## Build and simulation speed
 
