@@ -187,7 +187,7 @@ measured again for this release, and a row marked "not measured on this release"
 | Yosys elaboration of the five builds | passed on every build, 852 s of CPU time and at most 8.9 GB | no unintended latch, combinational loop, undriven or multiply driven net | `make elab` |
 | `make lint test elab` alone on 8 cores | not measured on this release | about ten minutes | `make -j8 lint test elab` |
 | `.ci/run` on 2 cores (`taskset -c 6,7`), empty compiler cache, every other process of the machine held on the other six cores (load average 3 to 17 there) | 97.9 minutes (170 minutes of user and 23 of system CPU time), 179 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.5% of branches and 56 of 56 cover points | under 100 on 2 cores | `.ci/run` |
-@@CI8@@
+| `.ci/run` on this release's final tree, empty compiler cache, no other build on the machine: pinned to six cores (six test jobs) for its first 13.5 minutes, while the 2-core run above held the other two, then free to use all eight | 32.0 minutes (170 minutes of user and 25 of system CPU time), 179 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.5% of branches and 56 of 56 cover points, lint and elaboration passed | under 30 on 8 cores (not shown) | `.ci/run` |
 | deliberate test bugs of `dv/mutants.tsv`, every row run on this release by `.ci/run` | 62 rows, 60 killed, 2 waived (rows 28 and 63), none survived unwaived; their front ends and C++ took 3,438 s of CPU time on 6 cores | every row killed or waived, at most two waived | `make mutants` |
 | RTL lines and branches hit by the small-build runs of `dv/coverage.list` (75 runs, this release) | 99.3% and 98.5% | at least 90% | `make coverage` |
 | cover points hit by those runs | 56 of 56 | every point | `make coverage` |
@@ -244,7 +244,10 @@ row's build took 903 s of CPU time, and in the unit testbench it takes about 6 s
 tree needs about 15 minutes less CPU time than the run measured. The 2-core run was not repeated
 after that change.
 
-@@CI8TEXT@@
+The last run was made on the final tree, but `.ci/run` took its job count from the six cores it
+was given at its start and kept six test jobs after all eight were free. No run on eight cores
+alone was made on this release, so the 30-minute aim on 8 cores is not shown (Known issues
+chapter).
 
 ## Build and simulation speed
 
