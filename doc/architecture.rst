@@ -181,13 +181,14 @@ of one core fit only in that core's yard banks, and another core reaches them as
 migration moves them (see Migration policy). The static policy spreads the fills of every core
 over all banks of the bankset, for workloads in which one core needs more than its yard holds.
 
-The static bank is read from a constant table indexed by the six low set-index bits XORed with
-every six-bit group of the tag, starting at the low end (``static_bank``). The table entry for
-index i is i modulo (NUM_CORES + 1), where the value NUM_CORES names the hub bank. Mixing set bits
-into the index makes consecutive lines of one stream rotate over all banks of the bankset. Folding
-in the whole tag keeps streams of several cores whose regions are aligned to any power of two from
-landing on one bank, where they would share its fill buffers and command queue and wait for each
-other's victim choice in the same set.
+The static bank is read from a constant table indexed by the six low bits of the set index,
+zero-extended when a bank has fewer than 64 sets, XORed with every six-bit group of the tag from the
+low end, the last group zero-extended (``static_bank``). The table entry for index i is i modulo
+(NUM_CORES + 1), where the value NUM_CORES names the hub bank. Mixing set bits into the index makes
+consecutive lines of one stream rotate over all banks of the bankset. Folding in the whole tag keeps
+streams of several cores whose regions are aligned to any power of two from landing on one bank,
+where they would share its fill buffers and command queue and wait for each other's victim choice in
+the same set.
 
 Under local placement the misses of one core to one bankset share the fill buffers and the
 command queue of one yard bank, so that core has at most FILL_BUFFERS (4) reads in flight to each

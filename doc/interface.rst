@@ -159,7 +159,8 @@ Request channel
 The L1 sends a ReadShared for a line it does not hold, a ReadUnique for a line it does not hold or
 holds in S, and an Upgrade for a line it holds in S. A line in M leaves by WriteBack. A line in S
 leaves by Evict, and a line in E by Evict or WriteBack. Once the L1 has sent a WriteBack or an
-Evict, it no longer holds the line.
+Evict, it no longer holds the line. An L1 has at most one ReadShared, ReadUnique or Upgrade of a
+line in flight. It may send a read of a line right after its own WriteBack or Evict of that line.
 
 ``core_req_ready_o`` is low until ``init_done_o`` is high. After that it can be low for a time, for
 example while the 32-entry reorder buffer of the core's adapter is full or, for a WriteBack, while
@@ -474,11 +475,11 @@ Read data of different IDs can return in any order, and beats of different reads
 Write responses can also return in any order. The memory must store the WUSER bit of each beat and
 return it as RUSER when the beat is read.
 
-A read with SLVERR or DECERR on either beat fills the line with both beats poisoned and is
-logged. Memory still holds the line, so a clean line filled this way is not written back when it
-is evicted, and a later fill reads memory again. Data that a core returns dirty is written back
-with its poison bits. A write with SLVERR or DECERR is logged and raises the interrupt, and the written data is
-lost. EXOKAY cannot occur, because no exclusive access is issued.
+A read with SLVERR or DECERR on either beat fills the line, and answers the requester, with both
+beats poisoned, and is logged. Memory still holds the line, so a clean line filled this way is not
+written back when it is evicted, and a later fill reads memory again. Data that a core returns dirty
+is written back with its poison bits. A write with SLVERR or DECERR is logged and raises the
+interrupt, and the written data is lost. EXOKAY cannot occur, because no exclusive access is issued.
 
 The block never issues any of the following.
 
@@ -505,8 +506,8 @@ memory errors and the completion of maintenance operations, and their status and
 given in the Registers chapter.
 
 ``init_done_o`` is low during reset and rises once every bank and locator has cleared its tags,
-which takes one set per cycle, about BANK_KB cycles after reset is released. It stays high until
-the next reset.
+which takes one set per cycle. It rises at most BANK_KB + 8 cycles after reset is released and
+stays high until the next reset.
 
 Reset
 -----
@@ -546,7 +547,7 @@ Where requests meet
    * - a snoop crossing a response to the same core and line
      - the snoop is delivered right after the response, or before it with the response's grant
        lowered (see the Protocol chapter, section Snoops and responses). The snoop is never
-       transferred between the two beats of the response or in the same cycle as its first beat
+       transferred in the same cycle as either beat of the response, or between them
    * - two Upgrades from sharers in one cycle
      - one is granted M without data. The other core first receives an Invalidate, and its
        Upgrade is then served as a ReadUnique with data and M

@@ -24,9 +24,9 @@ error. Reserved bits read as 0. ``pprot_i`` is not used.
 
 * an address that is not in the map below, including any address with bits [1:0] not 0,
 * a counter block of a core that the build does not have,
-* a write to MAINT_CMD with START set while an operation is in progress, with a reserved OP or
-  TARGET, or with TARGET 1 while MAINT_WAY names a BANKSET, BANK or SET that the build does not
-  have,
+* a write to MAINT_CMD with START set while an operation is in progress, or with START set and a
+  reserved OP or TARGET, or with START set and TARGET 1 while MAINT_WAY names a BANKSET, BANK or
+  SET that the build does not have,
 * a write to INJECT with ARM set that names a bank above NUM_CORES or a bankset the build does
   not have.
 
@@ -81,7 +81,7 @@ Register map
      - COUNTER_CTRL
      - WO
      - 0x0
-     - clears the per-core counters
+     - clears the per-core counters. Reads as 0.
    * - 0x040
      - MAINT_ADDR_LO
      - RW
@@ -216,7 +216,8 @@ is cancelled as usual.
      - value of a line's migration counter at which a hub bank raises a candidate
    * - RATE.TOKENS
      - [3:0]
-     - size of the rate limiter's token bucket. Each migration start takes one token.
+     - size of the rate limiter's token bucket. Each migration start takes one token. Lowering
+       TOKENS drops the tokens above the new size.
    * - RATE.PERIOD
      - [31:16]
      - cycles between two token refills
@@ -391,7 +392,8 @@ error that arrives in the cycle of the clear starts the new record. The address 
      - a bank corrected a single-bit data error on a read, line address of the data
    * - 1
      - UNCORRECTABLE
-     - a bank found an uncorrectable data error and returned the beat poisoned, line address
+     - a bank found an uncorrectable data error and returned the beat poisoned, line address. A
+       beat stored poisoned is returned poisoned and is not logged again.
    * - 2
      - TAG_PARITY
      - a bank found a tag parity error, line address of the request that found it
