@@ -64,8 +64,9 @@ the yard of core 0 or the hub.
        answers with keep), Pull and WriteBack data, fill buffers matched by fill id, fill data
        sent to the requester as soon as the Allocate and the data are both in, install once the
        victim has left, victim choice and eviction with probe fences, Lock, LockVictim and its Nack, Install, Release, Unlock, tag
-       parity error and parity eviction, OP_MAINT_WAY (Downgrade of an owner for a clean, lock,
-       fence and Invalidate for an invalidation, write-back)
+       parity error and parity eviction (write-back of a dirty line only), OP_MAINT_WAY
+       (Downgrade of an owner for a clean, lock, fence and Invalidate for an invalidation,
+       write-back)
    * - locator
      - copy of both banks' tags, MSHRs, the fill bank and the granted state of a miss, per-line
        FIFO conflict queue holding requests and the maintenance operation, transient states (miss, victim eviction, parity eviction,
@@ -134,6 +135,9 @@ Properties
        written after the locator finished the operation. The unit marks the write-back buffer
        entries that are valid when the locator answers and raises DONE once each marked entry
        has reached memory.
+   * - parity eviction
+     - assertion: when a parity eviction ends, memory or the write-back buffer holds the last
+       written value of its line
    * - expected messages
      - an assertion in every handler (for example two near hits, a Pull after the WriteBack data
        went to a snoop, an Allocate for a busy fill buffer, a write-back buffer overflow, a credit
@@ -169,7 +173,7 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - miss, forward, channel
      - 2,266,125
      - 7,859,165
-     - 342 s
+     - 551 s
    * - lines
      - two lines, one static in each bank
      - three requests, cores 0 and 1 with two open requests
@@ -188,16 +192,16 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - two lines, line 0 starts in the yard outside its static bank, line 1 absent
      - one parity error, three requests, core 2 reads only
      - miss, departure
-     - 2,300,836
-     - 8,609,928
-     - 531 s
+     - 2,255,135
+     - 8,459,518
+     - 441 s
    * - parity
      - one line, static in the hub
      - one parity error, four requests, core 2 reads only, core waits
      - miss, departure, parity, channel
-     - 1,425,029
-     - 5,735,904
-     - 216 s
+     - 1,422,183
+     - 5,727,454
+     - 212 s
    * - migration
      - one line
      - one migration, three requests, core 2 reads only
@@ -252,30 +256,38 @@ operations, or restricts the last core, and each keeps the covers that it must r
      - one tag fault on a valid line or an empty way, three requests, no migration, core 2 reads
        only
      - miss, repair
-     - 204,769
-     - 686,382
-     - 29 s
+     - 204,354
+     - 685,439
+     - 33 s
    * - repair_move
      - one line
      - one tag fault on an empty way only, one migration, two requests, core 2 reads only
      - migration, repair
      - 197,622
      - 703,818
-     - 20 s
+     - 60 s
 
-The rows of evictions, displaced, victim and maint_victim were measured after the early write-back
-credit of design review row R20, all but the victim run with ``TIME_LIMIT=900 WALL_FACTOR=4``
-(section Findings). Every other row was measured before that change, compiled with ``-O2 -mcx16``,
-in one ``make -k -j2 -C model WALL_FACTOR=8 COMPILE_LOCK= model`` that also made eleven
-counterexample runs (section Findings). It ran on a machine shared with other builds at a load
+The rows of coherence, displaced, parity, repair and repair_move were measured with the present
+parity eviction rule (section Parity eviction write-back), each through its own target
+(``make -C model BUILD_DIR=DIR DIR/message_RUN.pass``), in two invocations of make that ran at
+once with the compile lock left empty, at a load average of 15 to 24 on 8 processors. Their
+checks took 247 s (coherence), 340 s (displaced), 159 s (parity), 19 s (repair) and 24 s
+(repair_move) of processor time. The displaced run was made with
+``TIME_LIMIT=900 WALL_FACTOR=4``. Its 340 s are past the limit of 300 s, so it needs more than the
+five minutes of a run and must be cut down, as must the evictions run. The rows of evictions, victim and
+maint_victim were measured after the early write-back credit of design review row R20, all but
+the victim run with ``TIME_LIMIT=900 WALL_FACTOR=4`` (section Findings). Every other row was
+measured before that change, compiled with ``-O2 -mcx16``, in one
+``make -k -j2 -C model WALL_FACTOR=8 COMPILE_LOCK= model`` that also made eleven counterexample
+runs (section Findings). It ran on a machine shared with other builds at a load
 average of 15 to 19 on 8 processors and took 56 minutes. With the compile lock left empty, two
 verifiers could compile at once, while the checks still ran one at a time. The check times in the
 table are wall-clock times under load. The Makefile did not yet report processor time in that
 invocation, so the processor times of those checks were not recorded. A check that reaches the limit
 of 300 s of processor time fails its run, and none of them did. The evictions run after the change
-reaches it and needs ``TIME_LIMIT=900``. The maint run allows one maintenance operation. The
-migration run was cut from four to three requests, because with four it had not finished its
-liveness check after 900 s in an earlier run compiled with ``-O0``.
+of row R20 reaches it and needs ``TIME_LIMIT=900``. The maint run allows one maintenance
+operation. The migration run was cut from four to three requests, because with four it had not
+finished its liveness check after 900 s in an earlier run compiled with ``-O0``.
 
 A tag fault on an empty way (``EMPTY_FAULTS``) strikes any empty way that is neither locked nor
 busy, at any step, and the bank then reports it. The repair_move run allows no
@@ -568,8 +580,10 @@ What the models leave out
   LockVictim only when tag parity errors hold at least four of its other ways.
 * Request counts are bounded per run as listed above, and core 2 only reads in the runs with
   parity errors or migration. Longer sequences are covered only by the unbounded one-line run.
-* Poison is not modeled. A parity eviction writes back the value held in the way, so the data check
-  treats the later read of that line as correct, as a poisoned read is for the protocol.
+* Poison and ECC are not modeled. A write-back carries the value held in the way or returned by
+  an L1, whatever its check bits say, so the data check treats a later read of the line as correct,
+  as a poisoned read is for the protocol. A fill poisoned by an AXI read error is not modeled. Only
+  the replaced rule of the parity eviction writes poison (section Parity eviction write-back).
 * Maintenance by way and the full flush, and a maintenance operation on a way in parity error
   beyond its no-effect answer, are not modeled. The bank takes an OP_MAINT_WAY at the head of its
   command queue once the way has no open transaction and no allocation for the line, where the RTL
@@ -700,6 +714,10 @@ replaced rule in the configuration named and fails unless the checker reports th
      - give_once
      - a WriteBack still on the request channel gives its data to two snoops, the second time
        after another core's store, and the parity eviction writes the stale data (assertion)
+   * - a parity eviction writes the line back in every case, poisoned unless an L1 returns data
+       (FIX_PARITY_WRITEBACK)
+     - parity_writeback
+     - the eviction of a clean line writes poison over the value that memory holds (assertion)
 
 The counterexamples target was run as a whole with the present rules, after the edge routers
 gained their second local port, by ``make -C model -j2 COMPILE_LOCK= counterexamples``, which lets
@@ -787,13 +805,13 @@ two covers of the rule, a clean victim that returns its credit with the report a
 owned by an L1 that keeps it, and reached both. Its first attempt with the default limits
 finished the state search without an error and stopped on the 300 s processor time limit in its
 liveness check, so that run now needs more than the five minutes of a run and must be cut down.
-The displaced run also took more than 300 s of wall time, and its processor time was not
-recorded. The counterexample run wb_credit, with the replaced rule returning the credit of every
+The counterexample run wb_credit, with the replaced rule returning the credit of every
 clean victim, failed after 18 steps on the assertion that a VictimDone with a write-back never
 follows a credit returned with its report. The coherence, lines, parity, migration, swap, slots,
 maint, cancel, repair and repair_move runs, the other counterexample runs and the pipeline model
-were not made again, because by their settings no miss in them can evict a valid line, which
-was read from the settings and not checked by a cover, and the pipeline model is unchanged.
+were not made again after that change, because by their settings no miss in them can evict a
+valid line, which was read from the settings and not checked by a cover, and the pipeline model
+is unchanged.
 
 The arbiter-side table check of the first pipeline model (``FIX_BUSY_AHEAD``) and the locator's
 read-cycle table bypass (``FIX_TABLE_BYPASS``) are gone with the rules they belonged to.
@@ -857,9 +875,10 @@ protocol.
   written the new tag into the locator copy (FillSent travels on its own sideband and may arrive
   late). The copy then shows the way empty. The locator holds the OP_PARITY_ERR until no MSHR names
   the way, and then evicts the line that its copy shows.
-* A parity eviction writes back in every case and needs a write-back credit. If the misses hold all
-  credits and one of them waits for a way that the parity error locked, neither can proceed. The
-  locator keeps one write-back credit that only parity evictions use.
+* A parity eviction may write back, so the locator gives it a write-back credit when it sends the
+  OP_PARITY_EVICT. If the misses hold all credits and one of them waits for a way that the parity
+  error locked, neither can proceed. The locator keeps one write-back credit that only parity
+  evictions use.
 * A parity eviction is a departure like a victim eviction, so it sends probe fences to the adapters
   that near-probe its bank and waits for their answers before the way is freed. The ordered
   Invalidate alone holds the eviction while the request that hit is waiting for its other near
@@ -980,6 +999,40 @@ rule the second answer carries ``dirty`` = 0, and core 2 reads core 1's store. T
 ``stale_writeback_small`` reaches the same fault with a clean and invalidate in place of core 1's
 ReadUnique (see the Known Issues chapter).
 
+Parity eviction write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A parity eviction ends as a victim eviction does. An L1 answer that carries data sets the dirty
+bit of the way, so the bank writes the line back exactly when that bit is set, with the L1's data
+or with the data that the L2 holds. A clean line is not written. The write-back credit of the
+eviction returns, for a dirty line, when its write-back leaves the buffer or at once when the
+write-back replaces buffered data of the line, and for a clean line with the OP_CMD_DONE, which
+carries ``dirty`` = 0, as for a maintenance operation that writes nothing. When the eviction
+ends, memory or the write-back buffer must hold the last written value of the line (assertion).
+The parity run reaches an eviction that writes nothing
+(cover ``parity: eviction writes nothing``), one that writes dirty data (``parity: eviction writes
+dirty data``) and the eviction of a line that is dirty in the L2 while no L1 holds it
+(``parity: eviction of a line dirty in the L2 alone``).
+
+The replaced rule (``FIX_PARITY_WRITEBACK`` = false) writes the line back in every case, with the
+data of an L1 answer if one carries data and poisoned otherwise. The model has no poison and
+writes a poisoned beat as a value that the line never held, which is how the data abstraction
+represents a stale value. Run parity_writeback (the parity run with the replaced rule) fails after
+22 steps on the assertion above.
+
+#. Cores 1 and 2 send ReadShared for the line. Core 1's near probe misses, the fill goes to the
+   hub, and core 1 is granted E with clean data.
+#. Core 2's near probe takes a tag fault in the hub, and the locator sends the parity eviction.
+#. Every core answers the OP_INV_ORDERED without data, and the bank writes the line back poisoned
+   over the value that memory already holds.
+
+The replaced rule fails only because the poisoned beat is written as a value that the line never
+held. A model that writes the value held in the way at every parity eviction instead, as for a
+dirty line, writes memory's own value for a clean line and the current value for a dirty one, so
+it cannot show the fault. The parity run of such a copy of the model, with the assertion above and
+the credit returned through the write-back buffer, passes (target ``message_parity.pass``,
+1,425,029 states, 5,735,904 rules fired, 179 s of processor time).
+
 Decisions
 ---------
 
@@ -1007,4 +1060,4 @@ The contract between the units leaves these points open, and the models use the 
 * A clean leaves an owner downgraded to S. Clean and invalidate is the same operation as an
   invalidation, because an invalidation never discards dirty data.
 * An OP_MAINT_WAY that finds its way in tag parity error completes with no effect, and the parity
-  eviction writes the line back.
+  eviction writes the line back if it is dirty.

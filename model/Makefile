@@ -87,10 +87,11 @@ maint_drain_SET := $(maint_victim_SET) FIX_MAINT_DRAIN=false
 sharer_unique_SET := $(coherence_SET) FIX_SHARER_UNIQUE=false
 parity_repair_SET := $(repair_SET) FIX_PARITY_REPAIR=false
 give_once_SET := $(parity_SET) FIX_GIVE_ONCE=false
+parity_writeback_SET := $(parity_SET) FIX_PARITY_WRITEBACK=false
 
 COUNTEREXAMPLES := fill_id victim_fence parity_fence inv_ordered wb_credit migration_fence \
   release park pulled_data parity_wait wb_reserve victim_nack maint_lock maint_fence \
-  maint_owner maint_wait maint_drain sharer_unique parity_repair give_once
+  maint_owner maint_wait maint_drain sharer_unique parity_repair give_once parity_writeback
 
 # pipeline model runs
 PIPELINE_COVER_TAGS := bank locator

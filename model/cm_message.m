@@ -53,6 +53,9 @@ const
   -- without it the L1 answers every snoop from its WriteBack data, and the adapter strips the data
   -- of an answer when an earlier snoop was delivered while the WriteBack held its slot
   FIX_GIVE_ONCE : true;
+  -- without it a parity eviction writes the line back in every case, poisoned unless an L1
+  -- returns data
+  FIX_PARITY_WRITEBACK : true;
 
 type
   Core : 0..CORES-1;
@@ -1369,6 +1372,13 @@ begin
     assert way.lock = LOCK_PARITY & way.valid & way.line = m.line & way.job = JOB_NONE
            "PARITY_EVICT for a way that is not in error";
     way.job := JOB_PARITY;
+    cover "parity: eviction of a line dirty in the L2 alone" way.dir.dirty & no_sharers(way.dir);
+    -- A poisoned beat is a value that the line never held. The replaced rule writes it unless an
+    -- L1 answer brings data, which bank_answer puts in its place.
+    if !FIX_PARITY_WRITEBACK then
+      way.dir.data := false;
+      way.dir.dirty := true;
+    end;
     start_fences(b, m.way, FIX_PARITY_FENCE);
     -- the sharer vector is not trusted, so every core is asked
     for c : Core do
@@ -1896,8 +1906,17 @@ ruleset b : Bank do
         l := way.line;
         if way.job = JOB_PARITY then
           assert !answer_pending(b, w) "parity OP_CMD_DONE ahead of a migration slot's answer";
-          -- the write-back and its acknowledgment are one step
-          memory_write(l, way.dir.data);
+          -- An L1 answer with data has set the dirty bit. A clean line is not written, and its
+          -- OP_CMD_DONE with dirty = 0 returns the write-back credit.
+          cover "parity: eviction writes nothing" !way.dir.dirty;
+          cover "parity: eviction writes dirty data" way.dir.dirty;
+          if way.dir.dirty then
+            -- the write-back and its acknowledgment are one step
+            memory_write(l, way.dir.data);
+          else
+            return_wb_credit();
+          end;
+          assert memory_current(l) "parity eviction leaves memory without the last write";
           locator.parity[l] := false;
           undefine locator.table[b][w];
           locator.table[b][w].valid := false;
