@@ -632,7 +632,8 @@ replaced rule in the configuration named and fails unless the checker reports th
      - a delayed near probe hits the line refilled in the hub and answers a request a second time (assertion)
    * - parity Invalidate sent in the snoop class
      - inv_ordered
-     - the Invalidate overtakes the dataless M grant of an Upgrade, and the core is granted M without the line (assertion)
+     - the Invalidate overtakes the M grant of a ReadUnique and is answered without data, and the
+       parity eviction ends while memory lacks the store made with that grant (assertion)
    * - write-back credit returned with the report of a clean victim that an L1 holds in E or M
      - wb_credit
      - the owner returns dirty data, and the VictimDone reports a write-back whose credit has
@@ -648,7 +649,8 @@ replaced rule in the configuration named and fails unless the checker reports th
      - the Allocate waits for the way that the Release behind it would free (deadlock)
    * - WriteBack data still returned after a Pull
      - pulled_data
-     - a later read returns a stale value (assertion)
+     - the parity eviction takes the pulled data as dirty, writes it over a newer store, and memory
+       lacks the last write (assertion)
    * - parity error taken before the locator copy is settled
      - parity_wait
      - the locator copy shows the way empty when the error arrives (assertion)
@@ -724,9 +726,9 @@ gained their second local port, by ``make -C model -j2 COMPILE_LOCK= counterexam
 two verifiers compile at once. It passed in 58 minutes of wall time (2,252 s of processor time) at
 a load average of 20 to 30 on 8 processors. Every replaced rule failed its run as listed, with the
 steps below, and the unchecked run passed with 492,183 states in 50 s. The inv_ordered run stopped
-on the invariant that every cached copy has its sharer bit set, not on the assertion named in the
-table, and its trace was not read. The run start_answer, added to the pipeline model after that run,
-failed as listed after 9 steps when made alone.
+on the invariant that every cached copy has its sharer bit set, and its trace was not read. The
+run start_answer, added to the pipeline model after that run, failed as listed after 9 steps when
+made alone.
 
 .. list-table:: Counterexample lengths
    :header-rows: 1
@@ -795,6 +797,16 @@ sharer_unique after 21 steps in a deadlock, and dir_bypass, drop_behind, mshr_ah
 victim_event, start_victim and start_answer after 3, 4, 3, 6, 7 and 9 steps, the lengths that
 they had before the locator run was cut down. The other message model counterexample runs and
 the unchecked run were not made again.
+
+After the change of the parity eviction rule (section Parity eviction write-back), the new run
+parity_writeback and every counterexample run whose settings allow tag parity errors were made
+again, each through its own target (``make -C model BUILD_DIR=DIR DIR/message_RUN.fail``), at a
+load average of 15 to 29 on 8 processors. Each failed as listed in the table of replaced rules:
+parity_writeback after 22 steps, parity_fence after 25, parity_wait after 11, parity_repair after
+15 in a deadlock, wb_reserve after 15 in a deadlock, inv_ordered after 23, pulled_data after 33
+and give_once after 29. The last three stop on the assertion at the end of a parity eviction, which
+sees the fault before the stale read or the missing sharer bit that ended these runs before. The
+other counterexample runs and the unchecked run were not made after that change.
 
 The early return of the write-back credit of a clean victim with no E or M owner (design review
 row R20) changed the locator's victim report rule and added the victim's owner to the report. The
@@ -959,7 +971,8 @@ The replaced rule (``FIX_GIVE_ONCE`` = false) is the rule in which the adapter a
 from going out twice. The L1 answers every snoop from its WriteBack data until the response, and
 the adapter strips the data of an answer to a snoop that it delivers after an earlier snoop of the
 line was delivered while the WriteBack held its reorder-buffer slot. Run give_once (the parity run
-with the replaced rule) fails in 34 steps on a stale read. The trace is as follows.
+with the replaced rule) fails in 29 steps on the assertion that memory holds the last write of
+the line when a parity eviction ends. The trace is as follows.
 
 #. Core 0 sends a ReadUnique to the line, which misses. The fill goes to the hub, and the hub sends
    it to core 0 with M. Core 0 stores.
@@ -971,14 +984,14 @@ with the replaced rule) fails in 34 steps on a stale read. The trace is as follo
    OP_INV_ORDERED to every core.
 #. Core 1 answers from M with the new data. Core 0, whose WriteBack is still on the request
    channel, answers afterwards from its WriteBack data again with ``dirty`` = 1. The bank keeps
-   the last dirty answer and writes the old data to memory.
-#. Core 2's ReadShared misses again, and the fill returns the old data.
+   the last dirty answer and writes the old data to memory, where the run stops. Core 2's
+   ReadShared would miss again and the fill would return the old data.
 
 With ``CORE_WAITS`` = false, where the adapter takes a WriteBack in the step that the L1 sends it
 and the L1 answers a snoop in the step that the adapter delivers it, the replaced rule holds in the
 parity configuration (715,497 states, 2,536,741 rules fired, 95 s, made through its own Makefile
-target with the settings on the command line). The model without the two waits therefore could
-not show the fault.
+target with the settings on the command line, before the assertion at the end of a parity
+eviction was added). The model without the two waits therefore could not show the fault.
 
 A top-level test replays the trace in the small build with the L1 agent of core 0 following the
 replaced rule, to show the fault, and then with the agent following the rule, where it must pass.
