@@ -288,11 +288,6 @@ module cm_locator_conflict
   `CM_ASSERT(conflict_take_eligible, replay_take_i |-> replay_valid_o)
   `CM_ASSERT(conflict_result_in_flight,
              (stay_i || complete_i) |-> (valid_q[result_index_i] && flight_q[result_index_i]))
-  // A replay that finds its line transient again must have found a new transient, or the
-  // entry was woken before its wait ended.
-  `CM_ASSERT(
-      conflict_replay_after_end,
-      (stay_i && stay_wait_i.kind != WAIT_MSHR_FREE) |-> (stay_wait_i != wait_q[result_index_i]))
   `CM_ASSERT(conflict_count_matches, 32'(used_q) == $countones(valid_q))
   `CM_ASSERT(conflict_pool_wake_one, $onehot0(pool_wake ? pool_grant : '0))
   `CM_ASSERT(conflict_pool_wake_idle, pool_wake |-> ((pool_grant & pool_idle) != '0))
@@ -310,6 +305,54 @@ module cm_locator_conflict
     end
     return 1'b0;
   endfunction
+
+`ifdef CM_ASSERTIONS_ON
+  // wait ended since it was stored
+  mask_t wait_stored;
+  mask_t wait_seen_end_q;
+  mask_t wait_seen_end_d;
+
+  always_comb begin
+    wait_stored = '0;
+    if (stay_i) begin
+      wait_stored[result_index_i] = 1'b1;
+    end
+    if (complete_i && !tail_q[result_index_i]) begin
+      wait_stored[successor] = 1'b1;
+    end
+    if (enqueue_i) begin
+      wait_stored[free_index] = 1'b1;
+    end
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      wait_seen_end_d[entry] = wait_stored[entry] ? wait_ended(wait_d[entry]) :
+          (wait_seen_end_q[entry] || (valid_q[entry] && wait_over[entry]));
+    end
+    // the successor's register is allocated in this cycle and is not yet valid
+    if (complete_i && !tail_q[result_index_i]) begin
+      wait_seen_end_d[successor] = !successor_waits_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_seen_end_q <= '0;
+    end else begin
+      wait_seen_end_q <= wait_seen_end_d;
+    end
+  end
+
+  // No entry replays before its wait ended. A register or slot may be freed and taken again by a
+  // new transient of the same bank and set before the replay, so a stay on the tag the entry
+  // waited on is legal once that wait has ended.
+  `CM_ASSERT(
+      conflict_replay_after_end,
+      (stay_i && stay_wait_i.kind != WAIT_MSHR_FREE && stay_wait_i == wait_q[result_index_i]) |-> wait_seen_end_q[result_index_i])
+  `CM_ASSERT(
+      conflict_take_after_end,
+      (replay_take_i && wait_q[replay_index_o].kind != WAIT_MSHR_FREE) |-> wait_seen_end_q[replay_index_o])
+  `CM_COVER(conflict_stay_on_retaken_tag,
+            stay_i && stay_wait_i.kind != WAIT_MSHR_FREE && stay_wait_i == wait_q[result_index_i])
+`endif
 
   `CM_ASSERT_NEVER(conflict_one_head_per_line, two_ends(head_q))
   `CM_ASSERT_NEVER(conflict_one_tail_per_line, two_ends(tail_q))
