@@ -180,6 +180,21 @@ cycles before the victim report is let go to six cycles after it, and the queued
 while the report writes the set. The testbench counts the cycles in which the report's write meets
 the compare stage of a lookup of the victim line and fails when no delay reaches one.
 
+The locator's testbench also plays the maintenance unit for operations by address, and its bank
+model answers a Clean with a write-back. The conflict queue notes for each entry, in assertion
+logic, whether the wait it holds has ended since it was stored. No entry may be taken for replay
+before its wait ended (``conflict_take_after_end``), and a replay may stay on the tag it waited on
+only after that wait ended (``conflict_replay_after_end``). Such a stay is legal because a miss
+register or slot can be freed and taken again by a new transient of the same bank and set before
+the replay. In a directed case, a Clean of a resident line waits in the conflict queue behind the
+victim choice of a miss to its bank and set, and the victim report ends the choice while the
+miss's fill data is held. A second miss of that bank and set is sent at a delay swept from twelve
+cycles before FillSent frees the register to four cycles after it. When the second miss takes the
+same register and its Allocate leaves before the Clean replays, the Clean must stay on the same
+tag and be sent only after the second victim report. The testbench counts these stays and fails
+when no delay reaches one, and the Clean must reach its bank exactly once and end with MaintDone
+after its credit.
+
 The locator's testbench drives the placement input itself. Its directed cases and first random
 phase run under static placement, because they pick lines by their static bank. The basic, burst
 and local cases and a random phase with a slow fabric then run under local placement, and after a

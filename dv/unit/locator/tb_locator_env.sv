@@ -1446,6 +1446,90 @@ module tb_locator_env
         NAME);
   endtask
 
+  // A maintenance operation behind the victim choice of a miss register waits until the register
+  // is freed. The report ends the choice first, and FillSent then frees the register. A new miss
+  // of the same bank and set takes the lowest free register, which is the same one, and its
+  // Allocate can make a new choice pending before the operation replays, which then stays on the
+  // tag it waited on. The new miss must enter the lookup in the cycle before the register is
+  // freed, so its arrival is swept around FillSent.
+  localparam int MAINT_FILL_DELAY = 200;
+
+  int unsigned cover_maint_queued;
+  int unsigned cover_retaken_stay;
+
+  always @(posedge clk_i) begin
+    if (rst_n && init_done) begin
+      if (dut.u_lookup.conflict_enqueue_o && dut.u_lookup.s2_maint) cover_maint_queued++;
+      if (dut.u_conflict.stay_i && dut.u_conflict.stay_wait_i.kind != WAIT_MSHR_FREE &&
+          dut.u_conflict.stay_wait_i == dut.u_conflict.wait_q[dut.u_conflict.result_index_i]) begin
+        cover_retaken_stay++;
+      end
+    end
+  end
+
+  task automatic directed_maint_retaken();
+    int unsigned reached;
+    string       timing;
+    reached = cover_retaken_stay;
+    timing = "";
+    env.ready_percent = 100;
+    for (int offset = -12; offset <= 4; offset++) begin
+      cm_laddr_t   lines   [$];
+      loc_alloc    first;
+      loc_alloc    second;
+      loc_request  request;
+      int unsigned queued;
+      int unsigned stays;
+      int          commands;
+      int          dones;
+      longint      fill_at;
+      crowded_lines(3, (60 + offset) % int'(cfg.sets), lines);
+      void'(env.send(0, REQ_READ_SHARED, lines[0]));
+      wait_quiet(3000);
+      env.hold_report_for[lines[1]] = 1'b1;
+      env.fill_delay_for[lines[1]] = MAINT_FILL_DELAY;
+      void'(env.send(1, REQ_READ_SHARED, lines[1]));
+      wait_alloc(lines[1], first);
+      while (first.read_at < 0) @(negedge clk_i);
+      fill_at = first.read_at + MAINT_FILL_DELAY;
+      queued = cover_maint_queued;
+      stays = cover_retaken_stay;
+      commands = env.maint_commands;
+      dones = env.maint_dones;
+      env.maint_send(MAINT_CLEAN, lines[0]);
+      wait_cycles(40);
+      if (cover_maint_queued != queued + 1) fail("clean did not wait for the victim choice");
+      if (env.maint_commands != commands) fail("clean sent while a victim choice was pending");
+      first.hold_report = 1'b0;
+      env.hold_report_for.delete(lines[1]);
+      wait_cycles(40);
+      if (first.victim_delivered_at < 0 || first.fill_sent_delivered || env.now >= fill_at - 12) begin
+        fail("victim report not alone ahead of FillSent");
+      end
+      if (env.maint_commands != commands) fail("clean sent before its miss register was freed");
+      while (env.now < fill_at + longint'(offset)) @(negedge clk_i);
+      request = env.send(2, REQ_READ_SHARED, lines[2]);
+      env.fill_delay_for.delete(lines[1]);
+      wait_alloc(lines[2], second);
+      wait_quiet(3000);
+      expect_outcome(request, "allocate");
+      if (env.maint_commands != commands + 1 || env.maint_dones != dones + 1) begin
+        fail("clean not done once");
+      end
+      if (cover_retaken_stay != stays && (second.mshr != first.mshr ||
+                                          env.maint_command_at <= second.victim_delivered_at)) begin
+        fail("clean sent before the victim report of the miss that took the register again");
+      end
+      timing = {timing, $sformatf(" [%0d: registers %0d %0d, Allocate %0d, clean %0d]", offset,
+                                  first.mshr, second.mshr, second.allocate_at,
+                                  env.maint_command_at)};
+    end
+    env.ready_percent = 75;
+    $display("[%s] replays that stayed on a register taken again: %0d", NAME,
+             cover_retaken_stay - reached);
+    if (cover_retaken_stay == reached) fail({"no replay stayed on a register taken again:", timing});
+  endtask
+
   task automatic random_phase(input int cycles);
     env.invalid_first_percent = 50;
     env.generate_on = 1'b1;
@@ -1515,6 +1599,7 @@ module tb_locator_env
     directed_parity();
     directed_parity_holds();
     directed_migration();
+    directed_maint_retaken();
     report();
 
     random_phase(int'(RANDOM_CYCLES));

@@ -241,7 +241,7 @@ class loc_env;
     foreach (commands[target]) if (commands[target].size() != 0) return 1'b0;
     foreach (responses[target]) if (responses[target].size() != 0) return 1'b0;
     return timers.size() == 0 && fill_sent_queue.size() == 0 && wb_return_due.size() == 0 &&
-           allocs.size() == 0 && scoreboard.live.num() == 0;
+           allocs.size() == 0 && scoreboard.live.num() == 0 && maint_idle();
   endfunction
 
   // directed holds, applied once when the miss first shows up
@@ -329,6 +329,7 @@ class loc_env;
           hdr.bank,
           hdr.way
       );
+    if (maint_flit(hdr)) return;
     case (hdr.op)
       OP_REQ_FWD: begin
         request = scoreboard.find(int'(hdr.core), hdr.txn);
@@ -427,6 +428,7 @@ class loc_env;
       case (message.hdr.op)
         OP_REQ_FWD: bank_forward(message);
         OP_ALLOCATE: if (!bank_allocate(message.alloc)) continue;
+        OP_MAINT_WAY: bank_maint(message.hdr);
         // the migration tests answer these themselves
         OP_LOCK, OP_LOCK_VICTIM, OP_INSTALL, OP_RELEASE, OP_UNLOCK: begin
         end
@@ -774,6 +776,7 @@ class loc_env;
     loc_message message;
     rx_valid = 1'b0;
     rx_hdr   = '0;
+    if (maint_deliver(rx_ready, rx_valid, rx_hdr)) return;
     if (rx_ready[CLASS_REQ]) begin
       foreach (send_queue[core]) begin
         if (send_queue[core].size() != 0 && credits[core] > 0 &&
@@ -904,5 +907,103 @@ class loc_env;
     inject_parity();
     deliver(rx_ready, rx_valid, rx_hdr);
     sidebands(fill_sent, wb_credit);
+  endfunction
+
+  // Maintenance unit and the banks' side of maintenance by address. The unit sends one request
+  // at a time. The locator returns its credit first and reports the end with MaintDone.
+  cm_hdr_t maint_waiting     [$];
+  cm_hdr_t maint_request;
+  bit      maint_active;
+  bit      maint_credit_owed;
+  int      maint_commands;
+  longint  maint_command_at;
+  int      maint_dones;
+
+  function void maint_send(cm_maint_e maint, cm_laddr_t line);
+    cm_hdr_t hdr;
+    hdr = '0;
+    hdr.cls = CLASS_REQ;
+    hdr.dst = ep_locator(cm_bankset_t'(cfg.bankset));
+    hdr.src = EP_MAINT;
+    hdr.op = OP_MAINT_REQ;
+    hdr.addr = line;
+    hdr.maint = maint;
+    hdr.last = 1'b1;
+    maint_waiting.push_back(hdr);
+  endfunction
+
+  function bit maint_idle();
+    return maint_waiting.size() == 0 && !maint_active;
+  endfunction
+
+  function bit maint_deliver(logic [NUM_CLASSES-1:0] rx_ready, output logic rx_valid,
+                             output cm_hdr_t rx_hdr);
+    rx_valid = 1'b0;
+    rx_hdr   = '0;
+    if (maint_waiting.size() == 0 || maint_active || !rx_ready[CLASS_REQ]) return 1'b0;
+    maint_request = maint_waiting.pop_front();
+    maint_active = 1'b1;
+    maint_credit_owed = 1'b1;
+    rx_valid = 1'b1;
+    rx_hdr = maint_request;
+    return 1'b1;
+  endfunction
+
+  function bit maint_flit(cm_hdr_t hdr);
+    int target;
+    case (hdr.op)
+      OP_CREDIT: begin
+        if (hdr.credit != CREDIT_MAINT) return 1'b0;
+        if (hdr.dst != EP_MAINT || !maint_credit_owed) fail("maintenance credit not owed");
+        maint_credit_owed = 1'b0;
+      end
+      OP_MAINT_DONE: begin
+        if (hdr.dst != EP_MAINT || !maint_active || maint_credit_owed) begin
+          fail("MaintDone without a request whose credit has returned");
+        end
+        if (hdr.addr != maint_request.addr) fail($sformatf("MaintDone for line %h", hdr.addr));
+        maint_active = 1'b0;
+        maint_dones++;
+      end
+      OP_MAINT_WAY: begin
+        loc_message message;
+        if (!maint_active || hdr.addr != maint_request.addr || hdr.maint != maint_request.maint) begin
+          fail($sformatf("maintenance command for line %h that no request names", hdr.addr));
+        end
+        target  = scoreboard.command_target(hdr);
+        message = new(hdr, now);
+        commands[target].push_back(message);
+        maint_commands++;
+        maint_command_at = now;
+        scoreboard.wb_outstanding++;
+        if (scoreboard.wb_outstanding > int'(cfg.wb_share)) fail("write-back share overrun");
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // A clean leaves the line in its way. The bank writes the line back, so the write-back credit
+  // returns from the memory side.
+  function void bank_maint(cm_hdr_t hdr);
+    loc_way  slot;
+    cm_hdr_t answer;
+    int      bank;
+    bank = int'(hdr.bank);
+    slot = way_at(way_index(bank, cfg.set_of(hdr.addr), int'(hdr.way)));
+    if (slot.state != WAY_VALID || slot.line != hdr.addr) begin
+      fail($sformatf(
+           "maintenance of line %h in bank %0d way %0d, which does not hold it",
+           hdr.addr,
+           bank,
+           hdr.way
+           ));
+    end
+    if (hdr.maint != MAINT_CLEAN) fail("the bank model cleans only");
+    answer = response(OP_CMD_DONE, bank, hdr.addr);
+    answer.way = hdr.way;
+    answer.dirty = 1'b1;
+    wb_return_due.push_back(now + longint'(random(2, 40)));
+    void'(push_response(cfg.target_of(bank, hdr.addr), answer, random(1, 3)));
   endfunction
 endclass
