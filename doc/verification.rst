@@ -188,10 +188,11 @@ only after that wait ended (``conflict_replay_after_end``). Such a stay is legal
 register or slot can be freed and taken again by a new transient of the same bank and set before
 the replay. In a directed case, a Clean of a resident line waits in the conflict queue behind the
 victim choice of a miss to its bank and set, and the victim report ends the choice while the
-miss's fill data is held. A second miss of that bank and set is sent at a delay swept from twelve
-cycles before FillSent frees the register to four cycles after it. When the second miss takes the
-same register and its Allocate leaves before the Clean replays, the Clean must stay on the same
-tag and be sent only after the second victim report. The testbench counts these stays and fails
+miss's fill data is held. A second miss of that bank and set is then sent, and FillSent, which
+frees the register, is let go at a delay swept from zero to eight cycles after the second miss
+reaches the locator. When the second miss takes the same register and its Allocate leaves before
+the Clean replays, the Clean must stay on the same tag and be sent only after the second victim
+report. The testbench counts these stays and fails
 when no delay reaches one, and the Clean must reach its bank exactly once and end with MaintDone
 after its credit.
 

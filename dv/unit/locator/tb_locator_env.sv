@@ -1451,8 +1451,8 @@ module tb_locator_env
   // of the same bank and set takes the lowest free register, which is the same one, and its
   // Allocate can make a new choice pending before the operation replays, which then stays on the
   // tag it waited on. The new miss must enter the lookup in the cycle before the register is
-  // freed, so its arrival is swept around FillSent.
-  localparam int MAINT_FILL_DELAY = 200;
+  // freed, so FillSent is let go at a delay swept after the new miss reaches the locator.
+  localparam int MAINT_FILL_HOLD = 5000;
 
   int unsigned cover_maint_queued;
   int unsigned cover_retaken_stay;
@@ -1467,13 +1467,28 @@ module tb_locator_env
     end
   end
 
+  // the held fill data arrives now, and FillSent follows in this cycle
+  function automatic void fill_now(input loc_alloc alloc);
+    loc_timer kept[$];
+    foreach (env.timers[index]) begin
+      if (env.timers[index].kind != TIMER_FILL_ARRIVE || env.timers[index].alloc != alloc) begin
+        kept.push_back(env.timers[index]);
+      end
+    end
+    if (kept.size() != env.timers.size() - 1) fail("no held fill");
+    env.timers = kept;
+    alloc.fill_arrived = 1'b1;
+    env.fill_sent_queue.push_back(alloc);
+    env.fill_sent_due.push_back(env.now);
+  endfunction
+
   task automatic directed_maint_retaken();
     int unsigned reached;
     string       timing;
     reached = cover_retaken_stay;
     timing = "";
     env.ready_percent = 100;
-    for (int offset = -12; offset <= 4; offset++) begin
+    for (int delay = 0; delay <= 8; delay++) begin
       cm_laddr_t   lines   [$];
       loc_alloc    first;
       loc_alloc    second;
@@ -1482,16 +1497,15 @@ module tb_locator_env
       int unsigned stays;
       int          commands;
       int          dones;
-      longint      fill_at;
-      crowded_lines(3, (60 + offset) % int'(cfg.sets), lines);
+      crowded_lines(3, (60 + delay) % int'(cfg.sets), lines);
       void'(env.send(0, REQ_READ_SHARED, lines[0]));
       wait_quiet(3000);
       env.hold_report_for[lines[1]] = 1'b1;
-      env.fill_delay_for[lines[1]] = MAINT_FILL_DELAY;
+      env.fill_delay_for[lines[1]] = MAINT_FILL_HOLD;
       void'(env.send(1, REQ_READ_SHARED, lines[1]));
       wait_alloc(lines[1], first);
       while (first.read_at < 0) @(negedge clk_i);
-      fill_at = first.read_at + MAINT_FILL_DELAY;
+      env.fill_delay_for.delete(lines[1]);
       queued = cover_maint_queued;
       stays = cover_retaken_stay;
       commands = env.maint_commands;
@@ -1503,13 +1517,12 @@ module tb_locator_env
       first.hold_report = 1'b0;
       env.hold_report_for.delete(lines[1]);
       wait_cycles(40);
-      if (first.victim_delivered_at < 0 || first.fill_sent_delivered || env.now >= fill_at - 12) begin
-        fail("victim report not alone ahead of FillSent");
-      end
+      if (first.victim_delivered_at < 0) fail("victim report not delivered");
       if (env.maint_commands != commands) fail("clean sent before its miss register was freed");
-      while (env.now < fill_at + longint'(offset)) @(negedge clk_i);
       request = env.send(2, REQ_READ_SHARED, lines[2]);
-      env.fill_delay_for.delete(lines[1]);
+      while (request.delivered_at < 0) @(negedge clk_i);
+      wait_cycles(delay);
+      fill_now(first);
       wait_alloc(lines[2], second);
       wait_quiet(3000);
       expect_outcome(request, "allocate");
@@ -1520,7 +1533,7 @@ module tb_locator_env
                                           env.maint_command_at <= second.victim_delivered_at)) begin
         fail("clean sent before the victim report of the miss that took the register again");
       end
-      timing = {timing, $sformatf(" [%0d: registers %0d %0d, Allocate %0d, clean %0d]", offset,
+      timing = {timing, $sformatf(" [%0d: registers %0d %0d, Allocate %0d, clean %0d]", delay,
                                   first.mshr, second.mshr, second.allocate_at,
                                   env.maint_command_at)};
     end
