@@ -1519,11 +1519,15 @@ module tb_locator_env
       wait_cycles(40);
       if (first.victim_delivered_at < 0) fail("victim report not delivered");
       if (env.maint_commands != commands) fail("clean sent before its miss register was freed");
+      // the second report is held so that the second miss is still live when it is looked up
+      env.hold_report_for[lines[2]] = 1'b1;
       request = env.send(2, REQ_READ_SHARED, lines[2]);
       while (request.delivered_at < 0) @(negedge clk_i);
       wait_cycles(delay);
       fill_now(first);
       wait_alloc(lines[2], second);
+      second.hold_report = 1'b0;
+      env.hold_report_for.delete(lines[2]);
       wait_quiet(3000);
       expect_outcome(request, "allocate");
       if (env.maint_commands != commands + 1 || env.maint_dones != dones + 1) begin
