@@ -1446,6 +1446,107 @@ module tb_locator_env
         NAME);
   endtask
 
+  // A maintenance operation behind the victim choice of a miss register waits until the register
+  // is freed. The report ends the choice first, and FillSent then frees the register. A new miss
+  // of the same bank and set takes the lowest free register, which is the same one, and its
+  // Allocate can make a new choice pending before the operation replays, which then stays on the
+  // tag it waited on. The new miss must enter the lookup in the cycle before the register is
+  // freed, so FillSent is let go at a delay swept after the new miss reaches the locator.
+  localparam int MAINT_FILL_HOLD = 5000;
+
+  int unsigned cover_maint_queued;
+  int unsigned cover_retaken_stay;
+
+  always @(posedge clk_i) begin
+    if (rst_n && init_done) begin
+      if (dut.u_lookup.conflict_enqueue_o && dut.u_lookup.s2_maint) cover_maint_queued++;
+      if (dut.u_conflict.stay_i && dut.u_conflict.stay_wait_i.kind != WAIT_MSHR_FREE &&
+          dut.u_conflict.stay_wait_i == dut.u_conflict.wait_q[dut.u_conflict.result_index_i]) begin
+        cover_retaken_stay++;
+      end
+    end
+  end
+
+  // the held fill data arrives now, and FillSent follows in this cycle
+  function automatic void fill_now(input loc_alloc alloc);
+    loc_timer kept[$];
+    foreach (env.timers[index]) begin
+      if (env.timers[index].kind != TIMER_FILL_ARRIVE || env.timers[index].alloc != alloc) begin
+        kept.push_back(env.timers[index]);
+      end
+    end
+    if (kept.size() != env.timers.size() - 1) fail("no held fill");
+    env.timers = kept;
+    alloc.fill_arrived = 1'b1;
+    env.fill_sent_queue.push_back(alloc);
+    env.fill_sent_due.push_back(env.now);
+  endfunction
+
+  task automatic directed_maint_retaken();
+    int unsigned reached;
+    string       timing;
+    reached = cover_retaken_stay;
+    timing = "";
+    env.ready_percent = 100;
+    for (int delay = 0; delay <= 8; delay++) begin
+      cm_laddr_t   lines   [$];
+      loc_alloc    first;
+      loc_alloc    second;
+      loc_request  request;
+      int unsigned queued;
+      int unsigned stays;
+      int          commands;
+      int          dones;
+      crowded_lines(3, (60 + delay) % int'(cfg.sets), lines);
+      void'(env.send(0, REQ_READ_SHARED, lines[0]));
+      wait_quiet(3000);
+      env.hold_report_for[lines[1]] = 1'b1;
+      env.fill_delay_for[lines[1]] = MAINT_FILL_HOLD;
+      void'(env.send(1, REQ_READ_SHARED, lines[1]));
+      wait_alloc(lines[1], first);
+      while (first.read_at < 0) @(negedge clk_i);
+      env.fill_delay_for.delete(lines[1]);
+      queued = cover_maint_queued;
+      stays = cover_retaken_stay;
+      commands = env.maint_commands;
+      dones = env.maint_dones;
+      env.maint_send(MAINT_CLEAN, lines[0]);
+      wait_cycles(40);
+      if (cover_maint_queued != queued + 1) fail("clean did not wait for the victim choice");
+      if (env.maint_commands != commands) fail("clean sent while a victim choice was pending");
+      first.hold_report = 1'b0;
+      env.hold_report_for.delete(lines[1]);
+      wait_cycles(40);
+      if (first.victim_delivered_at < 0) fail("victim report not delivered");
+      if (env.maint_commands != commands) fail("clean sent before its miss register was freed");
+      // the second report is held so that the second miss is still live when it is looked up
+      env.hold_report_for[lines[2]] = 1'b1;
+      request = env.send(2, REQ_READ_SHARED, lines[2]);
+      while (request.delivered_at < 0) @(negedge clk_i);
+      wait_cycles(delay);
+      fill_now(first);
+      wait_alloc(lines[2], second);
+      second.hold_report = 1'b0;
+      env.hold_report_for.delete(lines[2]);
+      wait_quiet(3000);
+      expect_outcome(request, "allocate");
+      if (env.maint_commands != commands + 1 || env.maint_dones != dones + 1) begin
+        fail("clean not done once");
+      end
+      if (cover_retaken_stay != stays && (second.mshr != first.mshr ||
+                                          env.maint_command_at <= second.victim_delivered_at)) begin
+        fail("clean sent before the victim report of the miss that took the register again");
+      end
+      timing = {timing, $sformatf(" [%0d: registers %0d %0d, Allocate %0d, clean %0d]", delay,
+                                  first.mshr, second.mshr, second.allocate_at,
+                                  env.maint_command_at)};
+    end
+    env.ready_percent = 75;
+    $display("[%s] replays that stayed on a register taken again: %0d", NAME,
+             cover_retaken_stay - reached);
+    if (cover_retaken_stay == reached) fail({"no replay stayed on a register taken again:", timing});
+  endtask
+
   task automatic random_phase(input int cycles);
     env.invalid_first_percent = 50;
     env.generate_on = 1'b1;
@@ -1515,6 +1616,7 @@ module tb_locator_env
     directed_parity();
     directed_parity_holds();
     directed_migration();
+    directed_maint_retaken();
     report();
 
     random_phase(int'(RANDOM_CYCLES));
