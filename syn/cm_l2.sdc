@@ -81,8 +81,8 @@ switch $unit {
   locator {
     budget $client {ep_*}
     budget $sideband {fill_sent_i* wb_credit_i* init_done_o parity_fatal_*}
-    # the engine's read multiplexer takes the other half before its word register
-    budget $sideband {mig_read_slot_o* mig_read_line_o* mig_read_beat_o}
+    # every port to the migration engine but the cancel mask is a sideband
+    budget $sideband {mig_start_* mig_answer_* mig_locked_* mig_done_* mig_read_*}
     # The cancel mask is decoded late, from the lookup result and the slot choice of the same
     # cycle. The engine only ORs it into its cancel register, so it keeps the registered share.
     budget $registered {mig_cancel_o*}
