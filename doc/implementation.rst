@@ -122,8 +122,8 @@ gets a third of it. A sideband between two units is split in half.
      - 2010 ps
      - they arrive from a client through the fabric
    * - sidebands (error reports, injection controls, event counts, fill and write-back credits,
-       the ports of the migration engine to its locator other than the cancel mask, and the
-       locator's line-buffer read address)
+       and the ports between the migration engine and its locator other than the cancel mask,
+       on both units)
      - 1500 ps
      - logic on both sides
    * - ports of a hub sub-bank other than its endpoint channel
@@ -147,8 +147,8 @@ violation before repair.
 The locator's cancel mask (``mig_cancel_o``) is decoded from the lookup result and the slot choice
 of the same cycle, and the migration engine only ORs it into its cancel register. The locator
 output therefore keeps the registered budget of 600 ps, and the engine input (``cancel_i``) gets
-the remaining 2400 ps. In ``make synth.locator`` the mask arrives at 1,795 ps, +605 ps of slack,
-and it would miss the sideband budget by 295 ps. The engine reads its cancel register only in
+the remaining 2400 ps. In ``make synth.locator`` the mask arrives at 1,814 ps, +586 ps of slack,
+and it would miss the sideband budget by 314 ps. The engine reads its cancel register only in
 assertions, so synthesis removes it and ``cancel_i`` drives no timed path.
 
 Timing changes
@@ -297,6 +297,23 @@ locator now presents the address one cycle ahead and the engine registers the wo
 names the beat that the next flit needs if the current one is taken, so the command ready stays
 out of it, and a flit that waits keeps its word in a hold register of the locator.
 
+The locator's migration unit drove the engine's start ready (``mig_start_ready_o``) from the
+lookup's grant of the start, which depends on the table write of a victim report and on the stall
+of the compare stage. The locator timed that output with the registered budget of 600 ps and the
+engine timed the same net as a sideband, so the two budgets of the path added up to more than the
+cycle. With the sideband budget on every locator port to the engine but the cancel mask, the
+locator missed by 272.6 ps (125,502 cells), from a registered response (``response_q``) through
+the victim report's table write and the lookup's choice of its next operation to the output. The
+migration unit now takes each start into a buffer of two entries, and the lookup takes starts
+from its head. The ready to the engine is set while the second entry is free, so it comes from a
+flop, and the buffer takes a start in every cycle. The engine counts a slot as starting from the
+cycle in which it offers the start, and no answer, cancellation or done can name the slot before
+the lookup has decided its start, so the wait in the buffer is not visible to the engine. The
+locator then meets the clock with +168.3 ps and 126,123 cells
+(``make synth.locator``). A report of the ports to the engine on the same netlist gives +1,387 ps
+to the start ready, +647 ps to the start answer, +1,383 ps to the done port, +299 ps to the read
+address and +586 ps to the cancel mask against its registered budget.
+
 The maintenance unit counted the error events of each kind and took the address of the lowest
 source in the cycle in which the banks reported them, through a chain over the 36 bank sources.
 Every error event and its address are now registered at the input of the error log. The count and
@@ -313,8 +330,10 @@ register. The register starts the fill when its port is ready, in the same cycle
 would have presented the line. The write data path leaves the buffer's read port to a fill in the
 cycle that reads it.
 
-None of these changes adds a cycle to a request. The fatal report of an error in the locator table
-leaves the locator one cycle later than before. A migration commit starts only when the engine's
+None of these changes adds a cycle to a request. A migration start reaches the lookup one cycle
+after the engine's handshake at the earliest, one cycle later than before, because it passes the
+locator's start buffer. The fatal report of an error in the locator table leaves the locator one
+cycle later than before. A migration commit starts only when the engine's
 read register holds the first beat of its moving line, which the locator reads ahead while the
 slot waits for its commit, so a slot that becomes ready to commit while the register holds
 another word commits one cycle later. The Install flits still leave one per cycle.
@@ -328,10 +347,10 @@ slack is the worst setup slack at the slow corner. Every row is from the RTL of 
 Eleven units were run one at a time by ``make synth.UNIT`` on the RTL before the early write-back
 credit of the locator (design review row R20) and the center port registers of the hub switch,
 which change no file that these units read other than a comment in ``cm_pkg``. ``locator`` was
-run after the first of those changes and ``hub_switch`` after the second. The runs shared the
-8-core machine with test builds at a load average of 1 to 19. Synthesis and timing of one unit
-took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``) of wall time. The report of
-``make synth`` (``synth/report.txt``) lists the ten worst setup paths of every unit, given below.
+run after the start buffer of its migration unit and ``hub_switch`` after the center port
+registers. The runs shared the 8-core machine with test builds at a load average of 1 to 19.
+Synthesis and timing of one unit took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``)
+of wall time. The report of ``make synth`` (``synth/report.txt``) lists the ten worst setup paths of every unit, given below.
 
 .. list-table::
    :header-rows: 1
@@ -410,10 +429,10 @@ took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``) of wall time. The 
      - +73
      - ``make synth.hub_subbank``
    * - ``locator``
-     - 125,502
+     - 126,123
      - 144
-     - 63,796
-     - +144
+     - 63,874
+     - +168
      - ``make synth.locator``
    * - ``hub_switch``
      - 365,803
@@ -601,16 +620,16 @@ Each list gives the slack in ps, the start point and the end point, from ``make 
 
 ::
 
-   144.5  response_q[56]_reg/Q -> u_lookup.s2_wait_q[2]_reg/D
-   163.8  response_q[56]_reg/Q -> u_lookup.s2_result_q[6]_reg/D
-   172.8  response_q[56]_reg/Q -> u_lookup.s2_result_q[5]_reg/D
-   173.1  response_q[56]_reg/Q -> u_lookup.s2_result_q[1]_reg/D
-   178.0  response_q[56]_reg/Q -> u_lookup.s2_wait_q[0]_reg/D
-   200.7  response_q[56]_reg/Q -> u_lookup.s2_wait_q[1]_reg/D
-   217.0  response_q[56]_reg/Q -> u_lookup.s2_wait_q[3]_reg/D
-   227.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[2]
-   227.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]
-   227.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[4]
+   168.3  response_q[56]_reg/Q -> u_lookup.s2_wait_q[0]_reg/D
+   171.5  response_q[56]_reg/Q -> u_lookup.s2_result_q[6]_reg/D
+   178.8  response_q[56]_reg/Q -> u_lookup.s2_result_q[1]_reg/D
+   180.9  response_q[56]_reg/Q -> u_lookup.s2_result_q[5]_reg/D
+   187.2  response_q[56]_reg/Q -> u_lookup.s2_wait_q[2]_reg/D
+   214.3  response_q[56]_reg/Q -> u_lookup.s2_wait_q[1]_reg/D
+   215.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[2]
+   215.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]
+   215.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[4]
+   215.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[5]
 
 ``hub_switch``
 

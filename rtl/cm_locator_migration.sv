@@ -155,6 +155,13 @@ module cm_locator_migration
   cm_bank_t     destination_q          [MIGRATION_SLOTS];
   cm_way_t      destination_way_q      [MIGRATION_SLOTS];
 
+  logic          start_take;
+  logic          head_free;
+  logic          head_valid_q;
+  cm_mig_start_t head_q;
+  logic          spare_valid_q;
+  cm_mig_start_t spare_q;
+
   cm_mig_mask_t victim_match;
   cm_mig_slot_t victim_slot;
   cm_mig_mask_t victim_cancel;
@@ -208,18 +215,46 @@ module cm_locator_migration
     return loc_target(bank, line, NUM_CORES, NUM_BANKSETS, BANK_KB);
   endfunction
 
+  // A start waits in a two-entry buffer before the lookup takes it. The ready to the engine then
+  // comes from a flop and not from the lookup's grant, which settles too late for the sideband.
+  assign start_ready_o = !spare_valid_q;
+  assign start_take = start_valid_i && !spare_valid_q;
+  assign head_free = !head_valid_q || op_take_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      if (head_free) begin
+        head_valid_q <= spare_valid_q || start_take;
+      end
+      spare_valid_q <= !head_free && (spare_valid_q || start_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_free && spare_valid_q) begin
+      head_q <= spare_q;
+    end else if (head_free && start_take) begin
+      head_q <= start_i;
+    end
+    if (!head_free && start_take) begin
+      spare_q <= start_i;
+    end
+  end
+
   // starts enter the lookup as operations of their own
   always_comb begin
     op_o = '0;
     op_o.kind = LOC_OP_MIGRATE;
-    op_o.addr = start_i.line;
-    op_o.bank = start_i.source;
-    op_o.way = start_i.way;
-    op_o.txn = cm_txn_t'(start_i.slot);
+    op_o.addr = head_q.line;
+    op_o.bank = head_q.source;
+    op_o.way = head_q.way;
+    op_o.txn = cm_txn_t'(head_q.slot);
   end
 
-  assign op_valid_o = start_valid_i;
-  assign start_ready_o = op_take_i;
+  assign op_valid_o = head_valid_q;
 
   assign answer_valid_o = decide_valid_i;
   assign answer_slot_o = decide_slot_i;
@@ -711,7 +746,7 @@ module cm_locator_migration
       source_way_q[decide_slot_i] <= decide_way_i;
     end
     if (op_take_i) begin
-      destination_q[start_i.slot] <= start_i.destination;
+      destination_q[head_q.slot] <= head_q.destination;
     end
     if (victim_own_o) begin
       victim_q[victim_slot] <= answer_addr_i;
@@ -763,6 +798,13 @@ module cm_locator_migration
       migration_victim_meets_take,
       victim_i && answer_valid_line_i && decide_valid_i && decide_taken_i && decide_line_i == answer_addr_i)
   `CM_ASSERT_HANDSHAKE(migration_cmd, cmd_valid_o, cmd_ready_i, cmd_flit_o)
+  `CM_ASSERT_HANDSHAKE(migration_op, op_valid_o, op_take_i, op_o)
+  `CM_ASSERT(migration_take_valid, op_take_i |-> op_valid_o)
+  `CM_ASSERT(migration_spare_behind_head, spare_valid_q |-> head_valid_q)
+  `CM_ASSERT(migration_start_free, start_take |-> (phase_q[start_i.slot] == PHASE_IDLE))
+  `CM_ASSERT_NEVER(migration_start_slot_twice,
+                   (start_take && head_valid_q && start_i.slot == head_q.slot) ||
+                   (spare_valid_q && spare_q.slot == head_q.slot))
   `CM_ASSERT(
       migration_read_ahead,
       (cmd_valid_o && cmd_flit_o.hdr.op == OP_INSTALL && !holding_q) |-> (read_slot_q == slot && read_line_q == (to_source ? LINE_VICTIM : LINE_MOVING) && read_beat_q == step[0]))
@@ -776,6 +818,8 @@ module cm_locator_migration
   `CM_COVER(migration_done_waits, done_ready != done_event)
   `CM_COVER(migration_cancel_meets_commit, commit_o && cancelled_d[pick_slot])
   `CM_COVER(migration_decide_held, decide_valid_i && decide_held_o)
+  `CM_COVER(migration_start_spare, spare_valid_q)
+  `CM_COVER(migration_start_behind_take, start_take && head_valid_q && op_take_i)
 
   for (genvar index = 0; index < MIGRATION_SLOTS; index++) begin : g_slot_checks
     `CM_ASSERT(

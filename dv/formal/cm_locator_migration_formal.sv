@@ -322,12 +322,19 @@ module cm_locator_migration_formal
   logic cancel_asked_q[SLOTS];
   logic victim_held_q[SLOTS];
 
-  // engine start register and the one lookup in flight
+  // engine start register, the starts buffered in the locator and the one lookup in flight
   logic start_q;
   logic start_slot_q;
   line_t start_line_q;
   logic start_bank_q;
   logic start_way_q;
+  logic [1:0] buffer_count_q;
+  logic buffer_slot_q[2];
+  line_t buffer_line_q[2];
+  logic buffer_bank_q[2];
+  logic buffer_way_q[2];
+  logic buffer_push;
+  logic buffer_tail;
   logic lookup_q;
   logic lookup_slot_q;
   line_t lookup_line_q;
@@ -335,20 +342,28 @@ module cm_locator_migration_formal
   logic lookup_way_q;
   logic load_start;
 
-  assign load_start = !start_q && stimulus.start && stimulus.start_line != NO_LINE &&
-      !slot_busy_q[stimulus.start_slot];
+  // as in the engine, a new start is loaded in the cycle the locator takes the last one
+  assign load_start = (!start_q || start_ready) && stimulus.start &&
+      stimulus.start_line != NO_LINE && !slot_busy_q[stimulus.start_slot];
+
+  function automatic cm_mig_start_t start_of(input logic slot, input line_t line, input logic bank,
+                                              input logic way);
+    cm_mig_start_t value;
+    value = '0;
+    value.slot = cm_mig_slot_t'(slot);
+    value.line = line_addr(line);
+    value.source = bank_number(bank);
+    value.way = cm_way_t'(way);
+    value.destination = bank_number(!bank);
+    return value;
+  endfunction
 
   assign start_valid = start_q;
-  always_comb begin
-    start = '0;
-    start.slot = cm_mig_slot_t'(start_slot_q);
-    start.line = line_addr(start_line_q);
-    start.source = bank_number(start_bank_q);
-    start.way = cm_way_t'(start_way_q);
-    start.destination = bank_number(!start_bank_q);
-  end
+  assign start = start_of(start_slot_q, start_line_q, start_bank_q, start_way_q);
 
   assign op_take = op_valid && !lookup_q && (stimulus.take || fair);
+  assign buffer_push = start_valid && start_ready;
+  assign buffer_tail = 1'(buffer_count_q - 2'(op_take));
 
   // the lookup takes a start only for a resident line that is not migrating or held
   logic lookup_migrating;
@@ -566,6 +581,13 @@ module cm_locator_migration_formal
       start_line_q <= '0;
       start_bank_q <= 1'b0;
       start_way_q <= 1'b0;
+      buffer_count_q <= '0;
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        buffer_slot_q[entry] <= 1'b0;
+        buffer_line_q[entry] <= '0;
+        buffer_bank_q[entry] <= 1'b0;
+        buffer_way_q[entry] <= 1'b0;
+      end
       lookup_q <= 1'b0;
       lookup_slot_q <= 1'b0;
       lookup_line_q <= '0;
@@ -584,7 +606,10 @@ module cm_locator_migration_formal
       read_line_q <= read_line;
       read_beat_q <= read_beat;
 
-      // engine starts and the lookup
+      // engine starts, the locator's start buffer and the lookup
+      if (start_ready) begin
+        start_q <= 1'b0;
+      end
       if (load_start) begin
         start_q <= 1'b1;
         start_slot_q <= stimulus.start_slot;
@@ -603,16 +628,26 @@ module cm_locator_migration_formal
       if (access_cancel && !(commit && cmd_slot == access_cancel_slot[0])) begin
         cancel_asked_q[access_cancel_slot[0]] <= 1'b1;
       end
-      if (start_ready) begin
-        start_q <= 1'b0;
+      buffer_count_q <= buffer_count_q + 2'(buffer_push) - 2'(op_take);
+      if (op_take) begin
+        buffer_slot_q[0] <= buffer_slot_q[1];
+        buffer_line_q[0] <= buffer_line_q[1];
+        buffer_bank_q[0] <= buffer_bank_q[1];
+        buffer_way_q[0] <= buffer_way_q[1];
+      end
+      if (buffer_push) begin
+        buffer_slot_q[buffer_tail] <= start_slot_q;
+        buffer_line_q[buffer_tail] <= start_line_q;
+        buffer_bank_q[buffer_tail] <= start_bank_q;
+        buffer_way_q[buffer_tail] <= start_way_q;
       end
       if (op_take) begin
         lookup_q <= 1'b1;
-        lookup_slot_q <= start_slot_q;
-        lookup_line_q <= start_line_q;
-        lookup_bank_q <= start_bank_q;
-        lookup_way_q <= start_way_q;
-        slot_taken_q[start_slot_q] <= 1'b1;
+        lookup_slot_q <= buffer_slot_q[0];
+        lookup_line_q <= buffer_line_q[0];
+        lookup_bank_q <= buffer_bank_q[0];
+        lookup_way_q <= buffer_way_q[0];
+        slot_taken_q[buffer_slot_q[0]] <= 1'b1;
       end
       if (decide_valid) begin
         lookup_q <= 1'b0;
@@ -861,7 +896,7 @@ module cm_locator_migration_formal
       (cancel & ~cm_mig_mask_t'({slot_taken_q[1], slot_taken_q[0]})) == '0);
 
   logic unused_harness;
-  assign unused_harness = ^{stimulus_i, op, end_event, mshr_blocked, cmd_target, cmd_credit};
+  assign unused_harness = ^{stimulus_i, end_event, mshr_blocked, cmd_target, cmd_credit};
 
 `ifndef CM_FORMAL_SAFETY
   // every start taken by the lookup ends within BOUND cycles
@@ -945,6 +980,8 @@ module cm_locator_migration_formal
 
   phase_t phase[SLOTS];
   logic in_start[SLOTS];
+  logic in_buffer[SLOTS];
+  logic [1:0] start_places[SLOTS];
   logic in_lookup[SLOTS];
   logic in_sequence[SLOTS];
   logic done_pending[SLOTS];
@@ -978,6 +1015,11 @@ module cm_locator_migration_formal
     for (int unsigned index = 0; index < SLOTS; index++) begin
       phase[index] = phase_t'(u_migration.phase_q[index]);
       in_start[index] = start_q && start_slot_q == 1'(index);
+      in_buffer[index] = (buffer_count_q != '0 && buffer_slot_q[0] == 1'(index)) ||
+          (buffer_count_q == 2'd2 && buffer_slot_q[1] == 1'(index));
+      start_places[index] = 2'(in_start[index]) +
+          2'(buffer_count_q != '0 && buffer_slot_q[0] == 1'(index)) +
+          2'(buffer_count_q == 2'd2 && buffer_slot_q[1] == 1'(index));
       in_lookup[index] = lookup_q && lookup_slot_q == 1'(index);
       in_sequence[index] = u_migration.sequence_q &&
           u_migration.sequence_slot_q == cm_mig_slot_t'(index);
@@ -1087,17 +1129,19 @@ module cm_locator_migration_formal
     slot_free_clean :
     `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
         slot_busy_q[index] || (phase[index] == PHASE_IDLE && clean[index] && !in_start[index] &&
-        !in_lookup[index] && !done_pending[index] && !slot_taken_q[index]));
+        !in_buffer[index] && !in_lookup[index] && !done_pending[index] && !slot_taken_q[index]));
     slot_start_clean :
     `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
         !(slot_busy_q[index] && !slot_taken_q[index]) ||
-        (in_start[index] && phase[index] == PHASE_IDLE && clean[index] && !done_pending[index] &&
+        ((in_start[index] || in_buffer[index]) && start_places[index] == 2'd1 &&
+         phase[index] == PHASE_IDLE && clean[index] && !done_pending[index] &&
          !cancel_asked_q[index] && !installed_q[index] && !victim_held_q[index] &&
          !in_lookup[index]));
     slot_start_busy :
     `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
-        !in_start[index] || (slot_busy_q[index] && !slot_taken_q[index] &&
-        start_line_q != NO_LINE));
+        !(in_start[index] || in_buffer[index]) ||
+        (slot_busy_q[index] && !slot_taken_q[index] &&
+         (!in_start[index] || start_line_q != NO_LINE)));
     slot_lookup_clean :
     `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
         !in_lookup[index] || (slot_taken_q[index] && phase[index] == PHASE_IDLE &&
@@ -1433,6 +1477,30 @@ module cm_locator_migration_formal
   `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
       queue_fits && dones_fit && bank_entries[0][0] <= 3'd1 && bank_entries[0][1] <= 3'd1 &&
       bank_entries[1][0] <= 3'd1 && bank_entries[1][1] <= 3'd1);
+
+  // the locator's start buffer holds at most two starts, hands them to the lookup in order, and
+  // keeps the engine's fields of each
+  start_buffer_room :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      buffer_count_q != 2'd3 && (!buffer_push || buffer_count_q != 2'd2 || op_take));
+  start_buffer_order :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid == (buffer_count_q != '0) && (!op_valid ||
+      (op.kind == LOC_OP_MIGRATE && op.txn == cm_txn_t'(buffer_slot_q[0]) &&
+       op.addr == line_addr(buffer_line_q[0]) && op.bank == bank_number(buffer_bank_q[0]) &&
+       op.way == cm_way_t'(buffer_way_q[0]))));
+  start_buffer_lines :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      (buffer_count_q == '0 || buffer_line_q[0] != NO_LINE) &&
+      (buffer_count_q != 2'd2 || buffer_line_q[1] != NO_LINE));
+  start_buffer_state :
+  `CM_MIGRATION_CHECK property (@(posedge clk_i) disable iff (!rst_ni)
+      u_migration.head_valid_q == (buffer_count_q != '0) &&
+      u_migration.spare_valid_q == (buffer_count_q == 2'd2) &&
+      (buffer_count_q == '0 || u_migration.head_q == start_of(
+          buffer_slot_q[0], buffer_line_q[0], buffer_bank_q[0], buffer_way_q[0])) &&
+      (buffer_count_q != 2'd2 || u_migration.spare_q == start_of(
+          buffer_slot_q[1], buffer_line_q[1], buffer_bank_q[1], buffer_way_q[1])));
 
   `CM_FORMAL_START_IN_RESET
 

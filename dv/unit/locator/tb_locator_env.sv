@@ -1076,8 +1076,6 @@ module tb_locator_env
     mig_start.source = cm_bank_t'(source);
     mig_start.way = cm_way_t'(way);
     mig_start.destination = cm_bank_t'(destination);
-    // ready follows valid through the lookup's input select, so it is read a step later
-    #1;
     while (!mig_start_ready) begin
       @(negedge clk_i);
       #1;
