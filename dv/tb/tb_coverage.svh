@@ -215,8 +215,8 @@ class tb_coverage;
     foreach (port_writes[index]) port_writes[index] = 0;
   endfunction
 
-  // Every bin with its count. The run fails when a bin whose name starts with one of the
-  // comma-separated prefixes in require was not hit.
+  // Every bin with its count. The run fails at its end when a bin whose name starts with one of
+  // the comma-separated prefixes in require was not hit.
   function void report(string require);
     string prefixes[$];
     string missed[$];
@@ -241,7 +241,7 @@ class tb_coverage;
     foreach (missed[index]) begin
       foreach (prefixes[prefix]) begin
         if (missed[index].substr(0, prefixes[prefix].len() - 1) == prefixes[prefix]) begin
-          tb_fail({"required cover point not hit: ", missed[index]});
+          tb_fail_at_end({"required cover point not hit: ", missed[index]});
         end
       end
     end

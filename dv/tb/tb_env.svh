@@ -229,8 +229,8 @@ class tb_env;
     wait_cycles(2);
     report();
     if (!$value$plusargs("cover_require=%s", require)) require = "";
+    tb_active_coverage = null;
     coverage.report(require);
-    $display("TEST PASSED");
-    $finish;
+    tb_end_test();
   endtask
 endclass

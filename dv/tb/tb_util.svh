@@ -30,6 +30,26 @@ function automatic void tb_note(string message);
   $display("[%0d] %s", tb_cycle, message);
 endfunction
 
+// failed target and cover checks, kept so that the run still reaches its data checks
+string tb_failures_at_end[$];
+
+function automatic void tb_fail_at_end(string message);
+  foreach (tb_failures_at_end[index]) if (tb_failures_at_end[index] == message) return;
+  tb_failures_at_end.push_back(message);
+  $display("[%0d] check failed, the run will fail at its end: %s", tb_cycle, message);
+endfunction
+
+// The first kept failure is the run's first ERROR line, and each later one follows it, so that
+// none of them is hidden behind another.
+function automatic void tb_end_test();
+  foreach (tb_failures_at_end[index]) begin
+    $display("[%0d] ERROR %s", tb_cycle, tb_failures_at_end[index]);
+  end
+  if (tb_failures_at_end.size() != 0) $fatal(1, "%s", tb_failures_at_end[0]);
+  $display("TEST PASSED");
+  $finish;
+endfunction
+
 function automatic bit [63:0] tb_mix64(bit [63:0] x);
   bit [63:0] z;
   z = x + 64'h9e37_79b9_7f4a_7c15;

@@ -45,6 +45,12 @@ virtual class tb_test;
     if (!condition) tb_fail(message);
   endfunction
 
+  // Target and cover checks fail the run only after the read-back, the copy report and the
+  // end-of-test checks, so that a missed figure cannot hide a data error behind it.
+  function void expect_at_end(bit condition, string message);
+    if (!condition) tb_fail_at_end(message);
+  endfunction
+
   function void expect_response(tb_request request, cm_mesi_e grant, bit has_data,
                                 cm_served_e served);
     if (request == null || !request.done) tb_fail("expected a completed request");

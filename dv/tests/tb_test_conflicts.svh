@@ -67,7 +67,7 @@ class tb_test_set_conflict extends tb_test;
               after - reads
               ));
     end
-    expect_true(refills != 0, "no line of a conflicting set was refilled");
+    expect_at_end(refills != 0, "no line of a conflicting set was refilled");
     env.read_back();
   endtask
 endclass
@@ -130,7 +130,7 @@ class tb_test_refill_conflict extends tb_test;
       env.wait_idle();
     end
     tb_note($sformatf("target refilled from memory in %0d of %0d rounds", refilled, rounds));
-    expect_true(refilled != 0, "the target line was never evicted and refilled");
+    expect_at_end(refilled != 0, "the target line was never evicted and refilled");
     env.read_back();
   endtask
 endclass

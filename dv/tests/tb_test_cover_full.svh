@@ -81,8 +81,8 @@ class tb_test_miss_registers_full extends tb_test;
     expect_true(hit.done, "a hit waited while every miss register was busy");
     expect_true(hit.last_request().served != SERVED_MEMORY, $sformatf(
                 "the load of resident line %h was served from memory", hit_line));
-    expect_true(env.coverage.hits["full.miss_registers"] != hits_before,
-                "cover point full.miss_registers not hit");
+    expect_at_end(env.coverage.hits["full.miss_registers"] != hits_before,
+                  "cover point full.miss_registers not hit");
 
     // the waiting misses are served once the data returns
     hold_reads(1'b0);

@@ -35,7 +35,7 @@ virtual class tb_test_migration_top_base extends tb_test;
     end
     foreach (window_names[index]) begin
       if (window_hits[window_names[index]] == 0) begin
-        tb_fail({"race window not reached: migration.", window_names[index]});
+        tb_fail_at_end({"race window not reached: migration.", window_names[index]});
       end
     end
   endfunction
@@ -1208,8 +1208,8 @@ class tb_test_migration_random extends tb_test_random;
             "migration random: since the last reset %0d committed, %0d moves, %0d cancelled; %0d locator writes, %0d resident lines, at most %0d bank copies of a line",
             env.ctrl.migration_commits, env.ctrl.migration_moves, env.ctrl.migration_cancels,
             tb_copy::locator_writes, lines, tb_copy::most_bank_copies));
-    expect_true(env.ctrl.migration_commits != 0, "migration random: no migration committed");
-    expect_true(env.ctrl.migration_cancels != 0, "migration random: no migration cancelled");
+    expect_at_end(env.ctrl.migration_commits != 0, "migration random: no migration committed");
+    expect_at_end(env.ctrl.migration_cancels != 0, "migration random: no migration cancelled");
   endtask
 endclass
 

@@ -76,8 +76,8 @@ class tb_test_model_victim_nack extends tb_test_migration_base;
             env.ctrl.migration_starts - starts,
             env.ctrl.migration_commits + env.ctrl.migration_cancels - ends
             ));
-    expect_true(env.ctrl.migration_starts - starts >= 2,
-                "victim_nack: fewer than two migrations started");
+    expect_at_end(env.ctrl.migration_starts - starts >= 2,
+                  "victim_nack: fewer than two migrations started");
     env.read_back();
   endtask
 endclass

@@ -436,6 +436,6 @@ class tb_test_payoff extends tb_test;
         note);
     expect_shape(without);
     expect_shape(with_migration);
-    if (enforce) expect_true(reduction >= TARGET_PERCENT, "migration payoff target missed");
+    if (enforce) expect_at_end(reduction >= TARGET_PERCENT, "migration payoff target missed");
   endtask
 endclass

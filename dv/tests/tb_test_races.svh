@@ -414,7 +414,8 @@ class tb_test_snoop_answer extends tb_test;
     end
     tb_note($sformatf("snoop met the first answer in %0d of %0d rounds, %0d times in all",
                       rounds_hit, rounds, total));
-    expect_true(total != 0, "no round reached the cycle in which a snoop meets the first answer");
+    expect_at_end(total != 0,
+                  "no round reached the cycle in which a snoop meets the first answer");
     env.read_back();
   endtask
 endclass

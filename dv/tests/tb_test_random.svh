@@ -202,7 +202,7 @@ class tb_test_random extends tb_test;
     end
     if (placement_period != 0) begin
       tb_note($sformatf("placement policy changed %0d times under traffic", placement_switches));
-      expect_true(placement_switches != 0, "the placement policy never changed");
+      expect_at_end(placement_switches != 0, "the placement policy never changed");
     end
     foreach (env.memories[port]) begin
       env.memories[port].write_stalls.max_cycles = 0;

@@ -178,7 +178,8 @@ class tb_test_snoop_parity extends tb_test;
             reached,
             closest
             ));
-    expect_true(reached != 0, "no round reached the cycle in which a snoop meets the first answer");
+    expect_at_end(reached != 0,
+                  "no round reached the cycle in which a snoop meets the first answer");
     env.read_back();
   endtask
 endclass

@@ -42,8 +42,8 @@ class tb_test_latency extends tb_test;
     $display(
         "latency: worst yard hit %0d cycles (target %0d), worst hub hit %0d cycles (target %0d)",
         worst_yard, YARD_TARGET, worst_hub, HUB_TARGET);
-    expect_true(worst_yard <= YARD_TARGET, "yard hit latency target missed");
-    expect_true(worst_hub <= HUB_TARGET, "hub hit latency target missed");
+    expect_at_end(worst_yard <= YARD_TARGET, "yard hit latency target missed");
+    expect_at_end(worst_hub <= HUB_TARGET, "hub hit latency target missed");
   endtask
 endclass
 
@@ -121,8 +121,8 @@ class tb_test_bandwidth extends tb_test;
       if (occupancy < real'(TARGET_PERCENT)) missed = 1;
     end
     foreach (env.agents[core]) begin
-      expect_true(env.agents[core].op_queue.size() != 0 || env.agents[core].in_flight() != 0,
-                  $sformatf("core %0d ran out of misses inside the window", core));
+      expect_at_end(env.agents[core].op_queue.size() != 0 || env.agents[core].in_flight() != 0,
+                    $sformatf("core %0d ran out of misses inside the window", core));
     end
   endtask
 
@@ -144,7 +144,7 @@ class tb_test_bandwidth extends tb_test;
     run_window();
     env.wait_idle(400000);
     report(loads);
-    expect_true(!missed || !target, "memory bandwidth target missed");
+    expect_at_end(!missed || !target, "memory bandwidth target missed");
   endtask
 endclass
 
@@ -222,14 +222,15 @@ class tb_test_bandwidth_full extends tb_test_bandwidth;
     tb_load::fill_report();
     fills = tb_load::window_fills;
     evicting = tb_load::window_evicting;
-    expect_true(fills != 0, "no fill allocated in the window");
-    expect_true(evicting == fills, $sformatf(
-                "%0d of %0d fills in the window found an invalid victim", fills - evicting, fills));
+    expect_at_end(fills != 0, "no fill allocated in the window");
+    expect_at_end(evicting == fills, $sformatf(
+                  "%0d of %0d fills in the window found an invalid victim", fills - evicting, fills
+                  ));
     expect_true(
         tb_load::unmatched_reports == 0 && tb_load::doubled_commands == 0 &&
                 tb_load::pending.size() == 0,
         "victim reports do not pair with their commands");
-    expect_true(!missed || !target, "memory bandwidth target missed");
+    expect_at_end(!missed || !target, "memory bandwidth target missed");
   endtask
 endclass
 
@@ -288,7 +289,7 @@ class tb_test_bounded_wait extends tb_test;
     end
     $display("bounded wait: worst ReadUnique completion %0d cycles with %0d cores (bound %0d)",
              worst, cfg.num_cores, BOUND);
-    expect_true(worst <= BOUND, "bounded wait target missed");
+    expect_at_end(worst <= BOUND, "bounded wait target missed");
     env.read_back();
   endtask
 endclass
@@ -361,8 +362,8 @@ class tb_test_hub_throughput extends tb_test;
     $display(
         "hub throughput: %0d ReadShared hits to one sub-bank at %0.2f per cycle, %0.2f data beats per cycle on its response link (target 0.95)",
         loads.size(), load_rate, load_rate * real'(BEATS));
-    expect_true(evict_rate >= 0.95, "hub sub-bank does not accept a request every cycle");
-    expect_true(load_rate * real'(BEATS) >= 0.95,
-                "hub sub-bank does not keep its response link busy with data hits");
+    expect_at_end(evict_rate >= 0.95, "hub sub-bank does not accept a request every cycle");
+    expect_at_end(load_rate * real'(BEATS) >= 0.95,
+                  "hub sub-bank does not keep its response link busy with data hits");
   endtask
 endclass
