@@ -3,8 +3,11 @@ Known Issues
 
 This list holds every test that fails, every target that is not met and every feature that is not
 complete in this release, with its reason. A test on this list stays in the suite and keeps
-running. The failing tests named here are also listed in ``dv/known_issues.txt``, so that
-``make test`` reports their failures as known.
+running. Each failing test named here has a row in ``dv/known_issues.txt`` that gives the failure
+it expects, and the summary counts a run of the test as known only when it fails with that failure
+alone (Verification chapter, section Make targets). The target and cover checks of these tests
+fail the run after its read-back and end-of-test checks, so a data error in the same run is
+reported as an unexpected failure.
 
 Features not complete
 ---------------------
@@ -325,16 +328,20 @@ Failing tests
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 20 25 55
 
    * - Test
+     - Expected failure
      - Reason
    * - ``bandwidth_full``
+     - memory bandwidth target missed
      - The target above is missed.
    * - ``bandwidth_static``
+     - memory bandwidth target missed
      - The target above is missed under the static placement policy, which cannot carry the
        stream (design review row R15). The run is kept under ``make regress`` for comparison.
    * - ``snoop_answer_small``
+     - no round reached the cycle in which a snoop meets the first answer
      - No round reaches the cycle in which the first answer to a request meets a snoop to its
        line (cover point ``snoop_meets_answer``, design review row P8). Sweeps of 480 rounds over
        every request pair, line place and delay (options ``+kinds=15 +places=31 +span=24``), with
@@ -342,6 +349,7 @@ Failing tests
        of 320 rounds with a burst of 16 over 40 delays, did not reach it either. By reading the
        RTL, no top-level sequence reaches that cycle (design review row P8).
    * - ``snoop_parity_small``
+     - no round reached the cycle in which a snoop meets the first answer
      - The route of design review row P8 through a migration and a parity eviction is taken in
        every round, but the far bank's answer reaches core 0 49 to 59 cycles before the
        OP_INV_ORDERED (seed 1, 12 rounds), so the answer never meets its ordering cycle (cover

@@ -12,9 +12,15 @@ Testbench
 ---------
 
 The testbench top instantiates ``cm_l2_top`` with the parameters of the configuration under test.
-A test is chosen at run time with ``+TEST`` and a seed with ``+seed``. It ends by printing
-``TEST PASSED``, or fails with ``$fatal`` at the first error. A cycle watchdog fails any test that
-stops making progress.
+A test is chosen at run time with ``+TEST`` and a seed with ``+seed``. A failed check of data,
+ordering, protocol or progress prints an ``ERROR`` line and ends the run with ``$fatal`` at once.
+A failed target check or check of a cover point that the test must reach (a required cover point,
+a race window, a swept cycle) prints a note instead, and the run goes on through the test's
+read-back, the copy report and the end-of-test checks of the environment. After them the run prints
+one ``ERROR`` line for each such failure, in the order they were found, and ends with ``$fatal``,
+or prints ``TEST PASSED`` when there was none. A missed target therefore cannot hide a data error
+later in the run, because that error ends the run first. A cycle watchdog fails any test that stops
+making progress.
 
 Verilator ends a run at the first failed check or RTL assertion without running ``final``
 blocks, so ``dv/tb/tb_exit.cpp`` registers an exit callback that prints
@@ -2864,7 +2870,15 @@ Make targets
      - synthesis and timing of the default build. It runs outside CI.
 
 A failing test stays in the suite and is recorded with a missed target or a missing feature in
-the Known Issues chapter.
+the Known Issues chapter. Its row in ``dv/known_issues.txt`` reads ``test | pattern | reason``,
+where the pattern is an extended regular expression for the failure that the row expects. The
+result of a failed run records its failures in order: each ``ERROR`` line without its cycle and the
+word ``ERROR``, or when there is none the simulator's first ``%Error`` or ``%Fatal`` line (a failed
+RTL assertion), or else the message of ``scripts/sim.sh`` (a time-out, an exit status, no
+``TEST PASSED`` line or a failed build). The summary of ``make test`` counts a failed run as a
+known issue only when each of its failures matches the pattern of a row of its test. Any other
+failure of a listed test, and a row whose pattern is empty or does not parse, fails the summary. A
+listed run that passes is printed as such and does not fail it.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~

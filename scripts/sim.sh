@@ -29,10 +29,18 @@ cycle watchdog decides a hang. A run that prints "simulated N cycles" (every run
 also reports its cycles per CPU second, and any other run its CPU time, in its log and on the line
 the run command prints. A run of tb_top that fails prints "stopped at cycle N, seed S", and its
 result line gives that cycle. A build reports the wall and CPU time of its front end and of its C++
-compile in the same way. The summary reports every listed run, counts a run without a result as
-failed and marks failures of tests named in dv/known_issues.txt as known. It fails if any other run
-failed. The slot command runs a command that needs as much memory as a front end, such as
-elaboration, in a front-end slot.
+compile in the same way. The result of a failing run also records its failures in order: each
+ERROR line without its cycle and the word ERROR, or when there is none the simulator's first
+%Error or %Fatal line (a failed RTL assertion), or else the flow's own message ("timed out after
+N s", "exit status N", "no TEST PASSED line" or "build failed"). A time-out records the flow's
+message alone.
+
+The summary reports every listed run and counts a run without a result as failed. A row of
+dv/known_issues.txt reads "test | pattern | reason", and the pattern is an extended regular
+expression. A failed run is a known issue only when every one of its failures matches the pattern
+of a row of its test. Any other failure of a listed test is unexpected, as is a row whose pattern
+is empty or does not parse. The summary fails if any run failed unexpectedly. The slot command runs
+a command that needs as much memory as a front end, such as elaboration, in a front-end slot.
 
 Environment: BUILD_DIR (absolute, default ./build), SRC_ROOT (tree holding rtl/ and dv/, default
 the current directory), LIST (tests or regress, default tests), SEEDS (default "1 2"), TEST_TIMEOUT
@@ -114,9 +122,28 @@ coverage_keys() {
   done | sort -u
 }
 
+# NAME SEED LINE [FAILURE...]: the result line, then one "failure:" line per failure in order
 result() {
+  local file=$results_dir/$1.$2
   mkdir -p "$results_dir"
-  printf '%s\n' "$3" >"$results_dir/$1.$2"
+  printf '%s\n' "$3" >"$file"
+  shift 3
+  for failure in "$@"; do
+    printf 'failure: %s\n' "$failure" >>"$file"
+  done
+}
+
+# The testbench's ERROR lines without their cycle and the word ERROR, or when there is none the
+# simulator's first %Error or %Fatal line without its time, such as a failed RTL assertion. The
+# line "Verilog $stop" only follows another failure.
+log_failures() {
+  awk '
+    /^(\[[0-9]+\] )?ERROR/ { sub(/^(\[[0-9]+\] )?ERROR:? */, ""); print; testbench = 1; next }
+    /^(\[[0-9]+\] )?%(Error|Fatal)/ && !/Verilog \$stop$/ && simulator == "" {
+      simulator = $0
+      sub(/^\[[0-9]+\] /, "", simulator)
+    }
+    END { if (!testbench && simulator != "") print simulator }' "$1"
 }
 
 # A top-level front end holds about 4 GiB, so one runs per 8 GiB of memory. A build that waits
@@ -244,7 +271,8 @@ case ${1:-} in
       exit 0
     fi
     if [[ ! -f $dir/build.ok ]]; then
-      result "$name" "$seed" "FAIL $name seed=$seed: build failed, see $dir/build.log"
+      result "$name" "$seed" "FAIL $name seed=$seed: build failed, see $dir/build.log" \
+        "build failed"
       exit 0
     fi
     top=$(cat "$dir/build.ok")
@@ -288,17 +316,30 @@ case ${1:-} in
     if [[ -n $speed ]]; then
       echo "speed $speed" >>"$log"
     fi
+    # A failing run is matched against dv/known_issues.txt by its ERROR lines, or by the flow's
+    # own message when it printed none. A time-out is always the flow's, because the testbench
+    # fails on the signal that ends it.
+    failures=()
+    if [[ $status -ne 124 ]]; then
+      mapfile -t failures < <(log_failures "$log")
+    fi
     if [[ $status -eq 124 ]]; then
-      result "$name" "$seed" "FAIL $name seed=$seed: timed out after ${timeout_seconds} s$at"
+      result "$name" "$seed" "FAIL $name seed=$seed: timed out after ${timeout_seconds} s$at" \
+        "timed out after ${timeout_seconds} s"
     elif [[ $status -ne 0 ]]; then
-      result "$name" "$seed" "FAIL $name seed=$seed: exit status $status$at, see $log"
+      [[ ${#failures[@]} -gt 0 ]] || failures=("exit status $status")
+      result "$name" "$seed" "FAIL $name seed=$seed: exit status $status$at, see $log" \
+        "${failures[@]}"
     elif ! grep -qx 'TEST PASSED' "$log"; then
+      [[ ${#failures[@]} -gt 0 ]] || failures=("no TEST PASSED line")
       result "$name" "$seed" \
-        "FAIL $name seed=$seed: no TEST PASSED line${cycles:+ after $cycles cycles}, see $log"
+        "FAIL $name seed=$seed: no TEST PASSED line${cycles:+ after $cycles cycles}, see $log" \
+        "${failures[@]}"
     else
       result "$name" "$seed" "PASS $name seed=$seed"
     fi
-    echo "run $name seed=$seed: $(cut -d' ' -f1 "$results_dir/$name.$seed")$at${speed:+, $speed}"
+    outcome=$(head -n 1 "$results_dir/$name.$seed")
+    echo "run $name seed=$seed: ${outcome%% *}$at${speed:+, $speed}"
     ;;
 
   summary)
@@ -307,26 +348,78 @@ case ${1:-} in
     skipped=0
     known=0
     unexpected=0
-    declare -A reasons=()
-    if [[ -f $root/dv/known_issues.txt ]]; then
-      while read -r name reason; do
-        [[ -z $name || $name == \#* ]] && continue
-        reasons[$name]=$reason
-      done <"$root/dv/known_issues.txt"
+
+    # rows of dv/known_issues.txt as "test | pattern | reason", where the pattern is everything
+    # between the first and the last bar, so that it can hold a bar of its own
+    row_names=()
+    row_patterns=()
+    row_reasons=()
+    list_file=$root/dv/known_issues.txt
+    if [[ -f $list_file ]]; then
+      number=0
+      while IFS= read -r row || [[ -n $row ]]; do
+        number=$((number + 1))
+        [[ -z $(trim <<<"$row") || $(trim <<<"$row") == \#* ]] && continue
+        if [[ $row != *"|"*"|"* ]]; then
+          echo "dv/known_issues.txt line $number: not \"test | pattern | reason\""
+          unexpected=$((unexpected + 1))
+          continue
+        fi
+        name=$(trim <<<"${row%%|*}")
+        rest=${row#*|}
+        pattern=$(trim <<<"${rest%|*}")
+        reason=$(trim <<<"${rest##*|}")
+        parsed=0
+        [[ '' =~ $pattern ]] || parsed=$?
+        if [[ -z $pattern ]]; then
+          echo "dv/known_issues.txt line $number: empty pattern for $name"
+          unexpected=$((unexpected + 1))
+        elif [[ $parsed -eq 2 ]]; then
+          echo "dv/known_issues.txt line $number: pattern for $name does not parse"
+          unexpected=$((unexpected + 1))
+        else
+          row_names+=("$name")
+          row_patterns+=("$pattern")
+          row_reasons+=("$reason")
+        fi
+      done <"$list_file"
     fi
+
+    # the first row of the test whose pattern matches the text, or nothing
+    matching_row() {
+      local index
+      for index in "${!row_names[@]}"; do
+        if [[ ${row_names[index]} == "$1" && $2 =~ ${row_patterns[index]} ]]; then
+          echo "$index"
+          return
+        fi
+      done
+    }
+
+    listed() {
+      local row
+      for row in "${row_names[@]}"; do
+        [[ $row == "$1" ]] && return 0
+      done
+      return 1
+    }
+
     runs=0
     for test_name in ${TESTS:-$("$0" list)}; do
       for seed in $("$0" seeds "$test_name"); do
         runs=$((runs + 1))
         line="FAIL $test_name seed=$seed: no result"
+        failures=("no result")
         if [[ -f $results_dir/$test_name.$seed ]]; then
-          line=$(cat "$results_dir/$test_name.$seed")
+          line=$(head -n 1 "$results_dir/$test_name.$seed")
+          mapfile -t failures < <(sed -n 's/^failure: //p' "$results_dir/$test_name.$seed")
+          [[ ${#failures[@]} -gt 0 ]] || failures=("${line#*: }")
         fi
         read -r status name _ <<<"$line"
         case $status in
           PASS)
             passed=$((passed + 1))
-            if [[ -n ${reasons[$name]+set} ]]; then
+            if listed "$name"; then
               echo "$line (listed as a known issue, now passes)"
             else
               echo "$line"
@@ -338,12 +431,28 @@ case ${1:-} in
             ;;
           *)
             failed=$((failed + 1))
-            if [[ -n ${reasons[$name]+set} ]]; then
-              known=$((known + 1))
-              echo "$line (known issue: ${reasons[$name]})"
-            else
+            if ! listed "$name"; then
               unexpected=$((unexpected + 1))
               echo "$line"
+              continue
+            fi
+            # known only when a row of the test expects each failure of the run
+            first_row=
+            other=
+            for failure in "${failures[@]}"; do
+              row=$(matching_row "$name" "$failure")
+              if [[ -z $row ]]; then
+                other=$failure
+                break
+              fi
+              first_row=${first_row:-$row}
+            done
+            if [[ -z $other ]]; then
+              known=$((known + 1))
+              echo "$line (known issue: ${row_reasons[first_row]})"
+            else
+              unexpected=$((unexpected + 1))
+              echo "$line (listed as a known issue, but no row expects: $other)"
             fi
             ;;
         esac
