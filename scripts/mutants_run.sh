@@ -83,7 +83,7 @@ case ${1:-} in
             ;;
           *"timed out"*) verdict="no kill (wall-clock time-out)" ;;
           FAIL*)
-            verdict="killed ($(grep -m1 -E '%(Fatal|Error)|^ERROR' "$log" | cut -c1-100 || true))"
+            verdict="killed ($(grep -m1 -E '%(Fatal|Error)|^\[[0-9]+\] ERROR' "$log" | cut -c1-100 || true))"
             ;;
           *) verdict="unknown result: $outcome" ;;
         esac
