@@ -660,9 +660,6 @@ module cm_bank_decide
           if (maint_clean) begin
             action_o.data_op = DATA_WRITE;
           end
-        end else if (request.op == OP_PARITY_EVICT) begin
-          action_o.mem_push = 1'b1;
-          action_o.payload  = PAYLOAD_POISON;
         end else if (dir.dirty) begin
           action_o.mem_push = 1'b1;
           action_o.data_op  = DATA_READ;
@@ -682,13 +679,14 @@ module cm_bank_decide
           entry.step = STEP_INSTALL;
           open_entry = 1'b1;
         end else begin
-          // maintenance with nothing to write
+          // maintenance or parity eviction with nothing to write
           action_o.tag_write = !maint_clean;
           action_o.dir_row[way] = cleaned;
           action_o.dir_write = maint_clean;
           action_o.loc_push = 1'b1;
           action_o.loc_msg.op = OP_CMD_DONE;
           action_o.loc_msg.way = way;
+          parity_clear_o = (request.op == OP_PARITY_EVICT);
           release_o = 1'b1;
         end
       end
@@ -837,6 +835,7 @@ module cm_bank_decide
   logic        refusing_victim;
   logic        departure;
   logic        installing;
+  logic        parity_writeback;
 
   assign parity_clear_way_o = way;
 
@@ -856,6 +855,8 @@ module cm_bank_decide
   assign installing = pass_i.valid && pass_i.step == STEP_INSTALL;
   assign migration_release = pass_i.valid && pass_i.step == STEP_REQUEST &&
       (request.op == OP_INSTALL || request.op == OP_RELEASE || request.op == OP_UNLOCK);
+  assign parity_writeback = action_o.valid && pass_i.step == STEP_WRITEBACK &&
+      request.op == OP_PARITY_EVICT;
 
   `CM_ASSERT(decide_fence_targets, fence_targets != '0)
   `CM_ASSERT(decide_departure_fenced, departure |-> job_o.fence == fence_targets)
@@ -880,6 +881,14 @@ module cm_bank_decide
       decide_report_credit_from_table,
       action_o.valid && action_o.loc_push && action_o.loc_msg.op == OP_VICTIM && action_o.loc_msg.credit == CREDIT_BANK_CMD && !from_queue)
   `CM_ASSERT(decide_grant_no_survivor, granting_unique |-> survivors == '0)
+  `CM_ASSERT(decide_parity_writes_owed_data,
+             parity_writeback |-> action_o.mem_push == (self_i.data_returned || current.dirty))
+  `CM_ASSERT(
+      decide_parity_writes_line_data,
+      parity_writeback && action_o.mem_push |-> (self_i.data_returned ? action_o.payload == PAYLOAD_LINE : action_o.payload == PAYLOAD_RAM))
+  `CM_COVER(decide_parity_evicts_clean, parity_writeback && !action_o.mem_push)
+  `CM_COVER(decide_parity_evicts_dirty_row,
+            parity_writeback && action_o.mem_push && !self_i.data_returned)
   `CM_ASSERT_NEVER(decide_reject_from_table, reject_o && !from_queue)
 
 endmodule

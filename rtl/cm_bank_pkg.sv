@@ -106,12 +106,11 @@ package cm_bank_pkg;
   } cm_data_op_e;
 
   // where message data and written data come from
-  typedef enum logic [2:0] {
-    PAYLOAD_RAM = 3'd0,
-    PAYLOAD_LINE = 3'd1,
-    PAYLOAD_FILL = 3'd2,
-    PAYLOAD_POISON = 3'd3,
-    PAYLOAD_INSTALL = 3'd4
+  typedef enum logic [1:0] {
+    PAYLOAD_RAM = 2'd0,
+    PAYLOAD_LINE = 2'd1,
+    PAYLOAD_FILL = 2'd2,
+    PAYLOAD_INSTALL = 2'd3
   } cm_payload_e;
 
   typedef struct packed {

@@ -596,10 +596,6 @@ module cm_bank_subbank
         payload_data   = ram_data;
         payload_poison = ram_poison;
       end
-      PAYLOAD_POISON: begin
-        payload_data   = '0;
-        payload_poison = '1;
-      end
       default: begin
         payload_data   = buffer_data_s4_q;
         payload_poison = buffer_poison_s4_q;

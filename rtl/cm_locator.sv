@@ -104,6 +104,11 @@ module cm_locator
   logic victim_clean;
   logic victim_done_clean;
   logic wb_return_own;
+  logic wb_return_report;
+  logic wb_return_victim_done;
+  logic wb_return_maint;
+  logic wb_return_parity;
+  logic parity_repair_done;
   logic [WB_RETURN_W-1:0] wb_return;
   logic fill_sent;
 
@@ -370,11 +375,15 @@ module cm_locator
   assign cmd_done = response_valid_q && response_q.op == OP_CMD_DONE;
 
   // A victim that is clean in the bank and has no E or M owner can produce no write-back, so
-  // its credit returns with the report and not again with its VictimDone.
+  // its credit returns with the report and not again with its VictimDone. The end of a parity
+  // eviction clears its table entry, which tells it from a repair, and a repair takes no credit.
   assign victim_clean = response_q.valid_line && !response_q.dirty && !response_q.owned;
-  assign wb_return_own = (victim_alloc && (!response_q.valid_line || victim_clean)) ||
-      (victim_done && !response_q.dirty && !victim_done_clean) ||
-      (maint_done_match && !response_q.dirty);
+  assign wb_return_report = victim_alloc && (!response_q.valid_line || victim_clean);
+  assign wb_return_victim_done = victim_done && !response_q.dirty && !victim_done_clean;
+  assign wb_return_maint = maint_done_match && !response_q.dirty;
+  assign wb_return_parity = parity_clear && !response_q.dirty;
+  assign wb_return_own = wb_return_report || wb_return_victim_done || wb_return_maint ||
+      wb_return_parity;
   assign wb_return = WB_RETURN_W'(wb_credit_i) + WB_RETURN_W'(wb_return_own);
 
   assign fill_sent = fill_sent_i.valid && fill_sent_i.bankset == bankset_i;
@@ -920,5 +929,12 @@ module cm_locator
       (victim_alloc && parity_clear) || (victim_alloc && maint_clear) || (parity_clear && maint_clear))
   `CM_ASSERT_NEVER(locator_commit_collision,
                    mig_commit && (victim_alloc || parity_clear || maint_clear))
+
+  // a repair holds no write-back credit, so its bank must not write back
+  assign parity_repair_done = (parity_end_event != '0) && !parity_clear;
+
+  `CM_ASSERT_NEVER(locator_repair_write_back, parity_repair_done && response_q.dirty)
+  `CM_ASSERT_ONEHOT0(locator_wb_return_once, {wb_return_report, wb_return_victim_done,
+                                              wb_return_maint, wb_return_parity})
 
 endmodule

@@ -327,6 +327,7 @@ module tb_bank;
     snoop_t                 victim_reports           [         $];
     int                     victim_report_due        [         $];
     bit                     written_back             [cm_laddr_t];
+    bit                     l2_dirty                 [cm_laddr_t];
     int                     write_count              [cm_laddr_t];
     int                     maint_kind               [cm_laddr_t];
 
@@ -701,6 +702,7 @@ module tb_bank;
       answer.hdr.dirty = dirty;
       extra = (core == slow_core) ? slow_cycles : 0;
       if (dirty) begin
+        l2_dirty[addr] = 1'b1;
         send_line(ep, core, answer, l1_data[core][addr], l1_poison[core][addr], delay() + extra);
       end else begin
         send_to_bank(ep, core, answer, delay() + extra);
@@ -845,6 +847,7 @@ module tb_bank;
             send_line(ep, core, head, l1_data[core][flit.hdr.addr], l1_poison[core][flit.hdr.addr],
                       delay());
             l1_state[core][flit.hdr.addr] = MESI_I;
+            l2_dirty[flit.hdr.addr] = 1'b1;
             writebacks++;
           end
         end
@@ -1665,9 +1668,25 @@ module tb_bank;
           end
           if (transient[line] == TRANSIENT_PARITY || maint_kind[line] != int'(MAINT_CLEAN)) begin
             if (transient[line] == TRANSIENT_PARITY) begin
-              if (!(written_back.exists(line) && written_back[line])) begin
-                fail("parity eviction finished without a write-back");
+              bit wrote;
+              wrote = written_back.exists(line) && written_back[line];
+              if (flit.hdr.dirty != wrote) begin
+                fail($sformatf(
+                     "parity eviction of %h done with dirty %0b, write-back %0b",
+                     line,
+                     flit.hdr.dirty,
+                     wrote
+                     ));
               end
+              if (!wrote) begin
+                if (l2_dirty.exists(line) && l2_dirty[line]) begin
+                  fail($sformatf("parity eviction of dirty line %h wrote nothing", line));
+                end
+                // memory now holds the only copy, with its own poison
+                golden_poison[line] = memory_poison[line];
+              end
+              check_line("memory after the parity eviction", line, memory_data[line],
+                         memory_poison[line]);
               written_back[line] = 1'b0;
             end
             resident_ep.delete(line);
@@ -1730,6 +1749,7 @@ module tb_bank;
           head.hdr.fill = cm_fill_t'(mshrs[mshr].fill);
           send_line(mshrs[mshr].ep, MEMORY, head, memory_data[mshrs[mshr].addr],
                     memory_poison[mshrs[mshr].addr], delay());
+          l2_dirty[mshrs[mshr].addr] = 1'b0;
           mshrs[mshr].fill_sent = 1'b1;
           try_free(mshr);
         end
@@ -1774,17 +1794,18 @@ module tb_bank;
       poison = {flit.hdr.poison, write_beat0[ep].hdr.poison};
       ensure_line(addr);
       if (transient.exists(addr) && transient[addr] == TRANSIENT_PARITY) begin
-        // a parity eviction writes poison unless an L1 returned the line
-        if (poison != '1) begin
-          check_line("parity write-back", addr, data, poison);
+        // a parity eviction writes the data that an L1 returned or the dirty L2 copy
+        if (!(l2_dirty.exists(addr) && l2_dirty[addr])) begin
+          fail($sformatf("parity eviction wrote back %h, which is clean", addr));
         end
-        golden_poison[addr] = golden_poison[addr] | poison;
+        check_line("parity write-back", addr, data, poison);
       end else if (!modified_anywhere(addr)) begin
         check_line("write-back", addr, data, poison);
       end
       memory_data[addr] = data;
       memory_poison[addr] = poison;
       written_back[addr] = 1'b1;
+      l2_dirty[addr] = 1'b0;
       write_count[addr] = write_count.exists(addr) ? write_count[addr] + 1 : 1;
       ack = new_flit(CLASS_RSP, MEMORY_EP, flit.hdr.src, OP_WB_ACK, addr);
       send_to_bank(ep, MEMORY, ack, delay() + pick(0, memory_latency));
@@ -2384,11 +2405,12 @@ module tb_bank;
       run(1, REQ_EVICT, addr);
     endtask
 
-    // a tag parity error on a forwarded hit and on a victim
+    // a tag parity error on a forwarded hit and on a victim, and what its eviction writes
     task directed_parity();
       cm_laddr_t addr;
       int previous;
       int saved;
+      int writes;
 
       // forwarded hit: the line lives in the yard, core 1 reaches it through the locator
       addr = make_addr(20, 800);
@@ -2400,14 +2422,18 @@ module tb_bank;
       run(2, REQ_READ_SHARED, addr);
       force_bank = saved;
       store(2, addr);
+      writes = write_count.exists(addr) ? write_count[addr] : 0;
       run(1, REQ_READ_SHARED, addr);
       if (parity_reports == previous) begin
         fail("parity error on a forwarded hit not reported");
       end
+      if (!write_count.exists(addr) || write_count[addr] != writes + 1) begin
+        fail("parity eviction did not write back the data that the L1 returned");
+      end
       expect_answer("read after the parity eviction", 1, OP_RSP_DATA, MESI_E);
       expect_state("parity eviction invalidated the writer", 2, addr, MESI_I);
 
-      // same, with a clean L1 copy: the line comes back poisoned
+      // same, with a clean L1 copy: memory already holds the line, so nothing is written
       addr = make_addr(21, 800);
       inject_pending[0] = '{valid: 1'b1, kind: INJECT_TAG_PARITY, bit_index: 9'd0};
       wait_cycles(2);
@@ -2416,10 +2442,38 @@ module tb_bank;
       force_bank = saved;
       previous   = parity_reports;
       run(3, REQ_READ_SHARED, addr);
-      if (parity_reports == previous || golden_poison[addr] != '1) begin
-        fail("parity eviction of a clean line did not poison it");
+      if (parity_reports == previous) begin
+        fail("parity error of a clean line not reported");
       end
+      if (write_count.exists(addr)) begin
+        fail("parity eviction of a clean line wrote it back");
+      end
+      expect_answer("clean read after the parity eviction", 3, OP_RSP_DATA, MESI_E);
       expect_state("parity eviction invalidated the reader", 2, addr, MESI_I);
+
+      // dirty in the hub with no L1 copy, then moved into the yard by an Install that takes the
+      // flip: the eviction writes the stored data
+      addr = make_addr(31, 800);
+      force_bank = HUB;
+      run(2, REQ_READ_UNIQUE, addr);
+      force_bank = saved;
+      store(2, addr);
+      run(2, REQ_WRITEBACK, addr);
+      inject_pending[0] = '{valid: 1'b1, kind: INJECT_TAG_PARITY, bit_index: 9'd0};
+      wait_cycles(2);
+      migrate_start(0, addr, 0);
+      migration_commit(0);
+      writes   = write_count.exists(addr) ? write_count[addr] : 0;
+      previous = parity_reports;
+      run(0, REQ_READ_SHARED, addr);
+      if (parity_reports == previous) begin
+        fail("parity error of a moved dirty line not reported");
+      end
+      if (!write_count.exists(addr) || write_count[addr] != writes + 1) begin
+        fail("parity eviction did not write back the dirty L2 copy");
+      end
+      expect_answer("read after the dirty parity eviction", 0, OP_RSP_DATA, MESI_E);
+      run(0, REQ_EVICT, addr);
 
       // victim choice: only cores without a near probe to the yard fill the set, so the
       // allocation is the first access that sees the error

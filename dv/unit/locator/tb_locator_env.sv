@@ -888,6 +888,7 @@ module tb_locator_env
     loc_request late;
     loc_request probe;
     int         evictions;
+    int         clean;
     int         repairs;
     line = fresh_line(2);
     second_line = fresh_line(3);
@@ -896,7 +897,9 @@ module tb_locator_env
     wait_quiet(3000);
     env.parity_delay_min = 150;
     env.parity_delay_max = 150;
+    env.parity_dirty_percent = 0;
     evictions = env.scoreboard.parity_evictions;
+    clean = env.scoreboard.parity_clean_evictions;
     env.corrupt(line, 1'b1);
     while (env.scoreboard.parity_evictions == evictions) @(negedge clk_i);
     late = env.send(2 % NUM_CORES, REQ_READ_SHARED, line);
@@ -906,11 +909,14 @@ module tb_locator_env
     expect_outcome(late, "allocate");
     env.parity_delay_min = 2;
     env.parity_delay_max = 25;
+    env.parity_dirty_percent = 100;
     env.corrupt(second_line, 1'b0);
     probe = env.send(3 % NUM_CORES, REQ_READ_UNIQUE, second_line);
     wait_quiet(3000);
     expect_outcome(probe, "allocate");
+    env.parity_dirty_percent = 40;
     if (env.scoreboard.parity_evictions != evictions + 2) fail("parity eviction count");
+    if (env.scoreboard.parity_clean_evictions != clean + 1) fail("clean parity eviction count");
     repairs = env.scoreboard.parity_repairs;
     env.report_empty_way(fresh_line(1));
     begin
@@ -1462,8 +1468,9 @@ module tb_locator_env
     $display("[%s] forwards %0d allocations %0d stale acks %0d retries %0d parity evictions %0d",
              NAME, env.scoreboard.forwards, env.scoreboard.allocations, env.scoreboard.acks,
              env.scoreboard.retries, env.scoreboard.parity_evictions);
-    $display("[%s] parity repairs %0d, of them of a way already sound %0d", NAME,
-             env.scoreboard.parity_repairs, env.scoreboard.sound_repairs);
+    $display("[%s] parity repairs %0d, of them of a way already sound %0d, clean evictions %0d",
+             NAME, env.scoreboard.parity_repairs, env.scoreboard.sound_repairs,
+             env.scoreboard.parity_clean_evictions);
     $display(
         "[%s] requests behind another of their line %0d, peak live miss registers %0d, victims %0d valid %0d",
         NAME, env.scoreboard.ordered_behind, env.scoreboard.live_peak, env.victims,

@@ -19,6 +19,7 @@ class loc_env;
   int              process_percent;
   int              ready_percent;
   int              dirty_percent;
+  int              parity_dirty_percent;
   int              parity_delay_min;
   int              parity_delay_max;
   bit              hold_report_for         [cm_laddr_t];
@@ -77,6 +78,7 @@ class loc_env;
     process_percent = 70;
     ready_percent = 75;
     dirty_percent = 40;
+    parity_dirty_percent = 40;
     parity_delay_min = 2;
     parity_delay_max = 25;
     max_outstanding = 4;
@@ -384,7 +386,7 @@ class loc_env;
           scoreboard.parity_repairs++;
         end else begin
           scoreboard.parity_evictions++;
-          // the bank writes the evicted line back, poisoned, on the credit the eviction holds
+          // the eviction holds a write-back credit whether or not the line turns out dirty
           scoreboard.wb_outstanding++;
           if (scoreboard.wb_outstanding > int'(cfg.wb_share)) fail("write-back share overrun");
         end
@@ -706,9 +708,10 @@ class loc_env;
           fill_sent_due.push_back(now + longint'(random(1, 2)));
         end
         TIMER_PARITY_DONE: begin
-          loc_way  slot;
-          cm_hdr_t hdr;
-          int      bank;
+          loc_way     slot;
+          loc_message message;
+          cm_hdr_t    hdr;
+          int         bank;
           slot = way_at(timer.location);
           bank = timer.location / (int'(cfg.sets) * WAYS);
           hdr = response(OP_CMD_DONE, bank, slot.line);
@@ -718,9 +721,12 @@ class loc_env;
           corrupt_ways--;
           parity_way_ended(cfg.target_of(bank, slot.line), timer.location);
           go_absent(slot.line);
-          hdr.dirty = 1'b1;
-          wb_return_due.push_back(now + longint'(random(2, 40)));
-          void'(push_response(cfg.target_of(bank, slot.line), hdr, random(1, 3)));
+          // A dirty line or data returned by an L1 is written back, and its credit comes back on
+          // the sideband. A clean line is not written, and the locator keeps the credit.
+          hdr.dirty = chance(parity_dirty_percent);
+          if (hdr.dirty) wb_return_due.push_back(now + longint'(random(2, 40)));
+          message = push_response(cfg.target_of(bank, slot.line), hdr, random(1, 3));
+          message.wb_home = !hdr.dirty;
         end
         default: begin
           send_queue[timer.request.core].push_back(timer.request);
@@ -842,6 +848,7 @@ class loc_env;
     case (rx_hdr.op)
       OP_VICTIM: if (message.alloc != null) scoreboard.victim_delivered(message.alloc, rx_hdr);
       OP_VICTIM_DONE: scoreboard.victim_done_delivered(message.alloc, rx_hdr);
+      OP_CMD_DONE: if (message.wb_home) scoreboard.parity_clean_delivered();
       OP_CREDIT: begin
         if (rx_hdr.credit == CREDIT_BANK_CMD) scoreboard.cmd_outstanding[pick-1000]--;
         else scoreboard.fill_in_use[pick-1000][int'(rx_hdr.fill)] = 1'b0;

@@ -212,6 +212,7 @@ package tb_locator_pkg;
     longint     due;
     loc_request request;
     loc_alloc   alloc;
+    bit         wb_home;
 
     function new(cm_hdr_t hdr, longint due);
       this.hdr = hdr;

@@ -5,7 +5,7 @@ class loc_scoreboard;
   loc_env     env;
   loc_request requests[int];
   loc_request active[int];
-  loc_request line_order            [cm_laddr_t][$];
+  loc_request line_order             [cm_laddr_t][$];
   loc_alloc   live[int];
   int         pending_choice[int];
   int         cmd_outstanding[int];
@@ -19,6 +19,7 @@ class loc_scoreboard;
   int         acks;
   int         retries;
   int         parity_evictions;
+  int         parity_clean_evictions;
   int         parity_repairs;
   int         sound_repairs;
   int         ordered_behind;
@@ -317,6 +318,14 @@ class loc_scoreboard;
       wb_returned++;
     end
     release_check(alloc);
+  endfunction
+
+  // a parity eviction that wrote nothing leaves its credit with the locator
+  function void parity_clean_delivered();
+    parity_clean_evictions++;
+    wb_outstanding--;
+    wb_message_returns++;
+    wb_returned++;
   endfunction
 
   function void fill_sent_delivered(loc_alloc alloc);
