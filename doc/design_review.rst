@@ -88,8 +88,8 @@ Architecture
        wrong address.
      - critical
      - Forwards and commands name the way. The bank reports the error, and the locator evicts the
-       way as poisoned with the address from its own parity-protected table and an Invalidate to
-       every core.
+       line with the address from its own parity-protected table and an Invalidate to every core.
+       The line is written back as a victim is (row P17).
      - top-level test ``tag_parity``, bank and locator unit tests
    * - R9
      - After a reset of the block alone, L1s keep lines in M, so a second writer appears. Memory
@@ -472,6 +472,24 @@ Unit protocol
        waits for B only when no other is free.
      - top-level test ``axi_writes_full_small``, which stopped at 8 writes waiting for B before
        the change and now reaches 16 (cover point ``full.axi_writes``)
+   * - P17
+     - A tag parity eviction with no data returned by an L1 writes the line back with both beats
+       poisoned, whatever the data array holds and whatever the dirty bit says. A clean line that
+       core 2 read into its yard and then evicted, with its tag flipped at the install, is
+       written to memory poisoned, and core 2's next read returns poison. A line that only the
+       L2 holds dirty, moved by a migration into a yard bank whose Install takes the flip, loses
+       its store. The requirements keep poison for uncorrectable data errors, and a tag flip
+       leaves the directory row and the SECDED-protected data intact.
+     - critical
+     - The bank evicts the line as a victim. It writes back the data that an L1 returned, or
+       else the data array's copy with its stored poison when the directory shows the line
+       dirty, and writes nothing for a clean line. An eviction that writes nothing answers
+       OP_CMD_DONE with ``dirty`` = 0, and the locator then returns its write-back credit.
+       Assertion ``decide_parity_writes_owed_data`` checks the rule in the bank, and
+       ``locator_wb_return_once`` checks that one answer returns at most one credit.
+     - top-level tests ``parity_clean_evict_small`` and ``parity_dirty_evict_small``, bank unit
+       test ``bank`` (directed parity cases, which fail on the write of the clean line before the
+       fix), locator unit test ``locator`` (a clean and a dirty parity eviction)
 
 Protocol models
 ---------------

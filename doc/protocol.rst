@@ -1129,20 +1129,34 @@ way and bank to the locator with OP_PARITY_ERR. A victim way whose tag fails par
 the same way, with the address from the locator table.
 
 The locator reads the line address of that way from its own table, makes the line transient and
-sends OP_PARITY_EVICT with the address, the way and ``valid_line`` = 1. The eviction takes a write-back credit, and one
-credit of the locator's share is kept for parity evictions alone, so that misses holding every
-other credit can never stop one. A report whose line is transient (being filled into that way,
-still a victim there, or under a maintenance operation) is held until that transient state ends,
-and is then looked up again. A
-report whose line is migrating cancels the migration, as a demand request does, and is held and
-looked up again until the line has left the migrating state. No commit starts while a parity report
-is in the lookup, because the report must cancel the migration before the Install rewrites the
-way. A report for a line whose parity eviction has already started is dropped. The bank fences the
-line as for a victim. It cannot trust the sharer vector, so it then sends OP_INV_ORDERED to every
-core and collects every answer. At most one answer carries data (section WriteBack data). The bank
-then writes the line back poisoned, or writes the dirty data that an L1 returned with that data's
-own poison, waits for OP_WB_ACK, invalidates the way and
-sends OP_CMD_DONE. The locator invalidates its entry and replays the line's queue.
+sends OP_PARITY_EVICT with the address, the way and ``valid_line`` = 1. A report whose line is
+transient (being filled into that way, still a victim there, or under a maintenance operation) is
+held until that transient state ends, and is then looked up again. A report whose line is migrating
+cancels the migration, as a demand request does, and is held and looked up again until the line has
+left the migrating state. No commit starts while a parity report is in the lookup, because the
+report must cancel the migration before the Install rewrites the way. A report for a line whose
+parity eviction has already started is dropped. The bank fences the line as for a victim. It cannot
+trust the sharer vector, so it then sends OP_INV_ORDERED to every core and collects every answer.
+At most one answer carries data (section WriteBack data).
+
+Only the tag has failed. The directory row, the data with its check bits and the address from the
+locator table are intact, so the line is then evicted as a victim is.
+
+* When an L1 returned data, the bank writes that data back with its own poison.
+* Otherwise, when the directory shows the line dirty, it writes back the data array's copy with
+  the poison of its stored check bits. A correctable error is corrected, and a beat stored
+  poisoned stays poisoned.
+* A clean line is not written back, because memory holds it. This includes a line filled
+  poisoned after an AXI read error (Interface chapter, section Memory ports).
+
+After the OP_WB_ACK of its write-back, or at once when it writes nothing, the bank invalidates the
+way with correct parity and sends OP_CMD_DONE, with ``dirty`` = 1 when it wrote back. The locator
+invalidates its entry and replays the line's queue.
+
+The eviction takes a write-back credit, and one credit of the locator's share is kept for parity
+evictions alone, so that misses holding every other credit can never stop one. After a write-back
+the memory interface returns the credit on the sideband. At an OP_CMD_DONE with ``dirty`` = 0 the
+locator returns it to its own pool, as for a maintenance operation.
 
 A report for a way that the table shows empty starts a parity repair, because no victim choice
 takes a way in parity error and the way would otherwise stay out of use until reset. The report
