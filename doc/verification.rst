@@ -62,16 +62,21 @@ The reference model and the scoreboard check the following on every run.
 * A data response delivered with grant S, E or M carries the current value of the line.
 * The data of a ReadShared that completes with grant I equals a value that the line held between
   the acceptance of the request and the delivery of the response.
-* A beat poisoned by an injected uncorrectable error, an AXI read error or a tag parity eviction is
-  delivered poisoned on every later read until the line is filled again from memory, and no other
-  beat is ever delivered poisoned. A fill brings the poison back only when the poisoned line was
-  written back.
+* A beat poisoned by an injected uncorrectable error or an AXI read error is delivered poisoned on
+  every later read until the line is filled again from memory, and no other beat is ever
+  delivered poisoned. A fill brings the poison back only when the poisoned line was written back.
 * Poison is accepted only on a line that an error named when it was reported. These are the line
-  of a bank's uncorrectable data error event, the line of an AXI read with SLVERR or DECERR, and
-  the line whose tag write took a parity fault once its bank reports a tag parity error in that
-  set, because the parity eviction writes back the line that the locator table holds in the way.
+  of a bank's uncorrectable data error event and the line of an AXI read with SLVERR or DECERR. A
+  tag parity error never poisons a line.
   A request accepted after a bank reported an uncorrectable error on a line must receive at least
   one beat poisoned, until an L1 returns the line's data or the line is filled again from memory.
+* Every AXI write carries the current value of its line, data and poison per beat, or an older
+  value only when a core has been granted the line in E or M since the line held it. A line
+  filled poisoned by an AXI read error and not written since is never written. Once a bank
+  reports a tag parity error in the set of the way whose tag write took a parity fault, the line
+  of that write is written only if an L1 has returned its data since its last fill or write,
+  because a parity eviction of a clean line writes nothing. This holds until the line is next
+  read or written on AXI.
 * In every cycle a line is held in E or M by at most one agent, and then by no other agent in S.
 * Every touched line holds its current value at the end of the test, checked by reading it back or
   in memory after a full flush.
@@ -429,9 +434,10 @@ Directed tests
        read back.
      - R6, ``alias_small``, and ``alias_three`` under ``make regress``
    * - tag parity on a forwarded hit and on a victim
-     - A tag parity error is injected in each case. The line is evicted as poisoned, every core
-       answers the Invalidate, and the error is logged.
-     - R8, P4, ``tag_parity``
+     - A tag parity error is injected in each case. The line is evicted, every core answers the
+       Invalidate, and the error is logged. The next read returns the line's own data clean,
+       the store of the owner in the dirty case.
+     - R8, P4, ``tag_parity`` and ``tag_parity_small``
    * - hub throughput
      - Back-to-back hits to one hub sub-bank are accepted every cycle.
      - R14, ``hub_throughput``
@@ -507,7 +513,8 @@ Directed tests
        while one core holds its snoops for 600 cycles, so that both parity eviction slots wait
        for its answers. Near probes and retried forwards meet the faulty set meanwhile, and the
        error of the last bank is found while both slots are taken. Every request must complete
-       within 8,000 cycles, and the line of the last fault must be delivered poisoned.
+       within 8,000 cycles, and the clean line of the last fault must be delivered with its own
+       data and no poison.
      - P10, ``parity_flood_small``
    * - tag parity on an empty way
      - A tag flip on an empty way (INJECT.KIND 3) is armed and lands on the invalidation of a
@@ -536,8 +543,32 @@ Directed tests
        snoop's delivery, and holds its responses so that the WriteBack stays in flight. The line
        is refilled for another core with a tag parity flip and stored to, and the first core
        answers the parity eviction's Invalidate last, with ``dirty`` = 0 because its first
-       answer gave the data. Memory must hold the store or a poisoned line.
+       answer gave the data. Memory must hold the store.
      - P15, ``stale_writeback_small``
+   * - parity eviction of a clean line
+     - With local placement, migration disabled and a fixed 20-cycle memory, a tag flip is armed
+       in core 2's yard bank of bankset 1 and core 2 reads a line of that bankset from memory, so
+       that the install takes the flip. The Evict of core 2 finds the parity error. Every core
+       must receive one Invalidate, the Evict must complete at the locator, the tag parity record
+       must count one error at the line, and neither write address channel may offer a write of
+       the line up to 200 cycles after the Evict completes. The next read must return the line's
+       memory data clean.
+     - R8, ``parity_clean_evict_small``
+   * - parity eviction of a line dirty in the L2 alone
+     - With YARD_THRESHOLD 1 (MIGRATION = 0x0000_0311), core 0 stores to a line that fills its
+       yard and writes it back, a tag flip is armed in core 1's yard bank of the bankset, and
+       core 1's far ReadShared raises the migration whose Install takes the flip. The ports show
+       nothing of the move, so core 1 sends its Evict 800 cycles later, and the test fails as a
+       missing migration unless that Evict finds the parity error. Memory must then take exactly
+       one write of the line, with the stored data and no poison on either beat, and core 0's
+       next read must return that data clean.
+     - R8, ``parity_dirty_evict_small``
+   * - parity eviction of a modified L1 line
+     - A tag flip is armed in core 2's yard bank, core 2 stores to a line with a ReadUnique that
+       fills it there, and core 0's ReadShared finds the parity error by its forward. Core 2 must
+       lose the line, memory must take exactly one write of it with the data that core 2 returned
+       and no poison, and core 0 must receive that data clean.
+     - R8, ``parity_dirty_l1_small``
    * - read of a line being written back
      - A miss to a line whose write-back is buffered is served from the buffer. A miss to a line
        whose write waits for B is issued after it.
@@ -903,8 +934,8 @@ with four banksets and four miss registers (``migration_random_default`` and ``_
 ``_three`` and ``_quad`` under ``make regress``). It runs the copy checks in every cycle and once more after the read-back, and
 fails unless a migration committed and one was cancelled after the last reset. A tag fault flips
 the next tag write of its bank, which may belong to a line that migration brought there. The copy
-checks record the line of that write, which may be evicted poisoned once the bank reports a tag
-parity error in its set.
+checks record the line of that write, which is evicted once the bank reports a tag parity error
+in its set.
 
 .. list-table::
    :header-rows: 1

@@ -285,7 +285,7 @@ class tb_copy;
 
   // The tag write that takes an armed parity fault names the line of its way. The locator
   // evicts the line that its table holds in that way, so once the bank reports a parity error in
-  // that set the line may be written back poisoned, and no other line.
+  // that set the reference model expects a parity eviction of that line.
   static function void tag_flip(int unsigned bankset, int unsigned bank, int unsigned set,
                                 bit valid, bit [63:0] tag);
     string text;
@@ -318,7 +318,7 @@ class tb_copy;
     lines = flipped[key];
     foreach (lines[line]) begin
       if (ref_model != null) ref_model.parity_reported(line);
-      tb_note($sformatf("tag parity error reported by bankset %0d bank %0d for line %h, line %h may be evicted poisoned",
+      tb_note($sformatf("tag parity error reported by bankset %0d bank %0d for line %h, line %h is evicted for it",
                         bankset, bank, addr, line));
     end
     flipped.delete(key);

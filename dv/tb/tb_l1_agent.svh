@@ -383,6 +383,9 @@ class tb_l1_agent;
       coverage.grant_cg.sample(coverage.grant_case(request.op, request.grant, request.has_data),
                                request.retry);
     end
+    if (request.is_read() && (request.grant == MESI_E || request.grant == MESI_M)) begin
+      ref_model.write_granted(addr);
+    end
     case (request.op)
       REQ_READ_SHARED: begin
         ref_model.check_delivery(core, addr, request.value, request.grant, request.accept_cycle,

@@ -13,12 +13,17 @@ class tb_ref_model;
   tb_version_t history[tb_addr_t][$];
   int unsigned history_depth = 64;
 
-  // lines that a reported error or an AXI read error may poison
+  // lines that a reported data error or an AXI read error may poison
   bit poison_allowed[tb_addr_t];
   // lines whose write-back failed on AXI and whose next refill brings the old memory data
   bit write_lost[tb_addr_t];
-  // lines that a parity eviction may write back poisoned, also when filled clean after an error
-  bit parity_lines[tb_addr_t];
+  // Lines whose way a bank reported in tag parity error, until their next AXI read or write. A
+  // parity eviction writes such a line only when the L2 copy is dirty.
+  bit parity_evicting[tb_addr_t];
+  // lines whose data an L1 returned or may still return since their last fill or write-back
+  bit l1_returned[tb_addr_t];
+  // cycle of the last grant of E or M by line
+  longint unsigned grant_cycle[tb_addr_t];
   // cycle of a reported uncorrectable error, by line, until the line is written or filled again
   longint unsigned uncorrectable_at[tb_addr_t];
   // memory value of a line whose cached copy became poisoned, until the line is written back
@@ -96,6 +101,18 @@ class tb_ref_model;
   function void dirtied(tb_addr_t addr);
     clean_error_fill.delete(addr);
     uncorrectable_at.delete(addr);
+    l1_returned[addr] = 1'b1;
+  endfunction
+
+  // A core was granted the line in E or M. A write-back that left the L2 before then may still be
+  // on its way to memory while the core writes a newer value.
+  function void write_granted(tb_addr_t addr);
+    grant_cycle[addr] = tb_cycle;
+  endfunction
+
+  local function string parity_note(tb_addr_t addr);
+    if (!parity_evicting.exists(addr)) return "";
+    return " (the line's way was reported in tag parity error, and a tag parity error never poisons a line)";
   endfunction
 
   // a beat seen poisoned for the first time is accepted only where an error was injected
@@ -105,10 +122,8 @@ class tb_ref_model;
     for (int beat = 0; beat < 2; beat++) begin
       if (seen.poison[beat] && !line.poison[beat]) begin
         if (!may_poison(addr)) begin
-          tb_fail(
-              $sformatf(
-              "%s: beat %0d of line %h poisoned with no error on the line", context_text, beat, addr
-              ));
+          tb_fail($sformatf("%s: beat %0d of line %h poisoned with no data error on the line%s",
+                            context_text, beat, addr, parity_note(addr)));
         end
         if (!before_poison.exists(addr)) before_poison[addr] = current(addr);
         line.poison[beat] = 1'b1;
@@ -228,6 +243,8 @@ class tb_ref_model;
     before_poison.delete(addr);
     clean_error_fill.delete(addr);
     uncorrectable_at.delete(addr);
+    parity_evicting.delete(addr);
+    l1_returned.delete(addr);
     if (error) begin
       poison_allowed[addr] = 1'b1;
       before_poison[addr] = stored;
@@ -238,42 +255,83 @@ class tb_ref_model;
     end
   endfunction
 
-  // every write-back carries a value that the line held
+  // newest version of the line that the written value equals, data and poison per beat, once the
+  // given beats are poisoned, or -1
+  local function int newest_version(tb_addr_t addr, tb_line_t written, bit [1:0] extra_poison);
+    for (int index = history[addr].size() - 1; index >= 0; index--) begin
+      tb_line_t expected;
+      expected = history[addr][index].value;
+      expected.poison |= extra_poison;
+      if (tb_line_match(expected, written) && written.poison == expected.poison) return index;
+    end
+    return -1;
+  endfunction
+
+  // A write-back carries the value of the line when it left the L2 or was cleaned. That is the
+  // current value, or an older one when a core has since been granted the line and written it
+  // again. A clean line is never written, whether filled poisoned by a read error or evicted for
+  // tag parity, and only a data error poisons a beat.
   function void mem_write(tb_addr_t addr, tb_line_t written);
     tb_line_t line;
+    bit [1:0] new_poison;
+    int index;
     open_line(addr);
-    if (clean_error_fill.exists(addr) && !parity_lines.exists(addr)) begin
-      tb_fail(
-          $sformatf(
-          "AXI write of line %h, which was filled poisoned by a read error and never written", addr
-          ));
+    if (clean_error_fill.exists(addr)) begin
+      tb_fail($sformatf(
+              "AXI write of line %h, which was filled poisoned by an AXI read error and never written since, so memory already holds it",
+              addr));
+    end
+    if (parity_evicting.exists(addr) && !l1_returned.exists(addr)) begin
+      tb_fail($sformatf(
+              "AXI write of line %h (poison %b) after a tag parity error in its way, while the line is clean in the L2 and no L1 returned its data, so memory already holds it and the parity eviction must write nothing",
+              addr, written.poison));
+    end
+    new_poison = written.poison & ~current(addr).poison;
+    for (int beat = 0; beat < 2; beat++) begin
+      if (new_poison[beat] && !may_poison(addr)) begin
+        tb_fail($sformatf("AXI write of line %h poisons beat %0d with no data error on the line%s",
+                          addr, beat, parity_note(addr)));
+      end
+    end
+    if (new_poison != 0) begin
+      line = current(addr);
+      line.poison |= new_poison;
+      set_value(addr, line);
+    end
+    index = newest_version(addr, written, new_poison);
+    if (index < 0) begin
+      tb_fail($sformatf(
+              "AXI write of line %h carries %s, a value the line never held (current %s)",
+              addr,
+              tb_line_str(
+                  written
+              ),
+              tb_line_str(
+                  current(addr)
+              )
+              ));
+    end
+    if (index != history[addr].size() - 1) begin
+      if (!grant_cycle.exists(addr) || grant_cycle[addr] <= history[addr][index].cycle) begin
+        tb_fail($sformatf(
+                "AXI write of line %h carries %s, its value of cycle %0d, but the line holds %s since cycle %0d and no core was granted it in E or M since the older value",
+                addr,
+                tb_line_str(
+                    written
+                ),
+                history[addr][index].cycle,
+                tb_line_str(
+                    current(addr)
+                ),
+                history[addr][index+1].cycle
+                ));
+      end
+    end else if (!grant_cycle.exists(addr) || grant_cycle[addr] <= history[addr][index].cycle) begin
+      l1_returned.delete(addr);
     end
     before_poison.delete(addr);
     clean_error_fill.delete(addr);
-    if ((written.poison & ~current(addr).poison) != 0) begin
-      if (!may_poison(addr)) begin
-        tb_fail($sformatf("AXI write of line %h is poisoned with no error on the line", addr));
-      end
-      line = current(addr);
-      line.poison |= written.poison;
-      set_value(addr, line);
-      return;
-    end
-    foreach (history[addr][index]) begin
-      tb_line_t expected;
-      expected = history[addr][index].value;
-      if (tb_line_match(expected, written) && written.poison == expected.poison) return;
-    end
-    tb_fail($sformatf(
-            "AXI write of line %h carries %s, a value the line never held (current %s)",
-            addr,
-            tb_line_str(
-                written
-            ),
-            tb_line_str(
-                current(addr)
-            )
-            ));
+    parity_evicting.delete(addr);
   endfunction
 
   function void write_result(tb_addr_t addr, bit okay);
@@ -281,11 +339,10 @@ class tb_ref_model;
     else write_lost[addr] = 1'b1;
   endfunction
 
-  // A bank reported a tag parity error in the set of this line's way, and the line's parity
-  // eviction writes it back poisoned, also when it was filled clean after a read error.
+  // A bank reported a tag parity error in the set of this line's way. Its parity eviction leaves
+  // the value and the poison of the line alone.
   function void parity_reported(tb_addr_t addr);
-    poison_allowed[addr] = 1'b1;
-    parity_lines[addr] = 1'b1;
+    parity_evicting[addr] = 1'b1;
   endfunction
 
   // A bank returned a beat of the line poisoned. A request accepted later must see the poison
@@ -348,7 +405,9 @@ class tb_ref_model;
     clean_error_fill.delete();
     uncorrectable_at.delete();
     poison_allowed.delete();
-    parity_lines.delete();
+    parity_evicting.delete();
+    l1_returned.delete();
+    grant_cycle.delete();
     holders_s.delete();
     holders_e.delete();
     holders_m.delete();

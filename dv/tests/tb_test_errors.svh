@@ -180,11 +180,13 @@ class tb_test_tag_parity extends tb_test;
       expect_irq_status(int'(ERROR_TAG_PARITY), 1'b1, "tag parity on a forwarded hit");
       expect_true(agent(owner).state(addr) == MESI_I, "owner still holds the evicted line");
       if (round == 0) begin
-        expect_true(op.value.poison == 2'b11, "line evicted for tag parity not delivered poisoned");
+        expect_true(op.value.poison == 2'b00, "clean line evicted for tag parity delivered poisoned");
       end else begin
         expect_true(op.value.poison == 2'b00,
                     "dirty data returned by the owner delivered poisoned");
       end
+      expect_true(tb_line_match(env.ref_model.current(addr), op.value),
+                  "line evicted for tag parity not delivered with its own data");
       clear_error(ERROR_TAG_PARITY);
       reg_write(REG_IRQ_STATUS, 32'hffff_ffff);
       do_evict(0, addr, op);
@@ -207,7 +209,8 @@ class tb_test_tag_parity extends tb_test;
       tb_note($sformatf("tag parity on a victim: %0d error(s), first at line %h", count, logged));
     end
     do_load(0, addr, op);
-    expect_true(op.value.poison == 2'b11, "victim evicted for tag parity not delivered poisoned");
+    expect_true(op.value.poison == 2'b00 && tb_line_match(env.ref_model.current(addr), op.value),
+                "clean victim evicted for tag parity not delivered with its own data");
     do_evict(0, addr, op);
     env.read_back();
   endtask

@@ -1056,7 +1056,7 @@ class tb_test_migration_source_nack extends tb_test_migration_top_base;
             env.ctrl.migration_starts - starts, env.ctrl.migration_cancels - cancels,
             env.ctrl.migration_source_nacks - nacks, bank_of(line)));
 
-    // the bad tag is found by a forwarded read and the line is evicted with poison
+    // the bad tag is found by a forwarded read and the line is evicted
     begin
       tb_op op;
       do_load(1, line, op);

@@ -1,6 +1,7 @@
 // A bank with two ways in tag parity error in one set meets near probes and retried forwards to
 // that set while both parity eviction slots wait for a core that holds its snoops. A tag parity
-// error of another bank found then must still be reported, evicted and its request answered.
+// error of another bank found then must still be reported, evicted and its request answered with
+// the line's own data.
 class tb_test_parity_flood extends tb_test;
   localparam int unsigned PROBES = 12;
   localparam int unsigned PROBE_GAP = 40;
@@ -68,7 +69,8 @@ class tb_test_parity_flood extends tb_test;
     agent(holder).hold_snoops = 1'b0;
 
     foreach (ops[index]) env.wait_op(ops[index], ANSWER_LIMIT);
-    expect_true(op.value.poison == 2'b11, "line evicted for tag parity not delivered poisoned");
+    expect_true(op.value.poison == 2'b00 && tb_line_match(env.ref_model.current(lost), op.value),
+                "clean line evicted for tag parity not delivered with its own data");
     env.wait_idle();
     env.read_back();
   endtask

@@ -68,7 +68,6 @@ class tb_test_random extends tb_test;
               bankset
               ));
     end
-    // a parity error reported in the set allows poison on the line whose tag write took the fault
     arm_injection(parity ? 2 : 0, bit_index, bank, bankset);
   endtask
 

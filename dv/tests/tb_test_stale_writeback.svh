@@ -1,5 +1,5 @@
 // A WriteBack accepted after its line's snoop was delivered, still in flight when a parity
-// eviction of the refilled line reaches its core. Memory must keep the newer store or poison.
+// eviction of the refilled line reaches its core. Memory must keep the newer store.
 class tb_test_stale_writeback extends tb_test_maint_base;
   function new(tb_env env);
     super.new(env);

@@ -32,6 +32,7 @@ package tb_tests_pkg;
   `include "tb_test_stale_writeback.svh"
   `include "tb_test_cover_full.svh"
   `include "tb_test_snoop_parity.svh"
+  `include "tb_test_parity_writeback.svh"
 
   task automatic run_test(string name, tb_env env);
     tb_test test;
@@ -386,6 +387,10 @@ package tb_tests_pkg;
       end
       "snoop_parity": begin
         tb_test_snoop_parity selected = new(env);
+        test = selected;
+      end
+      "parity_clean_evict", "parity_dirty_evict", "parity_dirty_l1": begin
+        tb_test_parity_writeback selected = new(env, name);
         test = selected;
       end
       "state_holders": begin
