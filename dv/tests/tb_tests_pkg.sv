@@ -13,6 +13,7 @@ package tb_tests_pkg;
   `include "tb_test_errors.svh"
   `include "tb_test_regs.svh"
   `include "tb_test_maint.svh"
+  `include "tb_test_flush_traffic.svh"
   `include "tb_test_conflicts.svh"
   `include "tb_test_review.svh"
   `include "tb_test_models.svh"
@@ -170,6 +171,10 @@ package tb_tests_pkg;
       end
       "maint_flush_time": begin
         tb_test_maint_flush_time selected = new(env);
+        test = selected;
+      end
+      "flush_traffic": begin
+        tb_test_flush_traffic selected = new(env);
         test = selected;
       end
       "migration_config": begin
