@@ -659,14 +659,17 @@ Directed tests
      - Every core sends loads, stores and evictions in 30% of cycles to 24 lines in each of two
        sets of every bankset, so that fills keep choosing victims and reusing miss-status
        registers. After 800 cycles an invalidating full flush is started, the test waits for its
-       done interrupt, checks and clears DONE, and repeats this 16 times. Before each flush a few
+       done interrupt, checks and clears DONE, and repeats this. Before each flush a few
        lines of further sets, which the traffic never names, are made resident in the L2 alone,
        half of them dirty. At DONE these lines must be current in memory and their next fill must
        come from memory, and every L1 copy must come from a read answered after the flush
        started. Lines that the traffic refills during a flush are not checked, because the
        Registers chapter allows them to survive it. The test counts the flushes during which
-       requests were accepted and fills completed, and fails when a flush saw no request.
-     - Registers chapter, Maintenance operations, ``flush_traffic_small``
+       requests were accepted and fills completed, and fails when a flush saw no request. CI runs
+       four flushes with seeds 3 and 4, and ``make regress`` runs 16 flushes with seeds 1 to 4
+       (``flush_traffic_long_small``).
+     - Registers chapter, Maintenance operations, ``flush_traffic_small``,
+       ``flush_traffic_long_small``
    * - maintenance behind a miss
      - Clean, invalidate and clean and invalidate by address of a line whose ReadShared or
        ReadUnique miss is in flight, started 16, 28 and 40 cycles after the request is accepted,
