@@ -582,6 +582,32 @@ Weaknesses
   alone on an earlier form of the file, which showed that the constant functions of the switch
   have line points and no hits outside elaboration. ``make coverage`` was not run on the present
   RTL.
+- A tag parity eviction writes back only when an L1 returns data or the directory row is dirty
+  (Protocol chapter, section Tag parity). The dirty bit has no parity, so an upset of the dirty
+  bit of a line whose tag fails parity loses a store or writes back a clean line. Only the bank's
+  simulation assertion ``decide_parity_writes_owed_data`` ties the write to that bit.
+- The reference model ties an AXI write to a tag parity eviction through the testbench's probe of
+  the tag arrays, not through the ports. A bank that dropped an L1's dirty answer and wrote its own
+  older copy would pass the write check when a core was granted the line in E or M after that
+  copy, and is caught only at the line's next fill or the final read-back.
+- The locator takes migration starts into a two-entry buffer, so that its ready output leaves a
+  flop. The proof of the migration slots runs two of the four slots and never fills both entries
+  with a third start waiting. No committed test was shown to fill the buffer. A throwaway test of
+  the migration unit alone filled it in 12,552 of 20,000 cycles and lost no start.
+- The proof of the migration slots by induction (``make formal``) took 223 s and 428 s of wall time
+  on a machine with a load average near 29, after the start buffer was added. One run there
+  reached the 900 s limit and failed.
+- The assertions ``conflict_replay_after_end`` and ``conflict_take_after_end`` of the conflict
+  queue run in simulation only, because the formal builds leave out their assertion logic, and
+  the whole-locator proof has no maintenance operations. Their note that a wait has ended uses the
+  queue's own end condition, so a fault in that condition would escape them as well as the
+  design. A miss-status register is taken again at the earliest in the cycle after it is freed,
+  which the locator unit test reaches with a clean by address (``directed_maint_retaken``) and
+  ``flush_traffic_small`` with the walk of a full flush. The reuse in the cycle of the free is
+  reached by no test for the slots of the other kinds.
+- ``flush_traffic_small`` cannot send ReadUnique or Upgrade without stores, because the L1 agent
+  writes a line whenever it is granted M. The traffic is contended, so only 3 to 34 lines are
+  held by L1s when a flush starts. No deliberate fault was run against its checks after a flush.
 
 Mutants
 -------
@@ -645,8 +671,8 @@ list) gave three failures besides those then known.
 
 The runs of ``.ci/run`` whose figures the README gives were made on this release with the present
 check and the changed source Nack test. Their three failures were all known issues, so these
-three tests, which ``dv/known_issues.txt`` does not name, passed in them. The stop of ``random_small_stall_parity`` seed 12 with the first form was never
-explained.
+three tests, which ``dv/known_issues.txt`` does not name, passed in them. The stop of
+``random_small_stall_parity`` seed 12 with the first form was never explained.
 
 The case of four Allocates parked in four sets of one bank, holding every command credit until a
 migration's commit frees a way (design review row R17), is built in the bank unit testbench only.

@@ -39,8 +39,9 @@ locators, so every hub bank is one mesh hop from every core.
 - Per-line FIFO conflict queue and 4 to 16 miss-status registers per locator.
 - Fill data forwarded to the requester beat by beat as it arrives, before the victim has left and
   the line is installed.
-- SECDED (72,64) on data with poison stored as a reserved check pattern, parity on tags with
-  eviction as poisoned, poison carried on every data beat and on the AXI USER signals.
+- SECDED (72,64) on data with poison stored as a reserved check pattern, poison carried on every
+  data beat and on the AXI USER signals, and parity on tags. A line whose tag fails parity is
+  evicted as a victim is, after every L1 is invalidated.
 - Two AXI4 masters with 32 outstanding reads each, a 16-entry write-back buffer each and
   read-after-write checks against buffered and issued writes.
 - Migration of lines between the banks of a bankset: a migration engine per bankset with a
