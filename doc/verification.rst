@@ -2141,7 +2141,10 @@ locator proof is bounded (see Locator proof below).
        cancelled by a demand request before its commit never commits (``cancel_honoured``). Every
        victim report and OP_CMD_DONE is claimed (``victim_claimed``, ``done_claimed``), and a slot
        ends with no lock and no buffered line and the right committed flag (``done_clean``,
-       ``done_commit_flag``). The invariants of section Migration proof are proved with them.
+       ``done_commit_flag``). The start buffer never overflows (``start_buffer_room``), hands the
+       lookup the oldest start in order (``start_buffer_order``), holds only real lines
+       (``start_buffer_lines``) and matches the harness's own queue of starts
+       (``start_buffer_state``). The invariants of section Migration proof are proved with them.
      - smtbmc yices
      - pass, unbounded (induction over 4 steps)
      - 55
@@ -2348,7 +2351,9 @@ The harness of ``cm_locator_migration`` plays the engine, the lookup pipeline, t
 banks of one bankset, the yard bank 0 and the hub bank. It models one set with two ways in each
 bank and three lines, so one way starts empty and both moves and swaps occur. The engine starts
 any of the three lines from either bank and way on either of two slots, so stale candidates are
-offered too. The lookup takes a start when the table names the line in that bank and way, the
+offered too. The starts wait in the unit's two-entry start buffer, and the harness keeps a queue
+of its own that the lookup takes from in order. The engine may load a new start in the cycle in
+which the lookup takes the previous one. The lookup takes a start when the table names the line in that bank and way, the
 line is neither migrating nor named by a victim report in the same cycle, and the unit does not
 hold the way (``decide_held_o``), as the locator's lookup does. The banks act on each
 command when they take it, as the Protocol chapter describes. A Lock can be answered with OP_NACK
@@ -2441,8 +2446,10 @@ make target). The deliberate faults of the migration slots are run against
 ``cm_locator_migration_bmc``, because a fault that needs more than 4 steps leaves the induction
 undecided rather than failed.
 
-Alone (``make formal.NAME``, on a loaded machine), ``cm_locator_migration`` took 55 s of wall
-time and 55 s of CPU time and ``cm_locator_migration_bmc`` 49 s and 47 s. Both run in ``make
+Alone (``make formal.NAME``), with the start buffer and on a machine with a load average near 29,
+``cm_locator_migration`` took 223 s and 428 s of wall time in two runs and
+``cm_locator_migration_bmc`` 212 s. Before the start buffer, on a less loaded machine, they took
+55 s and 49 s. Both run in ``make
 formal``. ``cm_locator_migration_deep`` runs in ``make formal-long``, outside CI, because it took
 383 s of wall time and 317 s of CPU time before the invariants were added. With them it took 32 s
 of wall time and 33 s of CPU time in one run, so it could join ``make formal``. ``formal_locator_migration`` runs in ``make test``.
