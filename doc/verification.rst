@@ -3034,8 +3034,8 @@ are those of the full one.
      - 6 rounds
      - ``refill_conflict_long``, 12 rounds
    * - ``migration_cancel_cases`` and ``_small``
-     - delays of 0 to 42 cycles in steps of 6 (``+delay_step``)
-     - ``migration_cancel_cases_long`` and ``_small_long``, steps of 4
+     - delays of 0 to 44 cycles in steps of 4 (``+delay_step``)
+     - ``migration_cancel_cases_long`` and ``_small_long``, steps of 2
 
 The flush time of the default build is measured with 256 lines per core by ``make flush-time``,
 which runs ``maint_flush_time_long`` and prints its two figures. A full flush of the default build
