@@ -338,17 +338,26 @@ read register holds the first beat of its moving line, which the locator reads a
 slot waits for its commit, so a slot that becomes ready to commit while the register holds
 another word commits one cycle later. The Install flits still leave one per cycle.
 
+The parity eviction of release 1.1 no longer writes a poison pattern, so the sub-bank's payload
+multiplexer lost one input. The worst path of both bank units moved from the response flit to the
+write of a line buffer entry from the receive port, at +118.6 ps in ``bank_yard`` (+63.4 ps
+before) and +33.3 ps in ``hub_subbank`` (+73.1 ps before), where the line buffer path had not been
+among the ten worst.
+
 Results
 -------
 
 The table lists every unit of ``make synth`` with its make target. ``make synth.UNIT``
 synthesizes and times one unit alone. Cells count standard cells, area includes the macros, and
 slack is the worst setup slack at the slow corner. Every row is from the RTL of this release.
-Eleven units were run one at a time by ``make synth.UNIT`` on the RTL before the early write-back
+``bank_yard``, ``hub_subbank``, ``locator`` and ``maint`` were run on release 1.1, whose changes
+are confined to the bank, the locator and the VERSION value of the register package. The other
+eight units were run one at a time by ``make synth.UNIT`` on the RTL before the early write-back
 credit of the locator (design review row R20) and the center port registers of the hub switch,
-which change no file that these units read other than a comment in ``cm_pkg``. ``locator`` was
-run after the start buffer of its migration unit and ``hub_switch`` after the center port
-registers. The runs shared the 8-core machine with test builds at a load average of 1 to 19.
+which change no file that these units read other than a comment in ``cm_pkg``, and ``hub_switch``
+after the center port registers. By reading, none of the changes since reaches their logic (the
+migration engine imports the register package but not the VERSION value). The runs shared the
+8-core machine with test builds at a load average of 1 to 29.
 Synthesis and timing of one unit took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``)
 of wall time. The report of ``make synth`` (``synth/report.txt``) lists the ten worst setup paths of every unit, given below.
 
@@ -399,10 +408,10 @@ of wall time. The report of ``make synth`` (``synth/report.txt``) lists the ten 
      - +546
      - ``make synth.mesh_endpoint``
    * - ``bank_yard``
-     - 143,179
+     - 140,835
      - 56
-     - 135,266
-     - +63
+     - 135,166
+     - +119
      - ``make synth.bank_yard``
    * - ``mem_if``
      - 60,731
@@ -423,10 +432,10 @@ of wall time. The report of ``make synth`` (``synth/report.txt``) lists the ten 
      - +672
      - ``make synth.maint``
    * - ``hub_subbank``
-     - 272,625
+     - 271,752
      - 28
-     - 72,786
-     - +73
+     - 72,808
+     - +33
      - ``make synth.hub_subbank``
    * - ``locator``
      - 126,123
@@ -545,16 +554,16 @@ Each list gives the slack in ps, the start point and the end point, from ``make 
 
 ::
 
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[100]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[101]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[102]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[103]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[106]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[107]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[108]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[109]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[111]
-   63.4  g_subbank[0].u_subbank.core_count[2]_reg/QN -> ep_tx_flit_o[112]
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][208]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][209]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][210]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][211]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][212]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][213]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][214]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][215]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][216]_reg/D
+   118.6  ep_rx_flit_i[335] -> g_subbank[0].u_subbank.u_line_buffer.g_beat[1].u_column.g_flop.memory_q[3][217]_reg/D
 
 ``mem_if``
 
@@ -605,16 +614,16 @@ Each list gives the slack in ps, the start point and the end point, from ``make 
 
 ::
 
-   73.1  core_count[2]_reg/QN -> tx_flit_o[101]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[102]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[103]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[109]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[111]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[118]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[119]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[125]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[129]
-   73.1  core_count[2]_reg/QN -> tx_flit_o[134]
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][208]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][209]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][210]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][211]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][212]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][213]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][214]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][215]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][216]_reg/D
+   33.3  rx_flit_i[330] -> u_line_buffer.g_beat[0].u_column.g_flop.memory_q[1][217]_reg/D
 
 ``locator``
 
