@@ -426,10 +426,10 @@ of wall time. The report of ``make synth`` (``synth/report.txt``) lists the ten 
      - +282
      - ``make synth.migration``
    * - ``maint``
-     - 32,141
+     - 31,984
      - 0
-     - 4,886
-     - +672
+     - 4,879
+     - +708
      - ``make synth.maint``
    * - ``hub_subbank``
      - 271,752
@@ -599,16 +599,16 @@ Each list gives the slack in ps, the start point and the end point, from ``make 
 
 ::
 
-   672.5  ep_rx_flit_i[360] -> u_ops.credit_q[2]_reg/D
-   672.9  ep_rx_flit_i[360] -> u_ops.credit_q[3]_reg/D
-   673.1  ep_rx_flit_i[360] -> u_ops.credit_q[1]_reg/D
-   673.3  ep_rx_flit_i[360] -> u_ops.credit_q[0]_reg/D
-   689.0  ep_rx_flit_i[360] -> u_ops.waiting_q[0]_reg/D
-   698.9  ep_rx_flit_i[360] -> u_ops.waiting_q[2]_reg/D
-   699.8  ep_rx_flit_i[360] -> u_ops.waiting_q[1]_reg/D
-   714.5  ep_tx_ready_i[0] -> ep_tx_flit_o[1027]_reg/D
-   714.5  ep_tx_ready_i[0] -> ep_tx_flit_o[1028]_reg/D
-   714.5  ep_tx_ready_i[0] -> ep_tx_flit_o[1030]_reg/D
+   707.6  ep_rx_flit_i[339] -> u_ops.credit_q[3]_reg/D
+   708.5  ep_rx_flit_i[339] -> u_ops.credit_q[1]_reg/D
+   714.5  ep_rx_flit_i[339] -> u_ops.credit_q[2]_reg/D
+   718.8  ep_rx_flit_i[359] -> u_ops.waiting_q[1]_reg/D
+   720.8  ep_rx_flit_i[339] -> u_ops.credit_q[0]_reg/D
+   728.7  paddr_i[7] -> u_counters.counter_q[1535]_reg/D
+   729.6  ep_rx_flit_i[359] -> u_ops.waiting_q[3]_reg/D
+   732.2  ep_tx_ready_i[0] -> ep_tx_flit_o[1025]_reg/D
+   735.6  paddr_i[7] -> u_counters.counter_q[670]_reg/D
+   736.7  paddr_i[7] -> u_counters.counter_q[671]_reg/D
 
 ``hub_subbank``
 
