@@ -1,7 +1,7 @@
 Comoe-L2
 ========
 
-This is the specification of Comoe-L2 release 1.1, whose VERSION register reads 0x00010001.
+This is the specification of Comoe-L2 release 1.0, whose VERSION register reads 0x00010000.
 
 * `Architecture <architecture.rst>`_
 * `Interface <interface.rst>`_

@@ -50,8 +50,8 @@ Register map
    * - 0x004
      - VERSION
      - RO
-     - 0x00010001
-     - major version in [31:16], minor in [15:0], so 0x00010001 is release 1.1
+     - 0x00010000
+     - major version in [31:16], minor in [15:0], so 0x00010000 is release 1.0
    * - 0x008
      - BUILD
      - RO

@@ -10,7 +10,7 @@ package cm_reg_pkg;
   localparam cm_reg_addr_t REG_VERSION = 12'h004;
   localparam cm_reg_addr_t REG_BUILD = 12'h008;
   localparam cm_reg_data_t ID_VALUE = 32'h434D_4C32;
-  localparam cm_reg_data_t VERSION_VALUE = 32'h0001_0001;
+  localparam cm_reg_data_t VERSION_VALUE = 32'h0001_0000;
   localparam int unsigned BUILD_CORES_LSB = 0;
   localparam int unsigned BUILD_BANKSETS_LSB = 4;
   localparam int unsigned BUILD_MSHRS_LSB = 8;

@@ -20,7 +20,7 @@ class tb_test_regs extends tb_test;
     build[BUILD_MSHRS_LSB+:5] = 5'(cfg.num_mshrs);
     build[BUILD_BANK_KB_LSB+:16] = 16'(cfg.bank_kb);
     expect_read(REG_ID, 32'h434D_4C32, "ID");
-    expect_read(REG_VERSION, 32'h0001_0001, "VERSION");
+    expect_read(REG_VERSION, 32'h0001_0000, "VERSION");
     expect_read(REG_BUILD, build, "BUILD");
     expect_read(REG_STATUS, 32'h1, "STATUS");
     expect_read(REG_MIGRATION, 32'h0000_0221, "MIGRATION");

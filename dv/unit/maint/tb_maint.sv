@@ -363,7 +363,7 @@ module tb_maint;
 
   task automatic test_reset_values();
     expect_read(REG_ID, 32'h434D_4C32, "id");
-    expect_read(REG_VERSION, 32'h0001_0001, "version");
+    expect_read(REG_VERSION, 32'h0001_0000, "version");
     expect_read(REG_BUILD,
                 word_t'(NUM_CORES | (NUM_BANKSETS << 4) | (NUM_MSHRS << 8) | (BANK_KB << 16)),
                 "build");

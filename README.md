@@ -7,7 +7,7 @@ hub bank in the center of a 4x4 mesh, and a locator that knows where each of its
 Every tag holds the line's MESI state, an 8-bit sharer vector and a dirty bit. Memory is reached
 through two 256-bit AXI4 masters, and software sees the block through an APB4 register file.
 
-This is release 1.1, whose VERSION register reads 0x0001_0001.
+This is release 1.0, whose VERSION register reads 0x0001_0000.
 
 ```
         x=0            x=1              x=2              x=3
