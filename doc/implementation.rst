@@ -338,7 +338,7 @@ read register holds the first beat of its moving line, which the locator reads a
 slot waits for its commit, so a slot that becomes ready to commit while the register holds
 another word commits one cycle later. The Install flits still leave one per cycle.
 
-The parity eviction of release 1.1 no longer writes a poison pattern, so the sub-bank's payload
+A tag parity eviction no longer writes a poison pattern, so the sub-bank's payload
 multiplexer lost one input. The worst path of both bank units moved from the response flit to the
 write of a line buffer entry from the receive port, at +118.6 ps in ``bank_yard`` (+63.4 ps
 before) and +33.3 ps in ``hub_subbank`` (+73.1 ps before), where the line buffer path had not been
@@ -350,13 +350,14 @@ Results
 The table lists every unit of ``make synth`` with its make target. ``make synth.UNIT``
 synthesizes and times one unit alone. Cells count standard cells, area includes the macros, and
 slack is the worst setup slack at the slow corner. Every row is from the RTL of this release.
-``bank_yard``, ``hub_subbank``, ``locator`` and ``maint`` were run on release 1.1, whose changes
-are confined to the bank, the locator and the VERSION value of the register package. The other
-eight units were run one at a time by ``make synth.UNIT`` on the RTL before the early write-back
-credit of the locator (design review row R20) and the center port registers of the hub switch,
-which change no file that these units read other than a comment in ``cm_pkg``, and ``hub_switch``
-after the center port registers. By reading, none of the changes since reaches their logic (the
-migration engine imports the register package but not the VERSION value). The runs shared the
+``bank_yard``, ``hub_subbank`` and ``locator`` were run after the change of the tag parity
+eviction and the start buffer of the locator's migration unit, which are confined to the bank and
+the locator. ``maint`` was run after that change too, on a tree that differed only in the VERSION
+value, one constant of its read multiplexer. The other eight units were run one at a time by
+``make synth.UNIT`` on the RTL before the early write-back credit of the locator (design review
+row R20) and the center port registers of the hub switch, which change no file that these units
+read other than a comment in ``cm_pkg``, and ``hub_switch`` after the center port registers. By
+reading, none of the changes since reaches their logic. The runs shared the
 8-core machine with test builds at a load average of 1 to 29.
 Synthesis and timing of one unit took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``)
 of wall time. The report of ``make synth`` (``synth/report.txt``) lists the ten worst setup paths of every unit, given below.

@@ -73,7 +73,7 @@ case ${1:-} in
         SRC_ROOT=$work BUILD_DIR=$work/build "$root/scripts/sim.sh" run "$test_name" "$seed" \
           >/dev/null
         build_time=$(grep '^front end' "$work/build/tests/$key/build.log" | tail -n 1 || true)
-        outcome=$(cat "$work/build/results/$test_name.$seed")
+        outcome=$(head -n 1 "$work/build/results/$test_name.$seed")
         log=$work/build/tests/$key/run.$test_name.$seed.log
         case $outcome in
           PASS*) verdict=survived ;;
@@ -81,7 +81,7 @@ case ${1:-} in
             verdict=no-build
             cp "$work/build/tests/$key/build.log" "$build_dir/mutants/$id.build.log"
             ;;
-          *"timed out"*) verdict="no kill (wall-clock time-out)" ;;
+          *": timed out after "*) verdict="no kill (wall-clock time-out)" ;;
           FAIL*)
             verdict="killed ($(grep -m1 -E '%(Fatal|Error)|^\[[0-9]+\] ERROR' "$log" | cut -c1-100 || true))"
             ;;
