@@ -307,8 +307,29 @@ module cm_locator_conflict
   endfunction
 
 `ifdef CM_ASSERTIONS_ON
-  // wait ended since it was stored
+  // A miss register is free for at least one cycle before it is taken again, and so is its victim
+  // choice. The note of a wait on either is therefore taken from the register's state alone, so
+  // that an end event raised while the register stays busy does not count as its end.
+  function automatic logic wait_state_ended(input cm_loc_wait_t wait_tag);
+    logic result;
+    case (wait_tag.kind)
+      WAIT_MSHR_LINE: begin
+        result = !mshr_valid_i[mshr_index_t'(wait_tag.index)];
+      end
+      WAIT_MSHR_VICTIM: begin
+        result = !mshr_victim_active_i[mshr_index_t'(wait_tag.index)];
+      end
+      default: begin
+        result = wait_ended(wait_tag);
+      end
+    endcase
+    return result;
+  endfunction
+
+  // wait ended since it was stored, by its end condition and by the state of what it waits on
   mask_t wait_stored;
+  mask_t wait_over_seen_q;
+  mask_t wait_over_seen_d;
   mask_t wait_seen_end_q;
   mask_t wait_seen_end_d;
 
@@ -324,32 +345,44 @@ module cm_locator_conflict
       wait_stored[free_index] = 1'b1;
     end
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      wait_seen_end_d[entry] = wait_stored[entry] ? wait_ended(wait_d[entry]) :
-          (wait_seen_end_q[entry] || (valid_q[entry] && wait_over[entry]));
+      wait_over_seen_d[entry] = wait_stored[entry] ? wait_ended(wait_d[entry]) :
+          (wait_over_seen_q[entry] || (valid_q[entry] && wait_over[entry]));
+      wait_seen_end_d[entry] = wait_stored[entry] ? wait_state_ended(wait_d[entry]) :
+          (wait_seen_end_q[entry] || (valid_q[entry] && wait_state_ended(wait_q[entry])));
     end
     // the successor's register is allocated in this cycle and is not yet valid
     if (complete_i && !tail_q[result_index_i]) begin
-      wait_seen_end_d[successor] = !successor_waits_i;
+      wait_over_seen_d[successor] = !successor_waits_i;
+      wait_seen_end_d[successor]  = !successor_waits_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_seen_end_q <= '0;
+      wait_over_seen_q <= '0;
+      wait_seen_end_q  <= '0;
     end else begin
-      wait_seen_end_q <= wait_seen_end_d;
+      wait_over_seen_q <= wait_over_seen_d;
+      wait_seen_end_q  <= wait_seen_end_d;
     end
   end
 
   // No entry replays before its wait ended. A register or slot may be freed and taken again by a
   // new transient of the same bank and set before the replay, so a stay on the tag the entry
-  // waited on is legal once that wait has ended.
+  // waited on is legal once that wait has ended. A woken entry can be taken in the cycle after
+  // the end event of a miss register, before its state has shown the end, so the take is checked
+  // against the event and the stay, two stages later, against the state.
   `CM_ASSERT(
       conflict_replay_after_end,
       (stay_i && stay_wait_i.kind != WAIT_MSHR_FREE && stay_wait_i == wait_q[result_index_i]) |-> wait_seen_end_q[result_index_i])
   `CM_ASSERT(
       conflict_take_after_end,
-      (replay_take_i && wait_q[replay_index_o].kind != WAIT_MSHR_FREE) |-> wait_seen_end_q[replay_index_o])
+      (replay_take_i && wait_q[replay_index_o].kind != WAIT_MSHR_FREE) |-> wait_over_seen_q[replay_index_o])
+  for (genvar register = 0; register < NUM_MSHRS; register++) begin : g_end_checks
+    `CM_ASSERT(conflict_free_event_frees, mshr_free_event_i[register] |=> !mshr_valid_i[register])
+    `CM_ASSERT(conflict_victim_end_idles,
+               victim_end_event_i[register] |=> !mshr_victim_active_i[register])
+  end
   `CM_COVER(conflict_stay_on_retaken_tag,
             stay_i && stay_wait_i.kind != WAIT_MSHR_FREE && stay_wait_i == wait_q[result_index_i])
 `endif
