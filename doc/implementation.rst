@@ -147,8 +147,8 @@ violation before repair.
 The locator's cancel mask (``mig_cancel_o``) is decoded from the lookup result and the slot choice
 of the same cycle, and the migration engine only ORs it into its cancel register. The locator
 output therefore keeps the registered budget of 600 ps, and the engine input (``cancel_i``) gets
-the remaining 2400 ps. In ``make synth.locator`` the mask arrives at 1,814 ps, +586 ps of slack,
-and it would miss the sideband budget by 314 ps. The engine reads its cancel register only in
+the remaining 2400 ps. In ``make synth.locator`` the mask arrives at 1,811 ps, +590 ps of slack,
+and it would miss the sideband budget by 311 ps. The engine reads its cancel register only in
 assertions, so synthesis removes it and ``cancel_i`` drives no timed path.
 
 Timing changes
@@ -308,11 +308,11 @@ migration unit now takes each start into a buffer of two entries, and the lookup
 from its head. The ready to the engine is set while the second entry is free, so it comes from a
 flop, and the buffer takes a start in every cycle. The engine counts a slot as starting from the
 cycle in which it offers the start, and no answer, cancellation or done can name the slot before
-the lookup has decided its start, so the wait in the buffer is not visible to the engine. The
-locator then meets the clock with +168.3 ps and 126,123 cells
+the lookup has decided its start, so the wait in the buffer is not visible to the engine. On
+the RTL of this release the locator meets the clock with +113.3 ps and 126,088 cells
 (``make synth.locator``). A report of the ports to the engine on the same netlist gives +1,387 ps
-to the start ready, +647 ps to the start answer, +1,383 ps to the done port, +299 ps to the read
-address and +586 ps to the cancel mask against its registered budget.
+to the start ready, +647 ps to the start answer, +1,383 ps to the done port, +280 ps to the read
+address and +590 ps to the cancel mask against its registered budget.
 
 The maintenance unit counted the error events of each kind and took the address of the lowest
 source in the cycle in which the banks reported them, through a chain over the 36 bank sources.
@@ -347,20 +347,20 @@ among the ten worst.
 Results
 -------
 
-The table lists every unit of ``make synth`` with its make target. ``make synth.UNIT``
-synthesizes and times one unit alone. Cells count standard cells, area includes the macros, and
-slack is the worst setup slack at the slow corner. Every row is from the RTL of this release.
-``bank_yard``, ``hub_subbank`` and ``locator`` were run after the change of the tag parity
-eviction and the start buffer of the locator's migration unit, which are confined to the bank and
-the locator. ``maint`` was run after that change too, on a tree that differed only in the VERSION
-value, one constant of its read multiplexer. The other eight units were run one at a time by
-``make synth.UNIT`` on the RTL before the early write-back credit of the locator (design review
-row R20) and the center port registers of the hub switch, which change no file that these units
-read other than a comment in ``cm_pkg``, and ``hub_switch`` after the center port registers. By
-reading, none of the changes since reaches their logic. The runs shared the
-8-core machine with test builds at a load average of 1 to 29.
-Synthesis and timing of one unit took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``)
-of wall time. The report of ``make synth`` (``synth/report.txt``) lists the ten worst setup paths of every unit, given below.
+The table lists every unit of ``make synth`` with its make target. ``make synth.UNIT`` synthesizes
+and times one unit alone. Cells count standard cells, area includes the macros, and slack is the
+worst setup slack at the slow corner. Every row is from the RTL of this release. ``locator`` was run
+on the released tree itself. ``bank_yard`` and ``hub_subbank`` were run after the change of the tag
+parity eviction, which is confined to the bank and the locator. ``maint`` was run after that change
+too, on a tree that differed only in the VERSION value, one constant of its read multiplexer. The
+other eight units were run one at a time by ``make synth.UNIT`` on the RTL before the early
+write-back credit of the locator (design review row R20) and the center port registers of the hub
+switch, which change no file that these units read other than a comment in ``cm_pkg``, and
+``hub_switch`` after the center port registers. By reading, none of the changes since reaches their
+logic. The runs shared the 8-core machine with test builds at a load average of 1 to 29. Synthesis
+and timing of one unit took from 19 s (``mesh_endpoint``) to 478 s (``hub_subbank``) of wall time.
+The report of ``make synth`` (``synth/report.txt``) lists the ten worst setup paths of every unit,
+given below.
 
 .. list-table::
    :header-rows: 1
@@ -439,10 +439,10 @@ of wall time. The report of ``make synth`` (``synth/report.txt``) lists the ten 
      - +33
      - ``make synth.hub_subbank``
    * - ``locator``
-     - 126,123
+     - 126,088
      - 144
-     - 63,874
-     - +168
+     - 63,878
+     - +113
      - ``make synth.locator``
    * - ``hub_switch``
      - 365,803
@@ -630,16 +630,16 @@ Each list gives the slack in ps, the start point and the end point, from ``make 
 
 ::
 
-   168.3  response_q[56]_reg/Q -> u_lookup.s2_wait_q[0]_reg/D
-   171.5  response_q[56]_reg/Q -> u_lookup.s2_result_q[6]_reg/D
-   178.8  response_q[56]_reg/Q -> u_lookup.s2_result_q[1]_reg/D
-   180.9  response_q[56]_reg/Q -> u_lookup.s2_result_q[5]_reg/D
-   187.2  response_q[56]_reg/Q -> u_lookup.s2_wait_q[2]_reg/D
-   214.3  response_q[56]_reg/Q -> u_lookup.s2_wait_q[1]_reg/D
-   215.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[2]
-   215.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[3]
-   215.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[4]
-   215.3  ep_rx_flit_i[337] -> u_table.g_bank[8].g_way[10].u_ram.g_macro.u_macro.g_row[0].g_column[0].u_shape.g_fakeram7_256x32.u_macro/addr_in[5]
+   113.3  response_q[56]_reg/Q -> u_lookup.s2_wait_q[1]_reg/D
+   128.3  response_q[56]_reg/Q -> u_lookup.s2_wait_q[2]_reg/D
+   128.9  response_q[56]_reg/Q -> u_lookup.s2_result_q[6]_reg/D
+   132.3  response_q[56]_reg/Q -> u_lookup.s2_result_q[5]_reg/D
+   142.6  response_q[56]_reg/Q -> u_lookup.s2_wait_q[0]_reg/D
+   150.5  response_q[56]_reg/Q -> u_lookup.s2_result_q[1]_reg/D
+   162.2  response_q[56]_reg/Q -> u_lookup.s2_wait_q[3]_reg/D
+   179.5  response_q[56]_reg/Q -> u_lookup.s2_wait_q[5]_reg/D
+   182.0  response_q[56]_reg/Q -> u_lookup.s2_result_q[4]_reg/D
+   182.2  response_q[56]_reg/Q -> u_lookup.s2_result_q[0]_reg/D
 
 ``hub_switch``
 

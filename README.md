@@ -131,7 +131,7 @@ with the unit's RTL ports in `dv/gates/`, which exists for `mesh_endpoint` only.
 
 ## Measured results
 
-After the change of the tag parity eviction, the conflict queue assertions and the locator's migration start buffer, `make synth` of the bank units, the locator and the maintenance unit, and `make regress` (82 runs, 81 pass, `bandwidth_static` is the listed failure, on the tree before the last test list and assertion changes), were run again. The other rows were measured before that change.
+`make synth.locator` was run on the RTL of this release. After the change of the tag parity eviction, `make synth` of the bank units and the maintenance unit, and `make regress` (82 runs, 81 pass, `bandwidth_static` is the listed failure, on the tree before the last test list and assertion changes), were run again. The other rows were measured before that change.
 
 Each result names the make target that measured it. The rows of `make test`, `make run.*`,
 `make lint`, `make elab`, `make formal`, `make synth`, `make regress`, coverage, mutants and
@@ -178,7 +178,7 @@ measured again for this release, and a row marked "not measured on this release"
 | uncorrectable error from an AXI read error and from an injected double-bit error (default build) | passed, returned poisoned and never clean | tested | `make test`, tests `poison_axi` and `poison_inject` |
 | single writer or many readers, exactly one valid L2 copy of every line also mid-swap, a sharer bit for every L1 copy, and every read against the reference model, checked throughout each top-level run | no violation in the 21 passing top-level runs of this table | checked in every run | `make test` |
 | every long random run of the default, small, three-bankset and four-bankset builds under both placement policies, with and without migration, and every directed and full-length run of `dv/regress.list` | 82 runs, 81 pass with every required cover point, `bandwidth_static` fails (a listed target miss under static placement); 70 minutes with four jobs | every run passes | `make regress` |
-| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet (`hub_subbank` +33 ps, `router_center` +63 ps and `bank_yard` +119 ps the closest); `hub_switch` -78 ps after its center port registers, the second attempt (missed). `locator` +168 ps with the sideband budget on every port to the migration engine but the cancel mask, after its start buffer. `bank_yard`, `hub_subbank`, `locator` and `maint` (+708 ps) were timed after the tag parity eviction change | 0 ps or more | `make synth` |
+| worst setup slack at 333 MHz, ASAP7 slow corner, each of the 13 units alone (Implementation chapter) | 12 units meet (`hub_subbank` +33 ps, `router_center` +63 ps, `locator` +113 ps and `bank_yard` +119 ps the closest); `hub_switch` -78 ps after its center port registers, the second attempt (missed). `locator` with the sideband budget on every port to the migration engine but the cancel mask, after its start buffer, timed on the RTL of this release. `bank_yard`, `hub_subbank` and `maint` (+708 ps) were timed after the tag parity eviction change | 0 ps or more | `make synth` |
 | cells of the hub switch, default build, before its rework to one flit per source and cycle and now | 607,339 and 365,803 (60%) | a fraction of the earlier count | `make synth.hub_switch` |
 | one unit of the small build laid out at 333 MHz (`mesh_endpoint`, 18,889 cells): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC | 0, 0, +260.6 and +16.4 ps at WC, +632.1 and +5.0 ps at BC | every net routed, no violation, 0 ps or more | `make pnr` |
 | `maint` of the small build laid out at 333 MHz (20,198 cells, no macro): unrouted nets, router DRC violations, worst setup and hold slack at WC and at BC, wall time | 0, 0, +569.5 and +44.2 ps at WC, +794.9 and +20.1 ps at BC, 81 minutes | every net routed, no violation, 0 ps or more | `make pnr PNR_UNIT=maint` |
