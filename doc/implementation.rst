@@ -919,7 +919,7 @@ count of every unit, with macros counted among the cells.
    * - ``edge_node``
      - 48,329
      - ``make pnr-synth PNR_UNIT=edge_node``
-     - fits, not laid out yet
+     - fails after two attempts
    * - ``core_port``
      - 57,818
      - ``make pnr-synth PNR_UNIT=core_port``
@@ -945,17 +945,25 @@ count of every unit, with macros counted among the cells.
      - ``make synth.router_center``
      - does not fit
    * - ``locator``
-     - 125,502 in the default build
+     - 126,088 in the default build
      - ``make synth.locator``
      - does not fit
    * - ``hub_subbank``
-     - 272,625 in the default build
+     - 271,752 in the default build
      - ``make synth.hub_subbank``
      - does not fit
    * - ``hub_switch``
      - 365,803 in the default build
      - ``make synth.hub_switch``
      - does not fit
+
+The edge node is sized by its pins: about 9,100 ports, nearly all of them flit fields to the
+core, the yard banks and the router. At the shared core utilization of 40% the die's edge is too
+short for them, and the flow stops at pin placement. ``syn/config.mk`` therefore gives this unit
+alone a utilization of 12% (51,230 um2 of core). With it the layout passed placement, clock tree
+synthesis and global routing, with -145.5 ps of setup slack at WC from a core flit input to a yard
+flit output, and detailed routing was killed by the system at 23.8 GB, the whole memory of the
+machine. The Known issues chapter, section Targets not met, gives both attempts.
 
 The routers, the locator, the hub sub-bank and the hub switch were not synthesized by the flow,
 so their rows give the standard cells of ``make synth`` at the default build, without macros.

@@ -86,8 +86,9 @@ Features not complete
    * - ``make pnr``
      - ``mesh_endpoint``, ``maint``, ``migration`` and ``bank_data`` pass (Implementation
        chapter, section Layout). The ``mesh_endpoint`` figures predate the hold repair margin and
-       were not measured again. ``edge_node`` (48,329 cells), ``core_port`` (57,818) and
-       ``mem_if`` (60,630) fit the machine and have not been laid out yet. ``core_port`` and
+       were not measured again. ``edge_node`` (48,329 cells) fails after two attempts (see
+       Targets not met). ``core_port`` (57,818) and ``mem_if`` (60,630) fit the machine and have
+       not been laid out yet. ``core_port`` and
        ``mem_if`` hold macros, and ``bank_data`` needed 13.8 GB in detailed routing for 16,274
        cells, so their memory is not known in advance. The yard bank at 32 KiB takes 211,590
        cells with 17 macros after the flow's synthesis, mostly the tag arrays held in flops, and
@@ -166,6 +167,24 @@ Targets not met
      - -78.4 ps in ``hub_switch`` (365,803 cells) after two attempts, on the refill of a turn
        register. The other twelve units meet.
      - ``make synth.hub_switch``
+   * - Layout of ``edge_node`` of the small build at 333 MHz: every net routed, no router DRC
+       violation, no negative setup or hold slack at WC and BC
+     - passes ``make pnr``
+     - two attempts, neither finished. Best: the second reached detailed routing, with a worst
+       setup slack of -145.5 ps at WC after global routing (total -95,347 ps)
+     - ``make pnr PNR_UNIT=edge_node``
+
+The edge node has about 9,100 ports and 48,329 cells after the flow's synthesis, so its pins,
+not its cells, size its die (Implementation chapter, section Layout). The first layout, at the
+shared core utilization of 40%, stopped at pin placement, because the die's edge was too short
+for the pins (about 874 um of perimeter needed). The second, with a utilization of 12% for this
+unit alone (51,230 um2 of core), placed, built the clock tree and routed globally, then was killed
+by the system at 20% of detailed routing, when the router had reached 23.8 GB, all the memory of
+the machine (a 2-core ``.ci/run`` ran beside it). After global routing its worst setup path at WC
+ran from a core flit input (``core_tx_flit_i``) straight to a yard flit output
+(``yard_rx_flit_o``), a path that passes the unit with the fabric budget at both ends. It was
+not repaired. A die sized by its pins stretches such pass-through paths
+across the unit, which ``make synth.edge_node`` (+142 ps, no wires) does not see.
 
 The hub switch met the clock with +94.5 ps in a form that offered a flit of every class at every
 source, which took 607,339 cells. Its rework to one flit per source and cycle missed by 210 ps,

@@ -35,6 +35,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
+# The edge node has about 9,100 ports and few cells, so its core is sized by the pins on its edge
+ifeq ($(PNR_UNIT),edge_node)
+export CORE_UTILIZATION = 12
+endif
 export PLACE_DENSITY = 0.55
 # The power grid keeps its own 2 um halo around each macro. A placement halo of 5 um leaves 6 um of
 # rows between neighbouring macros, more than the 5.4 um pitch of the M5 stripes, because halos
