@@ -190,9 +190,9 @@ measured again for this release, and a row marked "not measured on this release"
 | Yosys elaboration of the five builds | passed on every build, 852 s of CPU time and at most 8.9 GB | no unintended latch, combinational loop, undriven or multiply driven net | `make elab` |
 | `make lint test elab` alone on 8 cores | not measured on this release | about ten minutes | `make -j8 lint test elab` |
 | `.ci/run` on 2 cores (`taskset -c 6,7`), empty compiler cache, every other process of the machine held on the other six cores (load average 3 to 17 there) | 97.9 minutes (170 minutes of user and 23 of system CPU time), 179 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.5% of branches and 56 of 56 cover points | under 100 on 2 cores | `.ci/run` |
-| `.ci/run` on this release's final tree, empty compiler cache, no other build on the machine: pinned to six cores (six test jobs) for its first 13.5 minutes, while the 2-core run above held the other two, then free to use all eight | 32.0 minutes (170 minutes of user and 25 of system CPU time), 179 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.5% of branches and 56 of 56 cover points, lint and elaboration passed | under 30 on 8 cores (not shown) | `.ci/run` |
-| deliberate test bugs of `dv/mutants.tsv`, every row run on this release by `.ci/run` | 62 rows, 60 killed, 2 waived (rows 28 and 63), none survived unwaived; their front ends and C++ took 3,438 s of CPU time on 6 cores | every row killed or waived, at most two waived | `make mutants` |
-| RTL lines and branches hit by the small-build runs of `dv/coverage.list` (75 runs, this release) | 99.3% and 98.5% | at least 90% | `make coverage` |
+| `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 21.3 minutes (147 minutes of user and 18 of system CPU time), 185 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.3% of branches and 56 of 56 cover points, lint and elaboration passed | under 30 on 8 cores | `.ci/run` |
+| deliberate test bugs of `dv/mutants.tsv`, every row run on this release by `.ci/run` | 62 rows, 60 killed, 2 waived (rows 28 and 63), none survived unwaived; their front ends and C++ took 2,381 s of CPU time in the 8-core run | every row killed or waived, at most two waived | `make mutants` |
+| RTL lines and branches hit by the small-build runs of `dv/coverage.list` (78 runs, this release) | 99.3% and 98.3% | at least 90% | `make coverage` |
 | cover points hit by those runs | 56 of 56 | every point | `make coverage` |
 | CPU time that coverage adds to CI (instrumented small build, its runs and mutants, two more runs, the report), against the same part without coverage | about 10 minutes (build, runs and report 1,540 s against 1,039 s without coverage) | the whole of `.ci/run` under 30 minutes on 8 cores and under 100 on 2 | `make test coverage` of the small build, `scripts/mutants_run.sh run 30 1` |
 | SymbiYosys proofs of the FIFO, credit counter, round-robin arbiter, mesh VC buffer, reorder buffer and locator credit unit | 7 of 7 pass, all unbounded, 127 s of wall time together | every proof passes | `make formal` |
