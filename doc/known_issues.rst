@@ -570,11 +570,10 @@ Weaknesses
   delivery bound.
 - The hub switch keeps a second copy of every arbiter whose grant selects a flit. A synthesis
   flow that merges equivalent registers would merge the copies and undo the timing gain.
-- The time of ``.ci/run`` on 8 cores is not shown to be under 30 minutes. The run on the final
-  tree took 32.0 minutes with six test jobs, six cores for its first 13.5 minutes and eight after,
-  and 195 minutes of CPU time. The 2-core run took 97.9 minutes before mutant row 32 moved to the
-  core port unit testbench, which saves about 15 minutes of CPU time. Mutant builds take about a
-  third of the CPU time of CI.
+- ``.ci/run`` on the released tree took 21.3 minutes on 8 cores and 90.7 minutes on 2 cores, each
+  alone on the machine (README, section Measured results), so the 2-core run is about 9 minutes
+  under its limit. A run of the same tree on 2 cores beside a layout that used the whole memory of
+  the machine took 100.5 minutes. Mutant builds take about a quarter of the CPU time of CI.
 - The refill arbiter of a turn register in the hub switch has no copy, and its grant drives both
   the flit selection and the source's ready. The agreement of the other arbiters with their
   copies is checked by simulation assertions only, so an upset of one copy's pointer in silicon

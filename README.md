@@ -189,7 +189,7 @@ measured again for this release, and a row marked "not measured on this release"
 | Verilator `-Wall` and slang on the five builds, and the register header and Registers chapter against `cm_reg_pkg` | passed, no warning in any build (three Verilator waivers, each with its reason), 545 s of CPU time | no warning, every waiver with a reason | `make lint` |
 | Yosys elaboration of the five builds | passed on every build, 852 s of CPU time and at most 8.9 GB | no unintended latch, combinational loop, undriven or multiply driven net | `make elab` |
 | `make lint test elab` alone on 8 cores | not measured on this release | about ten minutes | `make -j8 lint test elab` |
-| `.ci/run` on 2 cores (`taskset -c 6,7`), empty compiler cache, every other process of the machine held on the other six cores (load average 3 to 17 there) | 97.9 minutes (170 minutes of user and 23 of system CPU time), 179 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.5% of branches and 56 of 56 cover points | under 100 on 2 cores | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`), empty compiler cache, no other build on the machine | 90.7 minutes (161 minutes of user and 19 of system CPU time), 185 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.3% of branches and 56 of 56 cover points. An earlier 2-core run of the same tree took 100.5 minutes (152 and 43), while a layout beside it used the whole memory of the machine | under 100 on 2 cores | `.ci/run` |
 | `.ci/run` on 8 cores, empty compiler cache, no other build on the machine | 21.3 minutes (147 minutes of user and 18 of system CPU time), 185 runs passed, 3 failed (all known issues), 10 proofs passed, 62 mutants (60 killed, 2 waived), coverage 99.3% of lines, 98.3% of branches and 56 of 56 cover points, lint and elaboration passed | under 30 on 8 cores | `.ci/run` |
 | deliberate test bugs of `dv/mutants.tsv`, every row run on this release by `.ci/run` | 62 rows, 60 killed, 2 waived (rows 28 and 63), none survived unwaived; their front ends and C++ took 2,381 s of CPU time in the 8-core run | every row killed or waived, at most two waived | `make mutants` |
 | RTL lines and branches hit by the small-build runs of `dv/coverage.list` (78 runs, this release) | 99.3% and 98.3% | at least 90% | `make coverage` |
